@@ -23,7 +23,7 @@ is ``rtl/dll/dll.f``, which needs ``rtl/kus_pkg.sv``, ``kus_fifo`` and
      - Receiver, and its sequence, commit and Ack/Nak logic
    * - ``kus_dll_rx_dllp``, ``kus_dll_rx_filter``, ``kus_dll_rx_fifo``
      - DLLP intake, sequence filter and receive FIFO of the DW-packed receive
-       stream, not yet connected
+       stream, instantiated by ``kus_dll_rx``
    * - ``kus_dll_tx``, ``kus_dll_tx_arb``, ``kus_dll_tx_retry``, ``kus_dll_tx_replay``
      - Transmitter, its beat arbiter, its Ack, purge and replay control with the
        index table, and its replay reader
@@ -56,23 +56,39 @@ them before it writes the LCRC.
 Receiver
 --------
 
-``kus_dll_rx`` takes every beat. Segments at or above ``i_lanes`` are
-ignored, and nothing is taken while ``i_pl_linkup`` is low or ``i_purge`` is
-asserted.
+``kus_dll_rx`` takes every beat of the DW-packed receive stream
+(``doc/ports.rst``). DWs at or above ``8 * i_lanes`` are ignored. The beat
+goes to two units side by side. ``kus_dll_rx_dllp`` checks and combines the
+DLLPs of the beat and hands the result to ``kus_dll_tx`` (Acks and Naks) and
+``kus_dlcm`` (flow control, feature and PM DLLPs). ``kus_dll_rx_filter``
+admits only the TLP with the expected sequence number, and
+``kus_dll_rx_fifo`` expands the admitted TLPs into the segment stream. The
+segment pipeline below then checks the LCRC and the sequence number of every
+TLP again and commits it. Nothing is taken into the TLP path while
+``i_pl_linkup`` is low or ``i_purge`` is asserted, and only ``i_purge`` clears
+the DLLP intake, whose copy of ACKD_SEQ must move with the transmitter's.
 
-.. list-table:: Receive pipeline
+The filter is held at sequence 0 while ``i_tlp_enable`` is low, as the
+sequence stage discards every TLP then, so both copies of NEXT_RCV_SEQ agree
+when the slot reaches DL_Active. The Ack or Nak that the filter schedules for a
+TLP it discarded joins the scheduling of the commit stage. A rewind of the
+commit stage after a bad LCRC is passed to the filter one cycle later with the
+sequence number of the failed TLP. The TLPs already in the FIFO behind it are
+not dropped there: they reach the sequence stage as a gap and are discarded,
+and NAK_SCHEDULED is already set, so they schedule nothing.
+
+.. list-table:: Segment pipeline behind the FIFO
    :header-rows: 1
 
    * - Stage
      - Work
    * - 1
-     - Register the beat, prepare each segment for the LCRC, extract the LCRC
-       DW, register DLLP segments.
+     - Register the segments of the FIFO, prepare each for the LCRC, extract
+       the LCRC DW.
    * - 2
-     - Per-DW LCRC shares. DLLP CRC.
+     - Per-DW LCRC shares.
    * - 3
-     - Sum of the shares per frame end and for the frame left open. DLLP CRC
-       compare; good DLLPs appear on ``o_dllp_valid`` and ``o_dllp``.
+     - Sum of the shares per frame end and for the frame left open.
    * - 4
      - Combine with the carried state.
    * - 5
@@ -82,8 +98,10 @@ asserted.
      - Commit stage: confirm or reject each end, rewind, pack the kept
        segments to a prefix, register ``o_tlp``.
 
-A TLP frame takes 6 cycles from ``i_phy_rx`` to ``o_tlp`` and a DLLP 3 cycles
-from ``i_phy_rx`` to ``o_dllp``.
+A TLP frame takes 6 cycles from the FIFO output to ``o_tlp``. The filter
+takes 5 cycles and the FIFO at least 6, so an unloaded TLP leaves on
+``o_tlp`` 17 cycles after its first DW is on ``i_phy_rx``. The combined DLLP
+result of a beat appears ``LEVELS + 5`` cycles after the beat.
 
 The sequence stage holds the speculative NEXT_RCV_SEQ. A start whose sequence
 number equals it is accepted and passed on from its first segment, and the
@@ -170,13 +188,12 @@ the LCRC DW reads zero.
 Receive front end
 -----------------
 
-The receive stream is to become packed by DW, as the PHY finds the packets on
-the link. Three units take that stream today in their own testbench:
-``kus_dll_rx_dllp`` takes the DLLPs at line rate, ``kus_dll_rx_filter``
-passes on only the TLP that carries the expected sequence number, and
-``kus_dll_rx_fifo`` expands the admitted TLPs into the segment stream. They
-are not yet connected into ``kus_dll_rx``, which still takes the segment
-stream from the PHY.
+The receive stream is packed by DW, as the PHY finds the packets on the link.
+Three units take it inside ``kus_dll_rx``: ``kus_dll_rx_dllp`` takes the
+DLLPs at line rate, ``kus_dll_rx_filter`` passes on only the TLP that carries
+the expected sequence number, and ``kus_dll_rx_fifo`` expands the admitted
+TLPs into the segment stream. Each also runs in its own testbench
+(``dll_front_*``).
 
 The units take ``8 * WIDTH`` DWs per cycle, of which the first ``8 *
 i_lanes`` are used. A packet starts on any DW, right after the previous one,
@@ -224,7 +241,7 @@ logarithm of the DWs per beat.
        taken gives ``o_acknak_seq``, and ``o_acknak_nak`` is set if any Nak was
        taken.
    * - Ack and Nak out of range
-     - Every one is counted on ``o_oor_count``, and the newest is reported on
+     - Every one is counted on ``o_oor_count``, and the first is reported on
        ``o_oor_seq`` and ``o_oor_nak``.
    * - InitFC1, InitFC2, UpdateFC
      - The newest of each kind and class, VC0 only, on ``o_fc_valid`` and
@@ -343,8 +360,8 @@ The FIFO is not bypassed when empty: the first segment of a TLP leaves 11
 cycles after its first DW entered the filter, at the least.
 
 Not built yet: the bypass, the drop of the FIFO tail behind a TLP whose LCRC
-fails behind the FIFO (``i_rewind`` of the filter), the error counter behind
-``o_overflow``, and the credit guard below.
+fails behind the FIFO, the error counter behind ``o_overflow``, and the
+credit guard below.
 
 Timing of the front end
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -732,9 +749,18 @@ Signals between the three modules
      - Signals
      - Use
    * - ``kus_dll_rx``
-     - ``kus_dll_tx``, ``kus_dlcm``
-     - ``o_dllp_valid``, ``o_dllp``
-     - Received DLLPs with a good CRC, in segment order.
+     - ``kus_dll_tx``
+     - ``o_rcvd_acknak_*``, ``o_rcvd_oor_*``
+     - Combined Ack or Nak of a beat and the ones out of range.
+   * - ``kus_dll_tx``
+     - ``kus_dll_rx``
+     - ``o_nts``
+     - NEXT_TRANSMIT_SEQ for the range check of received Acks and Naks.
+   * - ``kus_dll_rx``
+     - ``kus_dlcm``
+     - ``o_rcvd_fc*``, ``o_rcvd_feature*``, ``o_rcvd_pm_valid``
+     - Newest FC DLLP of each kind and class, newest Data_Link_Feature, PM
+       DLLP flags of a beat.
    * - ``kus_dll_rx``
      - ``kus_dll_tx``
      - ``o_acknak_req``, ``o_acknak_nak``, ``o_acknak_seq``, ``i_acknak_sent``

@@ -19,7 +19,8 @@ It also sends MSIs for slot events, error messages, Set_Slot_Power_Limit and
 PME_TO_Ack.
 
 The whole switch runs on one 600 MHz clock. Each port ends at a PHY that the
-testbench models, through the 128-byte segment stream described below.
+testbench models, through the receive stream packed by DW and the 128-byte
+segment stream on transmit, both described below.
 Everything in this document is seen at the ports, at the APB register port
 and in the configuration space, and it is written so that a transaction-level
 reference model can be built from it alone.
@@ -796,13 +797,10 @@ Performance
 
 These are the limits of this design:
 
-* The receive interface starts every packet in a new 32-byte segment and
-  takes at most four segments per cycle per stack, so sustained TLP arrival
-  is limited to four segments per cycle per stack. Short TLPs at line rate
-  need more (a 16-byte write takes two segments, and back-to-back writes at
-  105 bytes per cycle need 5.8 segments per cycle). The PHY has no ready, so
-  a link partner sending such a stream overruns the interface. This is a
-  known limit of this release.
+* The receive FIFO of a slot sends every TLP on from a new 32-byte segment,
+  up to four segments per cycle per stack, so short TLPs at line rate build
+  a backlog in it (a 36-byte frame takes two segments). The backlog is
+  bounded by the advertised header credits, as ``doc/dll.rst`` derives.
 * Routing makes one decision per cycle per stack, which matches an x16 link
   only for TLPs of 105 link bytes or more (a 64-byte write reaches 84% of
   line rate).

@@ -37,8 +37,9 @@ index port-1.
      - Global reset, synchronous, active low.
    * - ``i_phy_rx_beat``
      - in
-     - ``beat_t [2:0]``
-     - Receive stream of each stack, one beat per cycle, no ready.
+     - ``rx_beat_t [2:0]``
+     - Receive stream of each stack, 32 DWs packed by DW, one beat per cycle,
+       no ready.
    * - ``o_phy_tx_beat``
      - out
      - ``beat_t [2:0]``
@@ -148,8 +149,8 @@ index port-1.
 Segment stream
 --------------
 
-The PHY interface and every packet path inside the switch carry the same
-stream. A beat has four 32-byte segments (``seg_t``). Each segment has
+The transmit PHY interface and every packet path inside the switch carry the
+same stream. A beat has four 32-byte segments (``seg_t``). Each segment has
 ``valid``, ``sop`` (first segment of a packet), ``dllp`` (with ``sop``: the
 packet is a DLLP), ``eop`` (last segment), ``last_dw`` (with ``eop``: index of
 the last valid DW, 0 to 7) and ``nullify`` (with ``eop``: see below). Byte 0 of
@@ -164,8 +165,7 @@ These rules hold on every stream:
   segment, so up to four packets can start in one beat.
 * Once a packet has started, every beat that the receiver accepts carries its
   next segments until its end. On a stream with a ready there is never an idle
-  beat inside a packet while ready is asserted. On the receive stream from the
-  PHY there is no ready and the data link layer takes every beat.
+  beat inside a packet while ready is asserted.
 * A DLLP takes one segment: bytes 0 to 3 hold its content and bytes 4 and 5
   its CRC, with ``sop``, ``dllp`` and ``eop`` set and ``last_dw`` 1.
 
@@ -202,6 +202,40 @@ Slots of a stack use fixed segment positions:
 
 Stack 0 always runs as x16. ``i_phy_tx_ready[s][k]`` is the ready of slot *k*
 of stack *s* and covers that slot's segments only.
+
+Receive stream
+--------------
+
+The receive stream from the PHY is packed by DW, as the PHY finds the packets
+on the link. A beat (``rx_beat_t``) has 32 DWs (``rx_dw_t``), and DWs 8*n* to
+8*n*+7 belong to segment *n* of the slot table above, so a slot takes 32 DWs
+per cycle at x16, 16 at x8 and 8 at x4. The stream has no ready, and the data
+link layer takes every beat.
+
+.. list-table:: Fields of a receive DW (``rx_dw_t``)
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - The DW holds packet data. Idle DWs between packets have it low.
+   * - ``tlp``
+     - First DW of a TLP frame, the framing DW.
+   * - ``dllp``
+     - First DW of a DLLP, holding DLLP bytes 0 to 3. Bits 15:0 of the next
+       DW hold the DLLP CRC, low byte first, and that DW has ``eop`` set.
+   * - ``eop``
+     - Last DW of a frame. For a TLP it is the LCRC DW.
+   * - ``nullify``
+     - Valid with ``eop`` of a TLP. The frame ended with the EDB token.
+   * - ``data``
+     - The DW, byte 0 in bits 7:0.
+
+A packet can start on any DW of the slot's range, right after the end of the
+previous one or after idle DWs, and once started its DWs follow without an
+idle DW until its end, across beats. A x16 beat therefore carries up to seven
+TLP starts (five-DW frames) or sixteen DLLPs. A DLLP whose first DW is the
+last DW of a beat takes its CRC from DW 0 of the next beat.
 
 TLP frames
 ----------
@@ -253,7 +287,7 @@ outputs of slots 1 to 3 to zero.
    input  logic                    i_rst_n,
    output logic                    o_stack_rst_n,      // reset of the stack's ing, route and voq
    // PHY
-   input  beat_t                   i_phy_rx_beat,
+   input  rx_beat_t                i_phy_rx_beat,      // DW k of slot s is DW 8s + k
    output beat_t                   o_phy_tx_beat,
    input  logic [3:0]              i_phy_tx_ready,
    input  logic [3:0]              i_pl_linkup,
@@ -314,25 +348,40 @@ the crossbar owns 64 segments of slot 0 and 34 of each other slot.
 kus_dll_rx
 ~~~~~~~~~~
 
-Parameter: ``WIDTH`` (segments: 4, 2 or 1).
+Parameters: ``WIDTH`` (segments: 4, 2 or 1), ``FIFO_WORDS`` (receive FIFO
+rows per bank, 64). ``DWS`` is ``8 * WIDTH``, ``CNT_W`` is ``$clog2(DWS / 2 +
+1)`` and ``LEVEL_W`` is ``$clog2(FIFO_WORDS * DWS + 1)``.
 
 .. code-block:: systemverilog
 
    input  logic                    i_clk,
    input  logic                    i_rst_n,
    input  logic [2:0]              i_lanes,            // active segments: 1, 2 or 4
-   input  seg_t [WIDTH-1:0]        i_phy_rx,
+   input  rx_dw_t [DWS-1:0]        i_phy_rx,           // packed by DW
    input  logic                    i_pl_linkup,
    input  logic                    i_tlp_enable,       // from kus_dlcm: TLPs may be received
    input  logic                    i_purge,            // from kus_dlcm: DL_Down purge
    input  logic [15:0]             i_acknak_limit,
+   input  seq_t                    i_nts,              // NEXT_TRANSMIT_SEQ from kus_dll_tx
    output seg_t [WIDTH-1:0]        o_tlp,              // TLP frames toward the ingress buffer
-   output logic [WIDTH-1:0]        o_dllp_valid,       // DLLPs with a good CRC, in arrival order
-   output dllp_t [WIDTH-1:0]       o_dllp,
+   // DLLPs of one beat, combined
+   output logic                    o_rcvd_acknak_valid,
+   output logic                    o_rcvd_acknak_nak,
+   output seq_t                    o_rcvd_acknak_seq,  // new ACKD_SEQ
+   output logic [CNT_W-1:0]        o_rcvd_oor_count,   // Acks and Naks out of range
+   output logic                    o_rcvd_oor_nak,     // the first of them
+   output seq_t                    o_rcvd_oor_seq,
+   output logic [FC_KINDS-1:0][NUM_CLS-1:0] o_rcvd_fc_valid,
+   output dllp_t [FC_KINDS-1:0][NUM_CLS-1:0] o_rcvd_fc, // newest of each kind and class
+   output logic                    o_rcvd_feature_valid,
+   output dllp_t                   o_rcvd_feature,
+   output logic [PM_KINDS-1:0]     o_rcvd_pm_valid,
+   // Ack and Nak requests toward kus_dll_tx
    output logic                    o_acknak_req,       // held until o_acknak_sent
    output logic                    o_acknak_nak,
    output seq_t                    o_acknak_seq,       // may advance while held
    input  logic                    i_acknak_sent,
+   output logic [LEVEL_W-1:0]      o_fifo_level,       // DWs held in the receive FIFO
    output logic                    o_ev_bad_tlp,
    output logic                    o_ev_bad_dllp
 
@@ -340,7 +389,7 @@ kus_dll_tx
 ~~~~~~~~~~
 
 Parameters: ``WIDTH``, ``RB_BANK_WORDS``. ``RB_ADDR_W`` is
-``$clog2(RB_BANK_WORDS)``. Replay lane *j* of the slot is wired by
+``$clog2(RB_BANK_WORDS)`` and ``OOR_W`` is ``$clog2(4 * WIDTH + 1)``. Replay lane *j* of the slot is wired by
 ``kus_stack`` to the bank of the slot's segment *j* in the mode in force.
 Read data arrive one cycle after a read.
 
@@ -362,8 +411,13 @@ Read data arrive one cycle after a read.
    input  logic                          i_acknak_nak,
    input  seq_t                          i_acknak_seq,
    output logic                          o_acknak_sent,
-   input  logic [WIDTH-1:0]              i_dllp_valid, // received DLLPs from kus_dll_rx
-   input  dllp_t [WIDTH-1:0]             i_dllp,
+   input  logic                          i_rcvd_acknak_valid, // combined by kus_dll_rx
+   input  logic                          i_rcvd_acknak_nak,
+   input  seq_t                          i_rcvd_acknak_seq,
+   input  logic [OOR_W-1:0]              i_rcvd_oor_count,
+   input  logic                          i_rcvd_oor_nak,
+   input  seq_t                          i_rcvd_oor_seq,
+   output seq_t                          o_nts,        // NEXT_TRANSMIT_SEQ
    input  logic                          i_fc_req,     // FC DLLP from kus_dlcm, held until sent
    input  logic                          i_fc_urgent,
    input  dllp_t                         i_fc_dllp,
@@ -395,7 +449,7 @@ space are returned.
 kus_dlcm
 ~~~~~~~~
 
-Parameters: ``WIDTH``, ``KUS_EN_ASPM_L1``, ``UPSTREAM`` (1 for port 0).
+Parameters: ``KUS_EN_ASPM_L1``, ``UPSTREAM`` (1 for port 0).
 
 .. code-block:: systemverilog
 
@@ -403,8 +457,11 @@ Parameters: ``WIDTH``, ``KUS_EN_ASPM_L1``, ``UPSTREAM`` (1 for port 0).
    input  logic                    i_rst_n,
    input  logic                    i_pl_linkup,
    input  logic                    i_pl_l1,
-   input  logic [WIDTH-1:0]        i_dllp_valid,
-   input  dllp_t [WIDTH-1:0]       i_dllp,
+   input  logic [FC_KINDS-1:0][NUM_CLS-1:0] i_rcvd_fc_valid, // combined by kus_dll_rx
+   input  dllp_t [FC_KINDS-1:0][NUM_CLS-1:0] i_rcvd_fc,
+   input  logic                    i_rcvd_feature_valid,
+   input  dllp_t                   i_rcvd_feature,
+   input  logic [PM_KINDS-1:0]     i_rcvd_pm_valid,
    input  csr_dl_t                 i_csr_dl,
    input  link_ctl_t               i_link_ctl,
    output dl_state_e               o_dl_state,

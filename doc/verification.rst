@@ -33,7 +33,9 @@ Every port has the same stack of models:
        reset. It paces both directions at the negotiated line rate (Gen5 x16
        is 105 bytes per cycle): the transmit ready of the slot is high only
        while the byte budget is positive, and received packets start only
-       then. It runs Recovery on ``o_pl_retrain`` or on request, keeping
+       then. Received packets are packed by DW, as a real PHY finds them on
+       the link, with one to three idle DWs before one packet in five (none in
+       the storm tests). It runs Recovery on ``o_pl_retrain`` or on request, keeping
        PL_LinkUp and reporting a new speed or width, or dropping and raising
        PL_LinkUp. It enters L1 on ``o_pl_l1_enter`` and leaves it on
        ``o_pl_l1_exit`` or when its partner has traffic. It checks the

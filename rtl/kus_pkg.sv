@@ -65,6 +65,8 @@ package kus_pkg;
     logic [31:0] data;
   } rx_dw_t;
 
+  typedef rx_dw_t [RX_BEAT_DWS-1:0] rx_beat_t;
+
   // DW of the receive FIFO, marked where a segment starts
   typedef struct packed {
     logic valid;

@@ -624,6 +624,25 @@ package kus_dl_ref_pkg;
     end
   endfunction
 
+  // DWs of a packet on the receive stream
+  function automatic void pkt_to_dws(kus_dl_pkt pkt, ref rx_dw_t dws[$]);
+    rx_dw_t dw;
+    int     count;
+    count = pkt.is_dllp ? 2 : pkt.data.size() / 4;
+    for (int d = 0; d < count; d++) begin
+      dw = '0;
+      dw.valid = 1'b1;
+      dw.tlp = !pkt.is_dllp && d == 0;
+      dw.dllp = pkt.is_dllp && d == 0;
+      dw.eop = d == count - 1;
+      dw.nullify = !pkt.is_dllp && d == count - 1 && pkt.nullify;
+      for (int k = 0; k < 4; k++) begin
+        if (4 * d + k < pkt.data.size()) dw.data[8*k+:8] = pkt.data[4*d+k];
+      end
+      dws.push_back(dw);
+    end
+  endfunction
+
   // Collect segments into packets and report stream rule violations
   class kus_seg_assembler;
     string name;

@@ -25,7 +25,7 @@ module tb_kus_dll
   logic [2:0] lanes;
 
   // Slot signals, side 1 used only back to back
-  seg_t [WIDTH-1:0] phy_rx[SIDES];
+  rx_dw_t [WIDTH*SEG_DWS-1:0] phy_rx[SIDES];
   seg_t [WIDTH-1:0] phy_tx[SIDES];
   logic tx_ready[SIDES];
   logic retrain[SIDES];
@@ -189,7 +189,8 @@ module tb_kus_dll
   // Channel per direction: direction s carries packets sent by side s
   kus_dl_pkt flight[SIDES][$];
   longint flight_time[SIDES][$];
-  seg_t rx_pending[SIDES][$];  // segments of the packet being played into a slot
+  rx_dw_t rx_pending[SIDES][$];  // DWs of the packet being played into a slot
+  int rx_idle_pct = 25;  // share of packets preceded by idle DWs
   longint budget[SIDES];  // line budget in quarter bytes
   int ch_corrupt_pct[SIDES];
   int ch_drop_tlp_pct[SIDES];
@@ -400,28 +401,32 @@ module tb_kus_dll
     end
   endfunction
 
-  // Fill side d's receive beat from direction s
+  // Fill side d's receive beat from direction s. Packets start at any DW, some after a few idle
+  // DWs, and run on without a gap once started.
   function automatic void drive_rx(int d);
-    int               s = 1 - d;
-    seg_t [WIDTH-1:0] beat;
-    int               count;
-    int               starts;
+    int                         s = 1 - d;
+    rx_dw_t [WIDTH*SEG_DWS-1:0] beat;
+    int                         count;
+    int                         starts;
     beat = '0;
     count = 0;
     starts = 0;
-    while (count < int'(lanes)) begin
+    while (count < SEG_DWS * int'(lanes)) begin
       if (rx_pending[d].size() == 0) begin
         if (!linkup || retrain_left > 0) break;
         if (flight[s].size() == 0 || flight_time[s][0] > cycle) break;
         arrive(s, flight[s][0]);
-        pkt_to_segs(flight[s].pop_front(), rx_pending[d]);
+        if ($urandom_range(99) < rx_idle_pct) begin
+          repeat ($urandom_range(3, 1)) rx_pending[d].push_back('0);
+        end
+        pkt_to_dws(flight[s].pop_front(), rx_pending[d]);
         void'(flight_time[s].pop_front());
       end
-      if (rx_pending[d][0].sop && !rx_pending[d][0].dllp) starts++;
+      if (rx_pending[d][0].tlp) starts++;
       beat[count] = rx_pending[d].pop_front();
       count++;
     end
-    if (starts == 4) four_start_beats++;
+    if (starts >= 4) four_start_beats++;
     phy_rx[d] <= beat;
   endfunction
 
@@ -485,7 +490,7 @@ module tb_kus_dll
       // Release reset with the link up and a DLLP arriving in the first cycle after it
       if (release_request) begin
         kus_dl_pkt  pkt;
-        seg_t       segs[$];
+        rx_dw_t     dws[$];
         release_request = 0;
         rst_n <= 1'b1;
         linkup <= 1'b1;
@@ -494,8 +499,9 @@ module tb_kus_dll
         streams[0].expire();
         streams[1].expire();
         pkt = kus_dl_pkt::from_dllp(kus_dllp::make_feature(0, 23'h1));
-        pkt_to_segs(pkt, segs);
-        phy_rx[0][0] <= segs[0];
+        pkt_to_dws(pkt, dws);
+        phy_rx[0][0] <= dws[0];
+        phy_rx[0][1] <= dws[1];
         first_beat_dllp = 1;
       end
       if (!B2B) begin
@@ -621,8 +627,8 @@ module tb_kus_dll
                src_tlp[0][2 % WIDTH].sop, src_tlp[0][3 % WIDTH].sop, src_tlp[0][0].eop,
                src_tlp[0][1 % WIDTH].eop, src_tlp[0][2 % WIDTH].eop, src_tlp[0][3 % WIDTH].eop,
                tx_ready[0], phy_tx[0][0].sop, phy_tx[0][1 % WIDTH].sop, phy_tx[0][2 % WIDTH].sop,
-               phy_tx[0][3 % WIDTH].sop, phy_rx[0][0].sop, phy_rx[0][1 % WIDTH].sop,
-               phy_rx[0][2 % WIDTH].sop, phy_rx[0][3 % WIDTH].sop, dl_up[0]);
+               phy_tx[0][3 % WIDTH].sop, phy_rx[0][0].tlp, phy_rx[0][8 % (8 * WIDTH)].tlp,
+               phy_rx[0][16 % (8 * WIDTH)].tlp, phy_rx[0][24 % (8 * WIDTH)].tlp, dl_up[0]);
     end
   end
 

@@ -24,8 +24,9 @@ module tb_kus_dll_prio
   logic acknak_nak;
   seq_t acknak_seq;
   logic acknak_sent;
-  logic [WIDTH-1:0] dllp_valid;
-  dllp_t [WIDTH-1:0] dllp;
+  logic rcvd_valid;
+  seq_t rcvd_seq;
+  seq_t nts;
   logic fc_req;
   logic fc_urgent;
   dllp_t fc_dllp;
@@ -66,8 +67,13 @@ module tb_kus_dll_prio
       .i_acknak_nak        (acknak_nak),
       .i_acknak_seq        (acknak_seq),
       .o_acknak_sent       (acknak_sent),
-      .i_dllp_valid        (dllp_valid),
-      .i_dllp              (dllp),
+      .i_rcvd_acknak_valid (rcvd_valid),
+      .i_rcvd_acknak_nak   (1'b1),
+      .i_rcvd_acknak_seq   (rcvd_seq),
+      .i_rcvd_oor_count    ('0),
+      .i_rcvd_oor_nak      (1'b0),
+      .i_rcvd_oor_seq      ('0),
+      .o_nts               (nts),
       .i_fc_req            (fc_req),
       .i_fc_urgent         (fc_urgent),
       .i_fc_dllp           (fc_dllp),
@@ -237,11 +243,12 @@ module tb_kus_dll_prio
     pm_done = 0;
     replayed = (replay_from >= 0) ? int'(seq_t'(monitor.newest - replay_from + 1)) : 0;
     if (replay_from >= 0) begin
-      dllp[0] <= kus_dllp::make_acknak(1, seq_t'(replay_from - 1)).encode();
-      dllp_valid <= 1;
+      // Hand the transmitter a Nak as the receiver combines it
+      rcvd_seq <= seq_t'(replay_from - 1);
+      rcvd_valid <= 1;
       monitor.acknak(seq_t'(replay_from - 1));
       @(posedge clk);
-      dllp_valid <= 0;
+      rcvd_valid <= 0;
     end
     start_requests = 1;
     acknak_nak <= nak;
@@ -289,8 +296,8 @@ module tb_kus_dll_prio
     fc_urgent = 1'b0;
     fc_dllp = '0;
     pm_dllp = '0;
-    dllp_valid = '0;
-    dllp = '0;
+    rcvd_valid = 1'b0;
+    rcvd_seq = '0;
     wait_cycles(5);
     rst_n <= 1'b1;
     wait_cycles(2);

@@ -502,9 +502,11 @@ module tb_kus_dll_rx_front
           exp_valid = 1;
           if (word[31:24] == DLLP_NAK) exp_nak = 1;
         end else begin
+          if (exp_oor == 0) begin
+            exp_oor_nak = word[31:24] == DLLP_NAK;
+            exp_oor_seq = seq;
+          end
           exp_oor++;
-          exp_oor_nak = word[31:24] == DLLP_NAK;
-          exp_oor_seq = seq;
         end
       end else if (word[31:30] != 2'b00 && word[27:24] == 4'd0 && word[29:28] != 2'b11) begin
         int kind;

@@ -33,7 +33,7 @@ module tb_kus_dll_slot
     input  logic       [      2:0] i_lanes,
     input  csr_dl_t                i_csr_dl,
     // PHY
-    input  seg_t       [WIDTH-1:0] i_phy_rx,
+    input  rx_dw_t     [WIDTH*SEG_DWS-1:0] i_phy_rx,
     output seg_t       [WIDTH-1:0] o_phy_tx,
     input  logic                   i_phy_tx_ready,
     input  logic                   i_pl_linkup,
@@ -75,8 +75,20 @@ module tb_kus_dll_slot
 
   logic                                tlp_enable;
   logic                                purge;
-  logic        [WIDTH-1:0]             dllp_valid;
-  dllp_t       [WIDTH-1:0]             dllp;
+  localparam int OOR_W = $clog2(WIDTH * SEG_DWS / 2 + 1);
+
+  logic                                acknak_valid;
+  logic                                acknak_rcvd_nak;
+  seq_t                                acknak_rcvd_seq;
+  logic        [OOR_W-1:0]             oor_count;
+  logic                                oor_nak;
+  seq_t                                oor_seq;
+  logic        [FC_KINDS-1:0][NUM_CLS-1:0] fc_valid;
+  dllp_t       [FC_KINDS-1:0][NUM_CLS-1:0] fc;
+  logic                                feature_valid;
+  dllp_t                               feature;
+  logic        [PM_KINDS-1:0]          pm_valid;
+  seq_t                                nts;
   logic                                acknak_req;
   logic                                acknak_nak;
   seq_t                                acknak_seq;
@@ -108,13 +120,24 @@ module tb_kus_dll_slot
       .i_tlp_enable  (tlp_enable),
       .i_purge       (purge),
       .i_acknak_limit(i_csr_dl.acknak_timer),
+      .i_nts         (nts),
       .o_tlp         (o_tlp),
-      .o_dllp_valid  (dllp_valid),
-      .o_dllp        (dllp),
+      .o_rcvd_acknak_valid (acknak_valid),
+      .o_rcvd_acknak_nak   (acknak_rcvd_nak),
+      .o_rcvd_acknak_seq   (acknak_rcvd_seq),
+      .o_rcvd_oor_count    (oor_count),
+      .o_rcvd_oor_nak      (oor_nak),
+      .o_rcvd_oor_seq      (oor_seq),
+      .o_rcvd_fc_valid     (fc_valid),
+      .o_rcvd_fc           (fc),
+      .o_rcvd_feature_valid(feature_valid),
+      .o_rcvd_feature      (feature),
+      .o_rcvd_pm_valid     (pm_valid),
       .o_acknak_req  (acknak_req),
       .o_acknak_nak  (acknak_nak),
       .o_acknak_seq  (acknak_seq),
       .i_acknak_sent (acknak_sent),
+      .o_fifo_level  (),
       .o_ev_bad_tlp  (o_ev_bad_tlp),
       .o_ev_bad_dllp (o_ev_bad_dllp)
   );
@@ -139,8 +162,13 @@ module tb_kus_dll_slot
       .i_acknak_nak        (acknak_nak),
       .i_acknak_seq        (acknak_seq),
       .o_acknak_sent       (acknak_sent),
-      .i_dllp_valid        (dllp_valid),
-      .i_dllp              (dllp),
+      .i_rcvd_acknak_valid (acknak_valid),
+      .i_rcvd_acknak_nak   (acknak_rcvd_nak),
+      .i_rcvd_acknak_seq   (acknak_rcvd_seq),
+      .i_rcvd_oor_count    (oor_count),
+      .i_rcvd_oor_nak      (oor_nak),
+      .i_rcvd_oor_seq      (oor_seq),
+      .o_nts               (nts),
       .i_fc_req            (fc_req),
       .i_fc_urgent         (fc_urgent),
       .i_fc_dllp           (fc_dllp),
@@ -167,7 +195,6 @@ module tb_kus_dll_slot
   );
 
   kus_dlcm #(
-      .WIDTH         (WIDTH),
       .KUS_EN_ASPM_L1(1),
       .UPSTREAM      (0)
   ) u_dlcm (
@@ -175,8 +202,11 @@ module tb_kus_dll_slot
       .i_rst_n         (i_rst_n),
       .i_pl_linkup     (i_pl_linkup),
       .i_pl_l1         (1'b0),
-      .i_dllp_valid    (dllp_valid),
-      .i_dllp          (dllp),
+      .i_rcvd_fc_valid     (fc_valid),
+      .i_rcvd_fc           (fc),
+      .i_rcvd_feature_valid(feature_valid),
+      .i_rcvd_feature      (feature),
+      .i_rcvd_pm_valid     (pm_valid),
       .i_csr_dl        (i_csr_dl),
       .i_link_ctl      ('0),
       .o_dl_state      (o_dl_state),

@@ -12,8 +12,10 @@ interface kus_tb_link_if (
   logic          phy_rst_n;
   logic          chip_rst_n;
 
-  // receive stream toward the switch, segments 0 to slot_segs-1 of the slot
-  seg_t    [3:0] rx;
+  // receive stream toward the switch, DWs 0 to 8 * slot_segs - 1 of the slot
+  rx_dw_t  [RX_BEAT_DWS-1:0] rx;
+  // DWs held in the slot's receive FIFO, probed for the storm tests
+  int            rx_fifo_level;
   // transmit stream from the switch
   seg_t    [3:0] tx;
   logic          tx_ready;

@@ -89,6 +89,8 @@ package kus_tb_phy_pkg;
     longint force_done;
     bit corrupt_rx_in_flight;  // a retrain hits the packet toward the switch
     bit corrupt_tx_in_flight;  // a retrain hits the packet from the switch
+    int idle_pct;  // share of packet starts preceded by idle DWs
+    int idle_max;  // most idle DWs put before a packet
 
     // State
     phy_state_e state;
@@ -97,7 +99,7 @@ package kus_tb_phy_pkg;
     int speed;
     longint rx_budget;
     longint tx_budget;
-    seg_t rx_segs[$];
+    rx_dw_t rx_dws[$];
     bit rx_corrupt;
     bit tx_corrupt;
     bit retrain_armed;
@@ -115,6 +117,7 @@ package kus_tb_phy_pkg;
     longint segs_tlp;
     longint tx_bytes;
     longint rx_bytes;
+    int rx_fifo_peak;  // most DWs seen in the slot's receive FIFO
 
     function new(int port, virtual kus_tb_link_if vif);
       this.port = port;
@@ -139,6 +142,8 @@ package kus_tb_phy_pkg;
       force_done = -1;
       corrupt_rx_in_flight = 0;
       corrupt_tx_in_flight = 0;
+      idle_pct = 20;
+      idle_max = 3;
       state = PHY_DOWN;
       timer = 0;
       lanes = 16;
@@ -163,6 +168,7 @@ package kus_tb_phy_pkg;
       segs_tlp = 0;
       tx_bytes = 0;
       rx_bytes = 0;
+      rx_fifo_peak = 0;
     endfunction
 
     function void drive_idle();
@@ -201,7 +207,7 @@ package kus_tb_phy_pkg;
         kus_tb_log::info($sformatf("port %0d: PHY link down", port));
       end
       state = PHY_DOWN;
-      rx_segs.delete();
+      rx_dws.delete();
       rx_corrupt = 0;
       tx_corrupt = 0;
       assembler.flush();
@@ -221,11 +227,11 @@ package kus_tb_phy_pkg;
       retrains++;
       state = PHY_RECOVERY;
       timer = recovery_cycles;
-      if (rx_segs.size() > 0 && corrupt_rx_in_flight) rx_corrupt = 1;
+      if (rx_dws.size() > 0 && corrupt_rx_in_flight) rx_corrupt = 1;
       if (assembler.in_packet && corrupt_tx_in_flight) tx_corrupt = 1;
       if (retrain_drop) begin
         vif.linkup = 1'b0;
-        rx_segs.delete();
+        rx_dws.delete();
         assembler.flush();
       end
     endfunction
@@ -263,7 +269,7 @@ package kus_tb_phy_pkg;
       end
       vif.hot_reset_rcvd = 1'b0;
       if (vif.retrain === 1'b0) retrain_armed = 1;
-      busy = (rx_segs.size() > 0) || assembler.in_packet;
+      busy = (rx_dws.size() > 0) || assembler.in_packet;
       case (state)
         PHY_DOWN: begin
           state = PHY_TRAIN;
@@ -296,7 +302,7 @@ package kus_tb_phy_pkg;
         end
         PHY_RECOVERY: begin
           // A packet toward the switch is finished before the link goes quiet
-          if (rx_segs.size() == 0) begin
+          if (rx_dws.size() == 0) begin
             if (timer > 0) timer--;
             else begin
               if (retrain_drop) link_ups++;
@@ -330,53 +336,58 @@ package kus_tb_phy_pkg;
       user.link_state(vif.linkup, state != PHY_L0 && !(state == PHY_L1 && timer > 0));
     endfunction
 
-    // Drive the receive segments and the transmit ready for the coming rising edge
+    // Drive the receive DWs and the transmit ready for the coming rising edge. Packets follow one
+    // another on any DW, with a few idle DWs before some of them, as the PHY finds them on the
+    // link.
     function void drive(longint cycle);
-      seg_t      beat   [4];
+      rx_dw_t    beat   [RX_BEAT_DWS];
       int        width;
       int        used;
       kus_dl_pkt pkt;
       longint    cap;
-      for (int j = 0; j < 4; j++) beat[j] = '0;
-      width = int'(vif.slot_segs);
+      for (int d = 0; d < RX_BEAT_DWS; d++) beat[d] = '0;
+      width = SEG_DWS * int'(vif.slot_segs);
       used = 0;
       cap = 2 * 128000;
 
       // Receive direction
-      if (state == PHY_L0 || (state == PHY_RECOVERY && rx_segs.size() > 0) ||
-          (state == PHY_L1 && timer > 0 && rx_segs.size() > 0)) begin
+      if (state == PHY_L0 || (state == PHY_RECOVERY && rx_dws.size() > 0) ||
+          (state == PHY_L1 && timer > 0 && rx_dws.size() > 0)) begin
         if (state == PHY_L0) begin
           rx_budget += rate_milli();
           if (rx_budget > cap) rx_budget = cap;
         end
-        if (force_pkt != null && cycle == force_cycle && rx_segs.size() == 0) begin
-          pkt_to_segs(force_pkt, rx_segs);
+        if (force_pkt != null && cycle == force_cycle && rx_dws.size() == 0) begin
+          pkt_to_dws(force_pkt, rx_dws);
           if (force_pkt.corrupt && !force_pkt.is_dllp) rx_corrupt = 1;
           force_pkt = null;
           force_done = cycle;
         end
         while (used < width) begin
-          if (rx_segs.size() == 0) begin
+          if (rx_dws.size() == 0) begin
             if (state != PHY_L0 || rx_budget <= 0) break;
             pkt = user.tx_pull();
             if (pkt == null) break;
             if (pkt.drop) continue;
-            pkt_to_segs(pkt, rx_segs);
+            if ($urandom_range(99) < idle_pct) begin
+              repeat ($urandom_range(idle_max, 1)) rx_dws.push_back('0);
+            end
+            pkt_to_dws(pkt, rx_dws);
             // Damage the LCRC of a TLP whose sender asked for it
             if (pkt.corrupt && !pkt.is_dllp) rx_corrupt = 1;
             rx_budget -= 1000 * (pkt.is_dllp ? 8 : pkt.data.size());
             rx_bytes += pkt.is_dllp ? 8 : pkt.data.size();
             user.tx_started(pkt, cycle);
           end
-          beat[used] = rx_segs.pop_front();
-          if (beat[used].eop && rx_corrupt) begin
-            beat[used].data[8*(4*int'(beat[used].last_dw))+:8] ^= 8'h81;
+          beat[used] = rx_dws.pop_front();
+          if (beat[used].valid && beat[used].eop && rx_corrupt) begin
+            beat[used].data[7:0] ^= 8'h81;
             rx_corrupt = 0;
           end
           used++;
         end
       end
-      for (int j = 0; j < 4; j++) vif.rx[j] = beat[j];
+      for (int d = 0; d < RX_BEAT_DWS; d++) vif.rx[d] = beat[d];
 
       // Transmit direction
       if (state == PHY_L0) begin
@@ -395,6 +406,7 @@ package kus_tb_phy_pkg;
       bit        gap;
       seg_t      seg;
       kus_dl_pkt pkt;
+      if (vif.rx_fifo_level > rx_fifo_peak) rx_fifo_peak = vif.rx_fifo_level;
       if (vif.chip_rst_n !== 1'b1 && !(vif.tx_ready === 1'b1 && vif.tx[0].valid === 1'b1)) begin
         end_cut_packet();
       end

@@ -537,7 +537,7 @@ task automatic test_reset_stack_mid();
   logic [15:0] ctrl;
   kus_tlp junk;
   kus_dl_pkt junk_pkt;
-  seg_t junk_segs[$];
+  rx_dw_t junk_dws[$];
   kus_tb_request first_read;
   if (!$value$plusargs("stack=%d", stack)) stack = 2;
   other = 3 - stack;
@@ -608,9 +608,9 @@ task automatic test_reset_stack_mid();
         end
       end
     end
-    if (junk_segs.size() == 0) pkt_to_segs(junk_pkt, junk_segs);
-    for (int j = 0; j < 4; j++) begin
-      phy[first_port].vif.rx[j] = (junk_segs.size() > 0) ? junk_segs.pop_front() : '0;
+    if (junk_dws.size() == 0) pkt_to_dws(junk_pkt, junk_dws);
+    for (int d = 0; d < RX_BEAT_DWS; d++) begin
+      phy[first_port].vif.rx[d] = (junk_dws.size() > 0) ? junk_dws.pop_front() : '0;
     end
 
     // Set up an APB read and queue a host read so that both meet the first cycle after the reset

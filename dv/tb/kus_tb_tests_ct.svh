@@ -89,11 +89,11 @@ task automatic test_ct_corner();
         break;
       end
       for (int k = 0; k < offset; k++) begin
-        if (arrived < 0 && phy[src].rx_segs.size() == 0) arrived = cycle;
+        if (arrived < 0 && phy[src].rx_dws.size() == 0) arrived = cycle;
         wait_cycles(1);
       end
-      if (arrived < 0 && phy[src].rx_segs.size() == 0) arrived = cycle;
-      truncated = phy[src].rx_segs.size() > 0;
+      if (arrived < 0 && phy[src].rx_dws.size() == 0) arrived = cycle;
+      truncated = phy[src].rx_dws.size() > 0;
       drop_at = cycle;
       phy[src].card_enable = 0;
       wait_cycles(300);
@@ -130,7 +130,7 @@ task automatic test_ct_corner();
         break;
       end
       wait_cycles(offset);
-      truncated = phy[src].rx_segs.size() > 0;
+      truncated = phy[src].rx_dws.size() > 0;
       phy[0].ready_pct = 100;
       wait_idle(40000);
       if (truncated) cut++;

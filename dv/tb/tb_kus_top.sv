@@ -24,7 +24,7 @@ module tb_kus_top;
   kus_tb_link_if link_if[NUM_PORTS] (.clk(clk));
 
   // DUT pins
-  beat_t     [2:0]      phy_rx_beat;
+  rx_beat_t  [2:0]      phy_rx_beat;
   beat_t     [2:0]      phy_tx_beat;
   logic      [2:0][3:0] phy_tx_ready;
   logic      [8:0]      pl_linkup;
@@ -49,7 +49,7 @@ module tb_kus_top;
   logic      [7:0]      hp_perst_n;
 
   // Flat copies of the link interfaces
-  beat_t                port_rx       [NUM_PORTS];
+  rx_beat_t             port_rx       [NUM_PORTS];
   logic                 port_present  [NUM_PORTS];
 
   kus_top #(
@@ -144,6 +144,8 @@ module tb_kus_top;
     assign pl_l1[p] = link_if[p].l1;
     assign pl_recovered[p] = link_if[p].recovered;
     assign link_if[p].route_up = u_dut.route_port_state[p].dl_up;
+    assign link_if[p].rx_fifo_level =
+        int'(u_dut.g_stack[STACK].u_stack.g_slot[SLOT].g_on.u_slot.rx_fifo_level);
     assign link_if[p].dl_tx_take =
         u_dut.g_stack[STACK].u_stack.g_slot[SLOT].g_on.u_slot.eg_tlp_valid &&
         u_dut.g_stack[STACK].u_stack.g_slot[SLOT].g_on.u_slot.eg_tlp_ready;
@@ -189,17 +191,19 @@ module tb_kus_top;
   // Unused slots of stack 0
   assign phy_tx_ready[0][3:1] = '0;
 
-  // Receive beats from the slots' segment positions
+  // Receive beats from the slots' DW positions
   always_comb begin
     for (int s = 0; s < 3; s++) begin
-      for (int j = 0; j < 4; j++) begin
+      for (int d = 0; d < RX_BEAT_DWS; d++) begin
         int owner;
         int port;
+        int j;
+        j = d / SEG_DWS;
         owner = seg_owner(stack_mode(s), j);
         port = port_of(s, owner);
-        phy_rx_beat[s][j] = '0;
+        phy_rx_beat[s][d] = '0;
         if (port_present[port] && (j - owner) < slot_segs(stack_mode(s), owner)) begin
-          phy_rx_beat[s][j] = port_rx[port][j-owner];
+          phy_rx_beat[s][d] = port_rx[port][d-SEG_DWS*owner];
         end
       end
     end

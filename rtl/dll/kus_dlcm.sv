@@ -4,52 +4,58 @@ module kus_dlcm
   import kus_pkg::*;
   import kus_crc_pkg::*;
 #(
-    parameter int WIDTH = 4,
     parameter bit KUS_EN_ASPM_L1 = 1'b1,
     parameter bit UPSTREAM = 1'b0
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_pl_linkup,
-    input  logic                    i_pl_l1,
-    input  logic        [WIDTH-1:0] i_dllp_valid,
-    input  dllp_t       [WIDTH-1:0] i_dllp,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_pl_linkup,
+    input  logic                                    i_pl_l1,
+    input  logic        [FC_KINDS-1:0][NUM_CLS-1:0] i_rcvd_fc_valid,
+    input  dllp_t       [FC_KINDS-1:0][NUM_CLS-1:0] i_rcvd_fc,
+    input  logic                                    i_rcvd_feature_valid,
+    input  dllp_t                                   i_rcvd_feature,
+    input  logic        [PM_KINDS-1:0]              i_rcvd_pm_valid,
     // The bundle also carries the timers of the receiver and transmitter and the cut-through controls
     /* verilator lint_off UNUSEDSIGNAL */
-    input  csr_dl_t                 i_csr_dl,
+    input  csr_dl_t                                 i_csr_dl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  link_ctl_t               i_link_ctl,
-    output dl_state_e               o_dl_state,
-    output logic                    o_dl_up,
-    output logic                    o_tlp_enable,
-    output logic                    o_purge,
-    input  fc_set_t                 i_fc_alloc,
-    input  fc_set_t                 i_fc_rcvd,
-    input  logic                    i_fc_init_ok,
-    output fc_lim_set_t             o_fc_limit,
-    output logic                    o_fc_limit_valid,
-    output logic                    o_fc_req,
-    output logic                    o_fc_urgent,
-    output dllp_t                   o_fc_dllp,
-    input  logic                    i_fc_sent,
-    output logic                    o_pm_req,
-    output dllp_t                   o_pm_dllp,
-    input  logic                    i_pm_sent,
-    input  logic                    i_tx_pending,
-    input  logic                    i_tx_idle,
-    output logic                    o_pl_l1_enter,
-    output logic                    o_pl_l1_exit,
-    output logic                    o_l1_block,
+    input  link_ctl_t                               i_link_ctl,
+    output dl_state_e                               o_dl_state,
+    output logic                                    o_dl_up,
+    output logic                                    o_tlp_enable,
+    output logic                                    o_purge,
+    input  fc_set_t                                 i_fc_alloc,
+    input  fc_set_t                                 i_fc_rcvd,
+    input  logic                                    i_fc_init_ok,
+    output fc_lim_set_t                             o_fc_limit,
+    output logic                                    o_fc_limit_valid,
+    output logic                                    o_fc_req,
+    output logic                                    o_fc_urgent,
+    output dllp_t                                   o_fc_dllp,
+    input  logic                                    i_fc_sent,
+    output logic                                    o_pm_req,
+    output dllp_t                                   o_pm_dllp,
+    input  logic                                    i_pm_sent,
+    input  logic                                    i_tx_pending,
+    input  logic                                    i_tx_idle,
+    output logic                                    o_pl_l1_enter,
+    output logic                                    o_pl_l1_exit,
+    output logic                                    o_l1_block,
     // PM_Active_State_Nak: refusal to send, and one received by the local port
-    output logic                    o_as_nak_send,
-    input  logic                    i_as_nak_rcvd,
-    output logic                    o_ev_dl_protocol,
-    output logic                    o_ev_dl_down,
+    output logic                                    o_as_nak_send,
+    input  logic                                    i_as_nak_rcvd,
+    output logic                                    o_ev_dl_protocol,
+    output logic                                    o_ev_dl_down,
     // Partner's Data_Link_Feature: bit 1 received in DL_Feature, bit 0 Scaled FC supported
-    output logic        [      1:0] o_remote_feature
+    output logic        [         1:0]              o_remote_feature
 );
 
-  // Decode the DLLPs of one beat
+  // Decode the combined DLLPs of one beat
+  logic [31:0] feature_word;
+
+  assign feature_word = dllp_to_be(i_rcvd_feature);
+
   logic                     rx_feature;
   logic                     rx_feature_ack;
   logic                     rx_feature_scaled;
@@ -84,47 +90,32 @@ module kus_dlcm
       rx_enter_l1        <= 1'b0;
       rx_as_req_l1       <= 1'b0;
       rx_req_ack         <= 1'b0;
-      for (int slot = 0; slot < WIDTH; slot++) begin
-        logic [31:0] word;
-        logic [ 1:0] cls;
-        word = dllp_to_be(i_dllp[slot]);
-        cls  = word[29:28];
-        if (i_dllp_valid[slot] && i_pl_linkup) begin
-          if (word[31:24] == DLLP_FEATURE) begin
-            rx_feature        <= 1'b1;
-            rx_feature_ack    <= word[23];
-            rx_feature_scaled <= word[FEATURE_SCALED_FC_BIT];
+      if (i_pl_linkup) begin
+        if (i_rcvd_feature_valid) begin
+          rx_feature        <= 1'b1;
+          rx_feature_ack    <= feature_word[23];
+          rx_feature_scaled <= feature_word[FEATURE_SCALED_FC_BIT];
+        end
+        for (int cls = 0; cls < NUM_CLS; cls++) begin
+          if (i_rcvd_fc_valid[FC_KIND_INIT1][cls]) begin
+            rx_init1 <= 1'b1;
+            rx_init_valid[cls] <= 1'b1;
+            rx_fc_word[cls] <= dllp_to_be(i_rcvd_fc[FC_KIND_INIT1][cls]);
           end
-          if (word[27:24] == 4'd0 && cls != 2'b11) begin
-            if (word[31:28] == DLLP_INITFC1_P || word[31:28] == DLLP_INITFC1_NP ||
-                word[31:28] == DLLP_INITFC1_CPL) begin
-              rx_init1 <= 1'b1;
-              rx_init_valid[cls] <= 1'b1;
-              rx_fc_word[cls] <= word;
-            end
-            if (word[31:28] == DLLP_INITFC2_P || word[31:28] == DLLP_INITFC2_NP ||
-                word[31:28] == DLLP_INITFC2_CPL) begin
-              rx_init2_or_update <= 1'b1;
-              rx_init_valid[cls] <= 1'b1;
-              rx_fc_word[cls] <= word;
-            end
-            if (word[31:28] == DLLP_UPDATEFC_P || word[31:28] == DLLP_UPDATEFC_NP ||
-                word[31:28] == DLLP_UPDATEFC_CPL) begin
-              rx_init2_or_update <= 1'b1;
-              rx_update_valid[cls] <= 1'b1;
-              rx_fc_word[cls] <= word;
-            end
+          if (i_rcvd_fc_valid[FC_KIND_INIT2][cls]) begin
+            rx_init2_or_update <= 1'b1;
+            rx_init_valid[cls] <= 1'b1;
+            rx_fc_word[cls] <= dllp_to_be(i_rcvd_fc[FC_KIND_INIT2][cls]);
           end
-          if (word[31:24] == DLLP_PM_ENTER_L1) begin
-            rx_enter_l1 <= 1'b1;
-          end
-          if (word[31:24] == DLLP_PM_AS_REQ_L1) begin
-            rx_as_req_l1 <= 1'b1;
-          end
-          if (word[31:24] == DLLP_PM_REQ_ACK) begin
-            rx_req_ack <= 1'b1;
+          if (i_rcvd_fc_valid[FC_KIND_UPDATE][cls]) begin
+            rx_init2_or_update <= 1'b1;
+            rx_update_valid[cls] <= 1'b1;
+            rx_fc_word[cls] <= dllp_to_be(i_rcvd_fc[FC_KIND_UPDATE][cls]);
           end
         end
+        rx_enter_l1  <= i_rcvd_pm_valid[PM_KIND_ENTER_L1];
+        rx_as_req_l1 <= i_rcvd_pm_valid[PM_KIND_AS_REQ_L1];
+        rx_req_ack   <= i_rcvd_pm_valid[PM_KIND_REQ_ACK];
       end
     end
   end

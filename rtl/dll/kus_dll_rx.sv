@@ -4,29 +4,44 @@ module kus_dll_rx
   import kus_pkg::*;
   import kus_crc_pkg::*;
 #(
-    parameter int WIDTH = 4
+    parameter  int WIDTH      = 4,
+    parameter  int FIFO_WORDS = 64,
+    localparam int DWS        = WIDTH * SEG_DWS,
+    localparam int CNT_W      = $clog2(DWS / 2 + 1),
+    localparam int LEVEL_W    = $clog2(FIFO_WORDS * DWS + 1)
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic  [      2:0] i_lanes,
-    input  seg_t  [WIDTH-1:0] i_phy_rx,
-    input  logic              i_pl_linkup,
-    input  logic              i_tlp_enable,
-    input  logic              i_purge,
-    input  logic  [     15:0] i_acknak_limit,
-    output seg_t  [WIDTH-1:0] o_tlp,
-    output logic  [WIDTH-1:0] o_dllp_valid,
-    output dllp_t [WIDTH-1:0] o_dllp,
-    output logic              o_acknak_req,
-    output logic              o_acknak_nak,
-    output seq_t              o_acknak_seq,
-    input  logic              i_acknak_sent,
-    output logic              o_ev_bad_tlp,
-    output logic              o_ev_bad_dllp
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic   [         2:0]              i_lanes,
+    input  rx_dw_t [     DWS-1:0]              i_phy_rx,
+    input  logic                               i_pl_linkup,
+    input  logic                               i_tlp_enable,
+    input  logic                               i_purge,
+    input  logic   [        15:0]              i_acknak_limit,
+    input  seq_t                               i_nts,
+    output seg_t   [   WIDTH-1:0]              o_tlp,
+    output logic                               o_rcvd_acknak_valid,
+    output logic                               o_rcvd_acknak_nak,
+    output seq_t                               o_rcvd_acknak_seq,
+    output logic   [   CNT_W-1:0]              o_rcvd_oor_count,
+    output logic                               o_rcvd_oor_nak,
+    output seq_t                               o_rcvd_oor_seq,
+    output logic   [FC_KINDS-1:0][NUM_CLS-1:0] o_rcvd_fc_valid,
+    output dllp_t  [FC_KINDS-1:0][NUM_CLS-1:0] o_rcvd_fc,
+    output logic                               o_rcvd_feature_valid,
+    output dllp_t                              o_rcvd_feature,
+    output logic   [PM_KINDS-1:0]              o_rcvd_pm_valid,
+    output logic                               o_acknak_req,
+    output logic                               o_acknak_nak,
+    output seq_t                               o_acknak_seq,
+    input  logic                               i_acknak_sent,
+    output logic   [ LEVEL_W-1:0]              o_fifo_level,
+    output logic                               o_ev_bad_tlp,
+    output logic                               o_ev_bad_dllp
 );
 
   localparam int STAGES = 4;
-  localparam int CNT_W = $clog2(WIDTH + 1);
+  localparam int SLOT_W = $clog2(WIDTH + 1);
 
   // Segment fields carried down the pipeline
   typedef struct packed {
@@ -43,7 +58,108 @@ module kus_dll_rx
   assign link_flush = !i_pl_linkup || i_purge;
   assign flush = link_flush || fill_busy_r;
 
-  // Take the active segments of the beat
+  // Take the DLLPs of the beat. Only a purge flushes the intake, because its copy of ACKD_SEQ
+  // moves with every result and the transmitter must see each one to keep its own copy equal.
+  logic [CNT_W-1:0] bad_dllp_count;
+
+  kus_dll_rx_dllp #(
+      .WIDTH(WIDTH)
+  ) u_dllp (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lanes        (i_lanes),
+      .i_flush        (i_purge),
+      .i_purge        (i_purge),
+      .i_rx           (i_phy_rx),
+      .i_nts          (i_nts),
+      .o_acknak_valid (o_rcvd_acknak_valid),
+      .o_acknak_nak   (o_rcvd_acknak_nak),
+      .o_acknak_seq   (o_rcvd_acknak_seq),
+      .o_oor_count    (o_rcvd_oor_count),
+      .o_oor_nak      (o_rcvd_oor_nak),
+      .o_oor_seq      (o_rcvd_oor_seq),
+      .o_fc_valid     (o_rcvd_fc_valid),
+      .o_fc           (o_rcvd_fc),
+      .o_feature_valid(o_rcvd_feature_valid),
+      .o_feature      (o_rcvd_feature),
+      .o_pm_valid     (o_rcvd_pm_valid),
+      .o_bad_count    (bad_dllp_count)
+  );
+
+  logic bad_dllp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bad_dllp_r <= 1'b0;
+    end else begin
+      bad_dllp_r <= bad_dllp_count != '0;
+    end
+  end
+
+  assign o_ev_bad_dllp = bad_dllp_r;
+
+  // Admit the expected TLPs. The filter restarts from sequence 0 while TLPs are refused, as the
+  // sequence stage does, so the two copies agree when DL_Active is reached.
+  rx_dw_t [DWS-1:0] admitted;
+  logic             sched_ack;
+  logic             sched_nak;
+  logic             rewind;
+  seq_t             rewind_seq;
+  logic             rewind_r;
+  seq_t             rewind_seq_r;
+  // The filter's copy of NEXT_RCV_SEQ is for its own testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  seq_t             filter_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kus_dll_rx_filter #(
+      .WIDTH(WIDTH)
+  ) u_filter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_lanes       (i_lanes),
+      .i_flush       (link_flush),
+      .i_purge       (i_purge || !i_tlp_enable),
+      .i_rx          (i_phy_rx),
+      .i_rewind      (rewind_r),
+      .i_rewind_seq  (rewind_seq_r),
+      .o_rx          (admitted),
+      .o_sched_ack   (sched_ack),
+      .o_sched_nak   (sched_nak),
+      .o_next_rcv_seq(filter_next)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || link_flush) begin
+      rewind_r <= 1'b0;
+    end else begin
+      rewind_r <= rewind;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rewind_seq_r <= rewind_seq;
+  end
+
+  // Expand the admitted TLPs into segments
+  seg_t [WIDTH-1:0] fifo_seg;
+  logic             fifo_overflow;
+
+  kus_dll_rx_fifo #(
+      .WIDTH(WIDTH),
+      .WORDS(FIFO_WORDS)
+  ) u_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_lanes   (i_lanes),
+      .i_flush   (link_flush),
+      .i_rx      (admitted),
+      .o_seg     (fifo_seg),
+      .o_level   (o_fifo_level),
+      .o_overflow(fifo_overflow)
+  );
+
+  // Take the segments of the FIFO
   rx_seg_t [WIDTH-1:0] in_seg;
   logic    [WIDTH-1:0] in_tlp;
   logic    [WIDTH-1:0] in_sop;
@@ -51,24 +167,20 @@ module kus_dll_rx
   logic    [WIDTH-1:0][2:0] in_last_dw;
   seq_t    [WIDTH-1:0] in_seq;
   logic    [WIDTH-1:0][SEG_BITS-1:0] in_data;
-  logic    [WIDTH-1:0] in_dllp;
 
   always_comb begin
     for (int seg = 0; seg < WIDTH; seg++) begin
-      in_dllp[seg] = i_phy_rx[seg].valid && i_phy_rx[seg].sop && i_phy_rx[seg].dllp &&
-                     (seg < int'(i_lanes)) && !flush;
-      in_tlp[seg] = i_phy_rx[seg].valid && !(i_phy_rx[seg].sop && i_phy_rx[seg].dllp) &&
-                    (seg < int'(i_lanes)) && !flush;
-      in_sop[seg] = i_phy_rx[seg].sop;
-      in_eop[seg] = i_phy_rx[seg].eop;
-      in_last_dw[seg] = i_phy_rx[seg].last_dw;
-      in_seq[seg] = i_phy_rx[seg].data[11:0];
-      in_data[seg] = i_phy_rx[seg].data;
-      in_seg[seg].sop = i_phy_rx[seg].sop;
-      in_seg[seg].eop = i_phy_rx[seg].eop;
-      in_seg[seg].last_dw = i_phy_rx[seg].last_dw;
-      in_seg[seg].nullify = i_phy_rx[seg].eop && i_phy_rx[seg].nullify;
-      in_seg[seg].data = i_phy_rx[seg].data;
+      in_tlp[seg] = fifo_seg[seg].valid && !flush;
+      in_sop[seg] = fifo_seg[seg].sop;
+      in_eop[seg] = fifo_seg[seg].eop;
+      in_last_dw[seg] = fifo_seg[seg].last_dw;
+      in_seq[seg] = fifo_seg[seg].data[11:0];
+      in_data[seg] = fifo_seg[seg].data;
+      in_seg[seg].sop = fifo_seg[seg].sop;
+      in_seg[seg].eop = fifo_seg[seg].eop;
+      in_seg[seg].last_dw = fifo_seg[seg].last_dw;
+      in_seg[seg].nullify = fifo_seg[seg].eop && fifo_seg[seg].nullify;
+      in_seg[seg].data = fifo_seg[seg].data;
     end
   end
 
@@ -137,9 +249,9 @@ module kus_dll_rx
 
   always_ff @(posedge i_clk) begin
     for (int seg = 0; seg < WIDTH; seg++) begin
-      lcrc_r[seg] <= i_phy_rx[seg].data[32*i_phy_rx[seg].last_dw+:32] ^
-                     {32{!i_phy_rx[seg].nullify}};
-      pad_r[seg] <= 4'd8 - {1'b0, i_phy_rx[seg].last_dw};
+      lcrc_r[seg] <= fifo_seg[seg].data[32*fifo_seg[seg].last_dw+:32] ^
+                     {32{!fifo_seg[seg].nullify}};
+      pad_r[seg] <= 4'd8 - {1'b0, fifo_seg[seg].last_dw};
     end
   end
 
@@ -161,61 +273,6 @@ module kus_dll_rx
       expect3_r[seg] <= expect2_r[seg];
     end
   end
-
-  // Check DLLP CRCs
-  logic  [WIDTH-1:0]       dllp1_r;
-  logic  [WIDTH-1:0]       dllp2_r;
-  logic  [WIDTH-1:0][15:0] dllp_crc2_r;
-  logic  [WIDTH-1:0][15:0] dllp_rcvd2_r;
-  dllp_t [WIDTH-1:0]       dllp2_data_r;
-  logic  [WIDTH-1:0]       dllp_match;
-  logic  [WIDTH-1:0]       dllp_valid_r;
-  dllp_t [WIDTH-1:0]       dllp_r;
-  logic                    bad_dllp_r;
-
-  always_comb begin
-    for (int seg = 0; seg < WIDTH; seg++) begin
-      dllp_match[seg] = dllp_crc2_r[seg] == dllp_rcvd2_r[seg];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) begin
-      dllp1_r <= '0;
-      dllp2_r <= '0;
-    end else begin
-      dllp1_r <= in_dllp;
-      dllp2_r <= dllp1_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int seg = 0; seg < WIDTH; seg++) begin
-      dllp_crc2_r[seg]  <= dllp_crc(pipe_r[0][seg].data[31:0]);
-      dllp_rcvd2_r[seg] <= pipe_r[0][seg].data[47:32];
-      dllp2_data_r[seg] <= pipe_r[0][seg].data[31:0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dllp_valid_r <= '0;
-      bad_dllp_r   <= 1'b0;
-    end else begin
-      for (int seg = 0; seg < WIDTH; seg++) begin
-        dllp_valid_r[seg] <= dllp2_r[seg] && dllp_match[seg] && !flush;
-      end
-      bad_dllp_r <= |(dllp2_r & ~dllp_match) && !flush;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    dllp_r <= dllp2_data_r;
-  end
-
-  assign o_dllp_valid  = dllp_valid_r;
-  assign o_dllp        = dllp_r;
-  assign o_ev_bad_dllp = bad_dllp_r;
 
   // Sequence and commit stages
   seg_t [WIDTH-1:0] seq_in;
@@ -249,6 +306,10 @@ module kus_dll_rx
       .i_acknak_limit(i_acknak_limit),
       .i_seg         (seq_in),
       .i_crc_ok      (crc_ok),
+      .i_sched_ack   (sched_ack),
+      .i_sched_nak   (sched_nak),
+      .o_rewind      (rewind),
+      .o_rewind_seq  (rewind_seq),
       .o_seg         (commit_seg),
       .o_keep        (keep),
       .o_end_bad     (end_bad),
@@ -263,7 +324,7 @@ module kus_dll_rx
   seg_t [WIDTH-1:0] pack_seg;
 
   always_comb begin
-    logic [CNT_W-1:0] slot;
+    logic [SLOT_W-1:0] slot;
     slot = '0;
     pack_seg = '0;
     for (int seg = 0; seg < WIDTH; seg++) begin
@@ -287,7 +348,7 @@ module kus_dll_rx
   segs_t             fill_left_nxt;
   logic  [      2:0] fill_last_dw_nxt;
   seg_t  [WIDTH-1:0] fill_seg;
-  logic  [  CNT_W:0] fill_count;
+  logic  [ SLOT_W:0] fill_count;
 
   always_comb begin
     logic [7:0] len_dw;
@@ -399,5 +460,8 @@ module kus_dll_rx
 
   a_no_dllp_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_dllp == '0);
+
+  a_fifo_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fifo_overflow);
 
 endmodule

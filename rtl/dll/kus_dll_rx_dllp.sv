@@ -292,7 +292,7 @@ module kus_dll_rx_dllp
     oor_ref_r    <= take_ref;
   end
 
-  // Count the rejected ones and log the newest
+  // Count the rejected ones and log the first, as the log register captures it
   logic [CNT_W-1:0] oor_count;
   logic             oor_pick_nak;
   seq_t             oor_pick_dist;
@@ -301,7 +301,7 @@ module kus_dll_rx_dllp
     oor_count = '0;
     oor_pick_nak = 1'b0;
     oor_pick_dist = '0;
-    for (int pos = 0; pos < DWS; pos++) begin
+    for (int pos = DWS - 1; pos >= 0; pos--) begin
       oor_count = oor_count + CNT_W'(oor_r[pos]);
       if (oor_r[pos]) begin
         oor_pick_nak  = oor_nak_r[pos];

@@ -14,6 +14,10 @@ module kus_dll_rx_seq
     input  logic [     15:0] i_acknak_limit,
     input  seg_t [WIDTH-1:0] i_seg,
     input  logic [WIDTH-1:0] i_crc_ok,
+    input  logic             i_sched_ack,
+    input  logic             i_sched_nak,
+    output logic             o_rewind,
+    output seq_t             o_rewind_seq,
     output seg_t [WIDTH-1:0] o_seg,
     output logic [WIDTH-1:0] o_keep,
     output logic [WIDTH-1:0] o_end_bad,
@@ -326,6 +330,16 @@ module kus_dll_rx_seq
         end
       end
     end
+    // Take the Ack or Nak scheduled by the filter for a TLP it discarded
+    if (i_sched_ack) begin
+      dup_event = 1'b1;
+    end
+    if (i_sched_nak) begin
+      if (!nak_state) begin
+        nak_new = 1'b1;
+      end
+      nak_state = 1'b1;
+    end
     open_nxt = cur_open;
     open_class_nxt = cur_class;
     open_squash_nxt = cur_squash;
@@ -340,6 +354,9 @@ module kus_dll_rx_seq
       rewind_next[copy] = commit_nxt + seq_t'(copy - 2);
     end
   end
+
+  assign o_rewind     = rewind;
+  assign o_rewind_seq = commit_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_purge) begin

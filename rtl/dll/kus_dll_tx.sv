@@ -13,7 +13,8 @@ module kus_dll_tx
 #(
     parameter int WIDTH = 4,
     parameter int RB_BANK_WORDS = 256,
-    localparam int RB_ADDR_W = $clog2(RB_BANK_WORDS)
+    localparam int RB_ADDR_W = $clog2(RB_BANK_WORDS),
+    localparam int OOR_W = $clog2(WIDTH * 4 + 1)
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -31,8 +32,13 @@ module kus_dll_tx
     input  logic                             i_acknak_nak,
     input  seq_t                             i_acknak_seq,
     output logic                             o_acknak_sent,
-    input  logic  [WIDTH-1:0]                i_dllp_valid,
-    input  dllp_t [WIDTH-1:0]                i_dllp,
+    input  logic                             i_rcvd_acknak_valid,
+    input  logic                             i_rcvd_acknak_nak,
+    input  seq_t                             i_rcvd_acknak_seq,
+    input  logic  [OOR_W-1:0]                i_rcvd_oor_count,
+    input  logic                             i_rcvd_oor_nak,
+    input  seq_t                             i_rcvd_oor_seq,
+    output seq_t                             o_nts,
     input  logic                             i_fc_req,
     input  logic                             i_fc_urgent,
     input  dllp_t                            i_fc_dllp,
@@ -397,6 +403,8 @@ module kus_dll_tx
     end
   end
 
+  assign o_nts = nts;
+
   // DLLP handshakes
   assign o_acknak_sent = advance && take_acknak;
   assign o_fc_sent = advance && take_fc;
@@ -414,8 +422,12 @@ module kus_dll_tx
       .i_advance           (advance),
       .i_retrain_busy      (i_retrain_busy),
       .i_replay_limit      (i_replay_limit),
-      .i_dllp_valid        (i_dllp_valid),
-      .i_dllp              (i_dllp),
+      .i_acknak_valid      (i_rcvd_acknak_valid),
+      .i_acknak_nak        (i_rcvd_acknak_nak),
+      .i_acknak_seq        (i_rcvd_acknak_seq),
+      .i_oor_count         (i_rcvd_oor_count),
+      .i_oor_nak           (i_rcvd_oor_nak),
+      .i_oor_seq           (i_rcvd_oor_seq),
       .i_nts               (nts),
       .i_wp                (wp),
       .i_outstanding       (outstanding),

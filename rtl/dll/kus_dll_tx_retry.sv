@@ -2,47 +2,49 @@
 
 module kus_dll_tx_retry
   import kus_pkg::seq_t;
-  import kus_pkg::dllp_t;
-  import kus_pkg::DLLP_ACK;
-  import kus_pkg::DLLP_NAK;
 #(
     parameter int WIDTH = 4,
     parameter int RB_BANK_WORDS = 256,
-    parameter int PTR_W = 11
+    parameter int PTR_W = 11,
+    localparam int OOR_W = $clog2(WIDTH * 4 + 1)
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_purge,
-    input  logic                         i_advance,
-    input  logic                         i_retrain_busy,
-    input  logic  [     15:0]            i_replay_limit,
-    input  logic  [WIDTH-1:0]            i_dllp_valid,
-    input  dllp_t [WIDTH-1:0]            i_dllp,
-    input  seq_t                         i_nts,
-    input  logic  [PTR_W-1:0]            i_wp,
-    input  seq_t                         i_outstanding,
-    input  logic                         i_cont,
-    input  logic                         i_cont_replay,
-    input  logic                         i_write_pending,
-    input  logic  [WIDTH-1:0]            i_index_we,
-    input  seq_t  [WIDTH-1:0]            i_index_seq,
-    input  logic  [WIDTH-1:0][PTR_W-1:0] i_index_pos,
-    input  logic                         i_rpl_busy,
-    output seq_t                         o_ackd,
-    output logic  [PTR_W-1:0]            o_tail,
-    output logic                         o_replay_req,
-    output logic                         o_replay_active,
-    output logic                         o_rpl_start,
-    output logic  [PTR_W-1:0]            o_rpl_start_pos,
-    output logic                         o_retrain,
-    output logic                         o_ev_replay,
-    output logic                         o_ev_replay_timeout,
-    output logic                         o_ev_replay_rollover,
-    output logic                         o_ev_nak_rcvd,
-    output logic                         o_ev_oor,
-    output logic                         o_ev_oor_is_nak,
-    output seq_t                         o_ev_oor_seq,
-    output logic  [      2:0]            o_ev_oor_count
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_purge,
+    input  logic                        i_advance,
+    input  logic                        i_retrain_busy,
+    input  logic [     15:0]            i_replay_limit,
+    input  logic                        i_acknak_valid,
+    input  logic                        i_acknak_nak,
+    input  seq_t                        i_acknak_seq,
+    input  logic [OOR_W-1:0]            i_oor_count,
+    input  logic                        i_oor_nak,
+    input  seq_t                        i_oor_seq,
+    input  seq_t                        i_nts,
+    input  logic [PTR_W-1:0]            i_wp,
+    input  seq_t                        i_outstanding,
+    input  logic                        i_cont,
+    input  logic                        i_cont_replay,
+    input  logic                        i_write_pending,
+    input  logic [WIDTH-1:0]            i_index_we,
+    input  seq_t [WIDTH-1:0]            i_index_seq,
+    input  logic [WIDTH-1:0][PTR_W-1:0] i_index_pos,
+    input  logic                        i_rpl_busy,
+    output seq_t                        o_ackd,
+    output logic [PTR_W-1:0]            o_tail,
+    output logic                        o_replay_req,
+    output logic                        o_replay_active,
+    output logic                        o_rpl_start,
+    output logic [PTR_W-1:0]            o_rpl_start_pos,
+    output logic                        o_retrain,
+    output logic                        o_ev_replay,
+    output logic                        o_ev_replay_timeout,
+    output logic                        o_ev_replay_rollover,
+    output logic                        o_ev_nak_rcvd,
+    output logic                        o_ev_oor,
+    output logic                        o_ev_oor_is_nak,
+    output seq_t                        o_ev_oor_seq,
+    output logic [      2:0]            o_ev_oor_count
 );
 
   localparam int LANE_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
@@ -117,154 +119,56 @@ module kus_dll_tx_retry
   end
 
 
-  // Received Acks and Naks
-  logic [WIDTH-1:0] dl_valid_r;
-  logic [WIDTH-1:0] dl_nak_r;
-  seq_t [WIDTH-1:0] dl_seq_r;
-  logic [WIDTH-1:0][WIDTH-1:0] dl_behind_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_purge) begin
-      dl_valid_r <= '0;
-    end else begin
-      for (int slot = 0; slot < WIDTH; slot++) begin
-        dl_valid_r[slot] <= i_dllp_valid[slot] &&
-                            (i_dllp[slot][7:0] == DLLP_ACK || i_dllp[slot][7:0] == DLLP_NAK);
-      end
-    end
-  end
-
-  seq_t [WIDTH-1:0]            dl_seq_in;
-  logic [WIDTH-1:0][WIDTH-1:0] dl_behind_nxt;
-
-  // Order the sequence numbers of a beat pairwise. Two in-range numbers lie less than 2048 apart,
-  // because fewer than 2048 frames are outstanding, so bit 11 of the difference tells which one is
-  // behind the other.
-  always_comb begin
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      dl_seq_in[slot] = {i_dllp[slot][19:16], i_dllp[slot][31:24]};
-    end
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      for (int earlier = 0; earlier < WIDTH; earlier++) begin
-        dl_behind_nxt[slot][earlier] = earlier < slot &&
-                                       (dl_seq_in[slot] - dl_seq_in[earlier]) >= 12'd2048;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      dl_nak_r[slot]    <= i_dllp[slot][7:0] == DLLP_NAK;
-      dl_seq_r[slot]    <= dl_seq_in[slot];
-      dl_behind_r[slot] <= dl_behind_nxt[slot];
-    end
-  end
-
   // An Ack can name the frame just before one whose index entry is written in this cycle, and the
   // RAM then returns the old word. Take the start position from the write instead.
-  seq_t [WIDTH-1:0]            wr_prev;
-  logic [WIDTH-1:0]            wr_hit;
-  logic [WIDTH-1:0][PTR_W-1:0] wr_hit_pos;
-
-  always_comb begin
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      wr_prev[slot] = i_index_seq[slot] - 1'b1;
-    end
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      wr_hit[slot] = 1'b0;
-      wr_hit_pos[slot] = '0;
-      for (int entry = 0; entry < WIDTH; entry++) begin
-        if (i_index_we[entry] && dl_seq_r[slot] == wr_prev[entry]) begin
-          wr_hit[slot] = 1'b1;
-          wr_hit_pos[slot] = i_index_pos[entry];
-        end
-      end
-    end
-  end
-
-  // Take the Acks and Naks of a beat as if one by one: each must lie from ACKD_SEQ, as the ones
-  // before it in the beat have moved it, to NEXT_TRANSMIT_SEQ-1. One behind an earlier in-range one
-  // is out of range, and the last one taken sets ACKD_SEQ.
-  logic [WIDTH-1:0] dl_in_range;
-  logic [WIDTH-1:0] dl_taken;
-
-  always_comb begin
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      dl_in_range[slot] = dl_valid_r[slot] && (dl_seq_r[slot] - ackd_r) <= i_outstanding;
-    end
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      dl_taken[slot] = dl_in_range[slot] && (dl_in_range & dl_behind_r[slot]) == '0;
-    end
-  end
-
-  logic             ack_any;
-  seq_t             ack_seq;
-  logic             ack_nak;
-  logic             ack_moves;
-  logic             ack_all;
   logic             ack_hit;
   logic [PTR_W-1:0] ack_hit_pos;
-  logic             oor_any;
-  logic             oor_nak;
-  seq_t             oor_seq;
-  logic [      2:0] oor_count;
-
-  // Compare every number with ACKD_SEQ and NEXT_TRANSMIT_SEQ-1 beside the range check, so that
-  // the purge and replay decisions take the compare of the newest Ack through a mux only
-  logic [WIDTH-1:0] dl_moves;
-  logic [WIDTH-1:0] dl_all;
-  logic [WIDTH-1:0] ack_pick;
 
   always_comb begin
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      dl_moves[slot] = dl_seq_r[slot] != ackd_r;
-      dl_all[slot]   = dl_seq_r[slot] == i_nts - 1'b1;
-    end
-  end
-
-  // Pick the newest Ack or Nak taken
-  always_comb begin
-    ack_pick = '0;
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      if (dl_taken[slot]) begin
-        ack_pick = '0;
-        ack_pick[slot] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    ack_any = dl_taken != '0;
-    ack_seq = ack_any ? '0 : ackd_r;
-    ack_nak = 1'b0;
-    ack_moves = 1'b0;
-    ack_all = !ack_any && (i_outstanding == '0);
     ack_hit = 1'b0;
     ack_hit_pos = '0;
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      ack_seq = ack_seq | (ack_pick[slot] ? dl_seq_r[slot] : '0);
-      ack_moves = ack_moves || (ack_pick[slot] && dl_moves[slot]);
-      ack_all = ack_all || (ack_pick[slot] && dl_all[slot]);
-      ack_hit = ack_hit || (ack_pick[slot] && wr_hit[slot]);
-      ack_hit_pos = ack_hit_pos | (ack_pick[slot] ? wr_hit_pos[slot] : '0);
-      ack_nak = ack_nak || (dl_taken[slot] && dl_nak_r[slot]);
+    for (int entry = 0; entry < WIDTH; entry++) begin
+      if (i_index_we[entry] && i_acknak_seq == i_index_seq[entry] - 1'b1) begin
+        ack_hit = 1'b1;
+        ack_hit_pos = i_index_pos[entry];
+      end
     end
   end
 
-  // Report the oldest number out of range, with the count of all of them
+  // Take the combined Ack or Nak of a beat. The receiver has already dropped the ones outside
+  // ACKD_SEQ to NEXT_TRANSMIT_SEQ-1, with the same ACKD_SEQ as kept here.
+  logic       ack_any;
+  seq_t       ack_seq;
+  logic       ack_nak;
+  logic       ack_moves;
+  logic       ack_all;
+  logic       oor_any;
+  logic       oor_nak;
+  seq_t       oor_seq;
+  logic [2:0] oor_count;
+
   always_comb begin
-    oor_any   = 1'b0;
-    oor_nak   = 1'b0;
-    oor_seq   = '0;
-    oor_count = '0;
-    for (int slot = WIDTH - 1; slot >= 0; slot--) begin
-      if (dl_valid_r[slot] && !dl_taken[slot]) begin
-        oor_any   = 1'b1;
-        oor_nak   = dl_nak_r[slot];
-        oor_seq   = dl_seq_r[slot];
-        oor_count = oor_count + 3'd1;
-      end
-    end
+    ack_any   = i_acknak_valid;
+    ack_seq   = ack_any ? i_acknak_seq : ackd_r;
+    ack_nak   = ack_any && i_acknak_nak;
+    ack_moves = ack_any && i_acknak_seq != ackd_r;
+    ack_all   = ack_any ? i_acknak_seq == i_nts - 1'b1 : i_outstanding == '0;
+  end
+
+  // Report the Acks and Naks out of range, the count saturated at the field width
+  logic [2:0] oor_count_sat;
+
+  if (OOR_W > 3) begin : g_oor_sat
+    assign oor_count_sat = (|i_oor_count[OOR_W-1:3]) ? 3'd7 : i_oor_count[2:0];
+  end else begin : g_oor_fit
+    assign oor_count_sat = i_oor_count;
+  end
+
+  always_comb begin
+    oor_any   = i_oor_count != '0;
+    oor_nak   = i_oor_nak;
+    oor_seq   = i_oor_seq;
+    oor_count = oor_count_sat;
   end
 
   // Retry control: purge, REPLAY_TIMER, REPLAY_NUM and replay start

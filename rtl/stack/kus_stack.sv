@@ -12,7 +12,7 @@ module kus_stack
     input  logic                               i_rst_n,
     output logic                               o_stack_rst_n,
     // PHY
-    input  beat_t                              i_phy_rx_beat,
+    input  rx_beat_t                           i_phy_rx_beat,
     output beat_t                              o_phy_tx_beat,
     input  logic        [STACK_SLOTS-1:0]      i_phy_tx_ready,
     input  logic        [STACK_SLOTS-1:0]      i_pl_linkup,
@@ -90,7 +90,7 @@ module kus_stack
   beat_t                                                    eg_beat_r;
 
   // Slot lanes, lane j of slot k in [k][j]
-  beat_t     [STACK_SLOTS-1:0]                              slot_rx;
+  rx_beat_t  [STACK_SLOTS-1:0]                              slot_rx;
   beat_t     [STACK_SLOTS-1:0]                              slot_tx;
   beat_t     [STACK_SLOTS-1:0]                              slot_tlp;
   logic      [STACK_SLOTS-1:0][RB_BANKS-1:0]                rb_en;
@@ -211,7 +211,7 @@ module kus_stack
           .i_clk           (i_clk),
           .i_rst_n         (slot_rst_n[k]),
           .i_lanes         (lanes[k]),
-          .i_phy_rx        (slot_rx[k][W-1:0]),
+          .i_phy_rx        (slot_rx[k][W*SEG_DWS-1:0]),
           .o_phy_tx        (slot_tx[k][W-1:0]),
           .i_phy_tx_ready  (i_phy_tx_ready[k]),
           .i_pl_linkup     (i_pl_linkup[k]),

@@ -1,28 +1,28 @@
-// PHY segment map of a stack
+// PHY lane map of a stack
 
 module kus_stack_rxmap
   import kus_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  bif_e                         i_mode,
-    input  logic  [STACK_SLOTS-1:0]      i_present,
-    input  logic  [STACK_SLOTS-1:0][2:0] i_lanes,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  bif_e                            i_mode,
+    input  logic     [STACK_SLOTS-1:0]      i_present,
+    input  logic     [STACK_SLOTS-1:0][2:0] i_lanes,
     // receive
-    input  beat_t                        i_phy_rx_beat,
-    output beat_t [STACK_SLOTS-1:0]      o_slot_rx,
-    input  beat_t [STACK_SLOTS-1:0]      i_slot_tlp,
-    output beat_t                        o_ing_beat,
+    input  rx_beat_t                        i_phy_rx_beat,
+    output rx_beat_t [STACK_SLOTS-1:0]      o_slot_rx,
+    input  beat_t    [STACK_SLOTS-1:0]      i_slot_tlp,
+    output beat_t                           o_ing_beat,
     // transmit
-    input  beat_t [STACK_SLOTS-1:0]      i_slot_tx,
-    output beat_t                        o_phy_tx_beat
+    input  beat_t    [STACK_SLOTS-1:0]      i_slot_tx,
+    output beat_t                           o_phy_tx_beat
 );
 
   localparam int SLOT_W = 2;
 
   typedef logic [SLOT_W-1:0] slot_idx_t;
 
-  beat_t                     rx_beat_r;
+  rx_beat_t                  rx_beat_r;
   slot_idx_t [BEAT_SEGS-1:0] owner;
   slot_idx_t [BEAT_SEGS-1:0] owner_lane;
   beat_t                     ing_beat;
@@ -66,32 +66,31 @@ module kus_stack_rxmap
 
   // Register the receive beat, idle while the stack is in reset
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < BEAT_SEGS; s++) begin
-      rx_beat_r[s].data    <= i_phy_rx_beat[s].data;
-      rx_beat_r[s].last_dw <= i_phy_rx_beat[s].last_dw;
+    for (int d = 0; d < RX_BEAT_DWS; d++) begin
+      rx_beat_r[d].data <= i_phy_rx_beat[d].data;
       if (!i_rst_n) begin
-        rx_beat_r[s].valid   <= 1'b0;
-        rx_beat_r[s].sop     <= 1'b0;
-        rx_beat_r[s].dllp    <= 1'b0;
-        rx_beat_r[s].eop     <= 1'b0;
-        rx_beat_r[s].nullify <= 1'b0;
+        rx_beat_r[d].valid   <= 1'b0;
+        rx_beat_r[d].tlp     <= 1'b0;
+        rx_beat_r[d].dllp    <= 1'b0;
+        rx_beat_r[d].eop     <= 1'b0;
+        rx_beat_r[d].nullify <= 1'b0;
       end else begin
-        rx_beat_r[s].valid   <= i_phy_rx_beat[s].valid;
-        rx_beat_r[s].sop     <= i_phy_rx_beat[s].valid && i_phy_rx_beat[s].sop;
-        rx_beat_r[s].dllp    <= i_phy_rx_beat[s].valid && i_phy_rx_beat[s].dllp;
-        rx_beat_r[s].eop     <= i_phy_rx_beat[s].valid && i_phy_rx_beat[s].eop;
-        rx_beat_r[s].nullify <= i_phy_rx_beat[s].valid && i_phy_rx_beat[s].nullify;
+        rx_beat_r[d].valid   <= i_phy_rx_beat[d].valid;
+        rx_beat_r[d].tlp     <= i_phy_rx_beat[d].valid && i_phy_rx_beat[d].tlp;
+        rx_beat_r[d].dllp    <= i_phy_rx_beat[d].valid && i_phy_rx_beat[d].dllp;
+        rx_beat_r[d].eop     <= i_phy_rx_beat[d].valid && i_phy_rx_beat[d].eop;
+        rx_beat_r[d].nullify <= i_phy_rx_beat[d].valid && i_phy_rx_beat[d].nullify;
       end
     end
   end
 
-  // Hand lane j of a present slot k the segment k + j
+  // Hand DW d of a present slot k the DW 8k + d, within the slot's lanes
   always_comb begin
     for (int k = 0; k < STACK_SLOTS; k++) begin
-      for (int j = 0; j < BEAT_SEGS; j++) begin
-        o_slot_rx[k][j] = '0;
-        if (present_r[k] && (k + j < BEAT_SEGS) && (3'(j) < lanes_r[k])) begin
-          o_slot_rx[k][j] = rx_beat_r[(k+j)%BEAT_SEGS];
+      for (int d = 0; d < RX_BEAT_DWS; d++) begin
+        o_slot_rx[k][d] = '0;
+        if (present_r[k] && (SEG_DWS * k + d < RX_BEAT_DWS) && (3'(d / SEG_DWS) < lanes_r[k])) begin
+          o_slot_rx[k][d] = rx_beat_r[(SEG_DWS*k+d)%RX_BEAT_DWS];
         end
       end
     end

@@ -10,120 +10,146 @@ module kus_stack_slot
     parameter int RB_BANK_WORDS = 256,
     localparam int RB_ADDR_W = $clog2(RB_BANK_WORDS)
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic        [      2:0]                i_lanes,
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic        [              2:0]                i_lanes,
     // PHY
-    input  seg_t        [WIDTH-1:0]                i_phy_rx,
-    output seg_t        [WIDTH-1:0]                o_phy_tx,
-    input  logic                                   i_phy_tx_ready,
-    input  logic                                   i_pl_linkup,
-    input  logic                                   i_pl_l1,
-    input  logic                                   i_pl_recovered,
-    output logic                                   o_pl_retrain,
-    output logic                                   o_pl_l1_enter,
-    output logic                                   o_pl_l1_exit,
+    input  rx_dw_t      [WIDTH*SEG_DWS-1:0]                i_phy_rx,
+    output seg_t        [        WIDTH-1:0]                o_phy_tx,
+    input  logic                                           i_phy_tx_ready,
+    input  logic                                           i_pl_linkup,
+    input  logic                                           i_pl_l1,
+    input  logic                                           i_pl_recovered,
+    output logic                                           o_pl_retrain,
+    output logic                                           o_pl_l1_enter,
+    output logic                                           o_pl_l1_exit,
     // controls
-    input  csr_dl_t                                i_csr_dl,
-    input  link_ctl_t                              i_link_ctl,
+    input  csr_dl_t                                        i_csr_dl,
+    input  link_ctl_t                                      i_link_ctl,
     // slot state
-    output dl_state_e                              o_dl_state,
-    output logic                                   o_dl_up,
-    output logic                                   o_l1_block,
-    output logic                                   o_as_nak_send,
-    input  logic                                   i_as_nak_rcvd,
-    input  logic                                   i_tx_pending,
-    output dl_ev_t                                 o_dl_ev,
-    output logic        [      1:0]                o_remote_feature,
+    output dl_state_e                                      o_dl_state,
+    output logic                                           o_dl_up,
+    output logic                                           o_l1_block,
+    output logic                                           o_as_nak_send,
+    input  logic                                           i_as_nak_rcvd,
+    input  logic                                           i_tx_pending,
+    output dl_ev_t                                         o_dl_ev,
+    output logic        [              1:0]                o_remote_feature,
     // ingress
-    output seg_t        [WIDTH-1:0]                o_tlp,
-    input  fc_set_t                                i_fc_alloc,
-    input  fc_set_t                                i_fc_rcvd,
-    input  logic                                   i_fc_init_ok,
-    output fc_lim_set_t                            o_fc_limit,
-    output logic                                   o_fc_limit_valid,
+    output seg_t        [        WIDTH-1:0]                o_tlp,
+    input  fc_set_t                                        i_fc_alloc,
+    input  fc_set_t                                        i_fc_rcvd,
+    input  logic                                           i_fc_init_ok,
+    output fc_lim_set_t                                    o_fc_limit,
+    output logic                                           o_fc_limit_valid,
     // egress
-    input  logic                                   i_eg_valid,
-    input  beat_t                                  i_eg_beat,
-    output logic        [      2:0]                o_eg_ret,
-    output logic                                   o_ur_valid,
-    output tlp_hdr_t                               o_ur_hdr,
-    input  logic                                   i_ur_pop,
-    output logic                                   o_eg_idle,
+    input  logic                                           i_eg_valid,
+    input  beat_t                                          i_eg_beat,
+    output logic        [              2:0]                o_eg_ret,
+    output logic                                           o_ur_valid,
+    output tlp_hdr_t                                       o_ur_hdr,
+    input  logic                                           i_ur_pop,
+    output logic                                           o_eg_idle,
     // replay RAM lanes
-    output logic        [WIDTH-1:0]                o_rb_en,
-    output logic        [WIDTH-1:0]                o_rb_we,
-    output logic        [WIDTH-1:0][RB_ADDR_W-1:0] o_rb_addr,
-    output logic        [WIDTH-1:0][ SEG_BITS-1:0] o_rb_wdata,
-    input  logic        [WIDTH-1:0][ SEG_BITS-1:0] i_rb_rdata
+    output logic        [        WIDTH-1:0]                o_rb_en,
+    output logic        [        WIDTH-1:0]                o_rb_we,
+    output logic        [        WIDTH-1:0][RB_ADDR_W-1:0] o_rb_addr,
+    output logic        [        WIDTH-1:0][ SEG_BITS-1:0] o_rb_wdata,
+    input  logic        [        WIDTH-1:0][ SEG_BITS-1:0] i_rb_rdata
 );
 
+  localparam int OOR_W = $clog2(WIDTH * SEG_DWS / 2 + 1);
+
   // Receive side toward transmit side and kus_dlcm
-  logic  [WIDTH-1:0] rx_dllp_valid;
-  dllp_t [WIDTH-1:0] rx_dllp;
-  logic              acknak_req;
-  logic              acknak_nak;
-  seq_t              acknak_seq;
-  logic              acknak_sent;
-  logic              ev_bad_tlp;
-  logic              ev_bad_dllp;
+  logic                                                rcvd_acknak_valid;
+  logic                                                rcvd_acknak_nak;
+  seq_t                                                rcvd_acknak_seq;
+  logic  [                     OOR_W-1:0]              rcvd_oor_count;
+  logic                                                rcvd_oor_nak;
+  seq_t                                                rcvd_oor_seq;
+  logic  [                  FC_KINDS-1:0][NUM_CLS-1:0] rcvd_fc_valid;
+  dllp_t [                  FC_KINDS-1:0][NUM_CLS-1:0] rcvd_fc;
+  logic                                                rcvd_feature_valid;
+  dllp_t                                               rcvd_feature;
+  logic  [                  PM_KINDS-1:0]              rcvd_pm_valid;
+  seq_t                                                nts;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [$clog2(64*WIDTH*SEG_DWS+1)-1:0]              rx_fifo_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                acknak_req;
+  logic                                                acknak_nak;
+  seq_t                                                acknak_seq;
+  logic                                                acknak_sent;
+  logic                                                ev_bad_tlp;
+  logic                                                ev_bad_dllp;
 
   // kus_dlcm toward the transmit side
-  logic              tlp_enable;
-  logic              purge;
-  logic              dl_up;
-  logic              fc_req;
-  logic              fc_urgent;
-  dllp_t             fc_dllp;
-  logic              fc_sent;
-  logic              pm_req;
-  dllp_t             pm_dllp;
-  logic              pm_sent;
-  logic              ev_dl_protocol;
-  logic              ev_dl_down;
+  logic                                                tlp_enable;
+  logic                                                purge;
+  logic                                                dl_up;
+  logic                                                fc_req;
+  logic                                                fc_urgent;
+  dllp_t                                               fc_dllp;
+  logic                                                fc_sent;
+  logic                                                pm_req;
+  dllp_t                                               pm_dllp;
+  logic                                                pm_sent;
+  logic                                                ev_dl_protocol;
+  logic                                                ev_dl_down;
 
   // Transmit side
-  seg_t  [WIDTH-1:0] eg_tlp;
-  logic              eg_tlp_valid;
-  logic              eg_tlp_ready;
-  logic              eg_draining;
-  logic              tx_retrain;
-  logic              tx_idle;
-  logic              ev_replay;
-  logic              ev_replay_timeout;
-  logic              ev_replay_rollover;
-  logic              ev_nak_rcvd;
-  logic              ev_nak_sent;
-  logic              ev_oor;
-  logic              ev_oor_is_nak;
-  seq_t              ev_oor_seq;
-  logic  [      2:0] ev_oor_count;
+  seg_t  [                     WIDTH-1:0]              eg_tlp;
+  logic                                                eg_tlp_valid;
+  logic                                                eg_tlp_ready;
+  logic                                                eg_draining;
+  logic                                                tx_retrain;
+  logic                                                tx_idle;
+  logic                                                ev_replay;
+  logic                                                ev_replay_timeout;
+  logic                                                ev_replay_rollover;
+  logic                                                ev_nak_rcvd;
+  logic                                                ev_nak_sent;
+  logic                                                ev_oor;
+  logic                                                ev_oor_is_nak;
+  seq_t                                                ev_oor_seq;
+  logic  [                           2:0]              ev_oor_count;
 
   // Retrain hold
-  logic              retrain_r;
-  logic              linkup_r;
-  logic              link_fell_r;
+  logic                                                retrain_r;
+  logic                                                linkup_r;
+  logic                                                link_fell_r;
 
   kus_dll_rx #(
       .WIDTH(WIDTH)
   ) u_dll_rx (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_lanes       (i_lanes),
-      .i_phy_rx      (i_phy_rx),
-      .i_pl_linkup   (i_pl_linkup),
-      .i_tlp_enable  (tlp_enable),
-      .i_purge       (purge),
-      .i_acknak_limit(i_csr_dl.acknak_timer),
-      .o_tlp         (o_tlp),
-      .o_dllp_valid  (rx_dllp_valid),
-      .o_dllp        (rx_dllp),
-      .o_acknak_req  (acknak_req),
-      .o_acknak_nak  (acknak_nak),
-      .o_acknak_seq  (acknak_seq),
-      .i_acknak_sent (acknak_sent),
-      .o_ev_bad_tlp  (ev_bad_tlp),
-      .o_ev_bad_dllp (ev_bad_dllp)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_lanes             (i_lanes),
+      .i_phy_rx            (i_phy_rx),
+      .i_pl_linkup         (i_pl_linkup),
+      .i_tlp_enable        (tlp_enable),
+      .i_purge             (purge),
+      .i_acknak_limit      (i_csr_dl.acknak_timer),
+      .i_nts               (nts),
+      .o_tlp               (o_tlp),
+      .o_rcvd_acknak_valid (rcvd_acknak_valid),
+      .o_rcvd_acknak_nak   (rcvd_acknak_nak),
+      .o_rcvd_acknak_seq   (rcvd_acknak_seq),
+      .o_rcvd_oor_count    (rcvd_oor_count),
+      .o_rcvd_oor_nak      (rcvd_oor_nak),
+      .o_rcvd_oor_seq      (rcvd_oor_seq),
+      .o_rcvd_fc_valid     (rcvd_fc_valid),
+      .o_rcvd_fc           (rcvd_fc),
+      .o_rcvd_feature_valid(rcvd_feature_valid),
+      .o_rcvd_feature      (rcvd_feature),
+      .o_rcvd_pm_valid     (rcvd_pm_valid),
+      .o_acknak_req        (acknak_req),
+      .o_acknak_nak        (acknak_nak),
+      .o_acknak_seq        (acknak_seq),
+      .i_acknak_sent       (acknak_sent),
+      .o_fifo_level        (rx_fifo_level),
+      .o_ev_bad_tlp        (ev_bad_tlp),
+      .o_ev_bad_dllp       (ev_bad_dllp)
   );
 
   kus_dll_tx #(
@@ -146,8 +172,13 @@ module kus_stack_slot
       .i_acknak_nak        (acknak_nak),
       .i_acknak_seq        (acknak_seq),
       .o_acknak_sent       (acknak_sent),
-      .i_dllp_valid        (rx_dllp_valid),
-      .i_dllp              (rx_dllp),
+      .i_rcvd_acknak_valid (rcvd_acknak_valid),
+      .i_rcvd_acknak_nak   (rcvd_acknak_nak),
+      .i_rcvd_acknak_seq   (rcvd_acknak_seq),
+      .i_rcvd_oor_count    (rcvd_oor_count),
+      .i_rcvd_oor_nak      (rcvd_oor_nak),
+      .i_rcvd_oor_seq      (rcvd_oor_seq),
+      .o_nts               (nts),
       .i_fc_req            (fc_req),
       .i_fc_urgent         (fc_urgent),
       .i_fc_dllp           (fc_dllp),
@@ -174,44 +205,46 @@ module kus_stack_slot
   );
 
   kus_dlcm #(
-      .WIDTH         (WIDTH),
       .KUS_EN_ASPM_L1(KUS_EN_ASPM_L1),
       .UPSTREAM      (UPSTREAM)
   ) u_dlcm (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_pl_linkup     (i_pl_linkup),
-      .i_pl_l1         (i_pl_l1),
-      .i_dllp_valid    (rx_dllp_valid),
-      .i_dllp          (rx_dllp),
-      .i_csr_dl        (i_csr_dl),
-      .i_link_ctl      (i_link_ctl),
-      .o_dl_state      (o_dl_state),
-      .o_dl_up         (dl_up),
-      .o_tlp_enable    (tlp_enable),
-      .o_purge         (purge),
-      .i_fc_alloc      (i_fc_alloc),
-      .i_fc_rcvd       (i_fc_rcvd),
-      .i_fc_init_ok    (i_fc_init_ok),
-      .o_fc_limit      (o_fc_limit),
-      .o_fc_limit_valid(o_fc_limit_valid),
-      .o_fc_req        (fc_req),
-      .o_fc_urgent     (fc_urgent),
-      .o_fc_dllp       (fc_dllp),
-      .i_fc_sent       (fc_sent),
-      .o_pm_req        (pm_req),
-      .o_pm_dllp       (pm_dllp),
-      .i_pm_sent       (pm_sent),
-      .i_tx_pending    (i_tx_pending),
-      .i_tx_idle       (tx_idle),
-      .o_pl_l1_enter   (o_pl_l1_enter),
-      .o_pl_l1_exit    (o_pl_l1_exit),
-      .o_l1_block      (o_l1_block),
-      .o_as_nak_send   (o_as_nak_send),
-      .i_as_nak_rcvd   (i_as_nak_rcvd),
-      .o_ev_dl_protocol(ev_dl_protocol),
-      .o_ev_dl_down    (ev_dl_down),
-      .o_remote_feature(o_remote_feature)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_pl_linkup         (i_pl_linkup),
+      .i_pl_l1             (i_pl_l1),
+      .i_rcvd_fc_valid     (rcvd_fc_valid),
+      .i_rcvd_fc           (rcvd_fc),
+      .i_rcvd_feature_valid(rcvd_feature_valid),
+      .i_rcvd_feature      (rcvd_feature),
+      .i_rcvd_pm_valid     (rcvd_pm_valid),
+      .i_csr_dl            (i_csr_dl),
+      .i_link_ctl          (i_link_ctl),
+      .o_dl_state          (o_dl_state),
+      .o_dl_up             (dl_up),
+      .o_tlp_enable        (tlp_enable),
+      .o_purge             (purge),
+      .i_fc_alloc          (i_fc_alloc),
+      .i_fc_rcvd           (i_fc_rcvd),
+      .i_fc_init_ok        (i_fc_init_ok),
+      .o_fc_limit          (o_fc_limit),
+      .o_fc_limit_valid    (o_fc_limit_valid),
+      .o_fc_req            (fc_req),
+      .o_fc_urgent         (fc_urgent),
+      .o_fc_dllp           (fc_dllp),
+      .i_fc_sent           (fc_sent),
+      .o_pm_req            (pm_req),
+      .o_pm_dllp           (pm_dllp),
+      .i_pm_sent           (pm_sent),
+      .i_tx_pending        (i_tx_pending),
+      .i_tx_idle           (tx_idle),
+      .o_pl_l1_enter       (o_pl_l1_enter),
+      .o_pl_l1_exit        (o_pl_l1_exit),
+      .o_l1_block          (o_l1_block),
+      .o_as_nak_send       (o_as_nak_send),
+      .i_as_nak_rcvd       (i_as_nak_rcvd),
+      .o_ev_dl_protocol    (ev_dl_protocol),
+      .o_ev_dl_down        (ev_dl_down),
+      .o_remote_feature    (o_remote_feature)
   );
 
   // Report the slot down until its FIFO holds nothing from before DL_Down

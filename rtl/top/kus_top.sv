@@ -13,7 +13,7 @@ module kus_top
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     // PHY streams
-    input  beat_t [  NUM_STACKS-1:0]      i_phy_rx_beat,
+    input  rx_beat_t [NUM_STACKS-1:0]     i_phy_rx_beat,
     output beat_t [  NUM_STACKS-1:0]      o_phy_tx_beat,
     input  logic  [  NUM_STACKS-1:0][3:0] i_phy_tx_ready,
     // PHY control
