@@ -15,8 +15,8 @@ Structure
 
 cocotbext-pcie works with TLP objects and ``SimPort`` links between Python
 models. A link partner in ``dv/cocotb/kus_link.py`` joins one such ``SimPort``
-to the PHY segment stream of one switch port and runs a data link layer of its
-own in between.
+to the PHY streams of one switch port and runs a data link layer of its own in
+between.
 
 .. list-table::
    :header-rows: 1
@@ -71,8 +71,10 @@ unpacked with cocotbext-pcie's ``Tlp`` class.
        its own only within the same budget.
    * - Framing
      - One framing DW (sequence number in bits 11:0, frame length in DW in
-       bits 26:16), the TLP and the LCRC DW, from a new segment. A DLLP takes
-       one segment with ``last_dw`` 1.
+       bits 26:16), the TLP and the LCRC DW. Toward the switch the packets
+       are packed by DW, with one to three idle DWs before one packet in
+       five, and a DLLP takes two DWs. From the switch each packet starts in
+       a new segment, and a DLLP takes one segment with ``last_dw`` 1.
    * - DL_Feature
      - Data_Link_Feature with Scaled FC support sent at link up and every
        600 cycles, with Feature Ack once the switch's has arrived. DL_Init

@@ -1,7 +1,8 @@
-# Python link partner for the switch's PHY segment stream
+# Python link partner for the switch's PHY streams
 
 import collections
 import logging
+import random
 
 import cocotb
 from cocotb.queue import Queue
@@ -23,6 +24,16 @@ SOP_BIT = 262
 VALID_BIT = 263
 BEAT_SEGS = 4
 SEQ_MOD = 4096
+
+# Receive DW layout of rx_dw_t: valid, tlp, dllp, eop, nullify, then the DW in the low bits
+DW_BITS = 37
+DW_NULLIFY_BIT = 32
+DW_EOP_BIT = 33
+DW_DLLP_BIT = 34
+DW_TLP_BIT = 35
+DW_VALID_BIT = 36
+SEG_DWS = 8
+BEAT_DWS = BEAT_SEGS * SEG_DWS
 FAULTS_LOGGED = 30
 
 # Link rates in bytes per 600 MHz cycle and lane, after 8b/10b or 128b/130b
@@ -110,6 +121,34 @@ def tlp_frame_segments(seq, tlp_bytes):
         segments.append(make_segment(int.from_bytes(chunk, "little"), sop=index == 0,
                                      eop=last, last_dw=(length_dw - 1) % 8))
     return segments
+
+
+def make_dw(data, tlp=False, dllp=False, eop=False, nullify=False):
+    dw = (data & 0xFFFFFFFF) | (1 << DW_VALID_BIT)
+    if tlp:
+        dw |= 1 << DW_TLP_BIT
+    if dllp:
+        dw |= 1 << DW_DLLP_BIT
+    if eop:
+        dw |= 1 << DW_EOP_BIT
+        if nullify:
+            dw |= 1 << DW_NULLIFY_BIT
+    return dw
+
+
+def packet_dws(segments):
+    """Return the receive-stream DWs of a packet held as segments"""
+    first = segments[0]
+    if first >> SOP_BIT & 1 and first >> DLLP_BIT & 1:
+        image = (first & SEG_DATA_MASK).to_bytes(32, "little")
+        return [make_dw(int.from_bytes(image[0:4], "little"), dllp=True),
+                make_dw(int.from_bytes(image[4:6], "little"), eop=True)]
+    data = b"".join((seg & SEG_DATA_MASK).to_bytes(32, "little") for seg in segments)
+    length_dw = int.from_bytes(data[0:4], "little") >> 16 & 0x7FF
+    nullify = bool(segments[-1] >> NULLIFY_BIT & 1)
+    return [make_dw(int.from_bytes(data[4 * k:4 * k + 4], "little"), tlp=k == 0,
+                    eop=k == length_dw - 1, nullify=nullify)
+            for k in range(length_dw)]
 
 
 def describe(tlp_bytes):
@@ -217,8 +256,12 @@ class LinkPartner:
 
     def __init__(self, name, port, stack, first_seg, seg_count, credits,
                  ack_latency=40, replay_limit=2400, fc_init_period=600,
-                 update_delay=30, update_keepalive=800, feature_period=600):
+                 update_delay=30, update_keepalive=800, feature_period=600,
+                 idle_pct=20, seed=1):
         self.name = name
+        self.idle_pct = idle_pct
+        self.random = random.Random(seed * 1000 + port)
+        self.rx_dws = []
         self.port = port
         self.stack = stack
         self.first_seg = first_seg
@@ -579,6 +622,42 @@ class LinkPartner:
                 frame, self.frame = self.frame, []
                 self._on_frame(frame)
 
+    def receive_dws(self, dws):
+        """Take DWs packed as on the switch's receive stream, for a partner joined back to back"""
+        for dw in dws:
+            if not dw >> DW_VALID_BIT & 1:
+                if self.rx_dws:
+                    self.fail("idle DW inside a frame")
+                    self.rx_dws = []
+                continue
+            if dw >> DW_TLP_BIT & 1 or dw >> DW_DLLP_BIT & 1:
+                if self.rx_dws:
+                    self.fail("packet start inside a frame")
+                self.rx_dws = [dw]
+            elif not self.rx_dws:
+                self.fail("DW outside a frame")
+                continue
+            else:
+                self.rx_dws.append(dw)
+            if not dw >> DW_EOP_BIT & 1:
+                continue
+            packet, self.rx_dws = self.rx_dws, []
+            image = b"".join((d & 0xFFFFFFFF).to_bytes(4, "little") for d in packet)
+            if packet[0] >> DW_DLLP_BIT & 1:
+                if len(packet) != 2:
+                    self.fail("DLLP of %d DWs" % len(packet))
+                    continue
+                self._on_dllp(image[0:6])
+                continue
+            segments = []
+            count = (len(image) + 31) // 32
+            for index in range(count):
+                segments.append(make_segment(
+                    int.from_bytes(image[32 * index:32 * index + 32], "little"),
+                    sop=index == 0, eop=index == count - 1, last_dw=(len(packet) - 1) % 8,
+                    nullify=bool(dw >> DW_NULLIFY_BIT & 1)))
+            self._on_frame(segments)
+
     def tick(self):
         self.cycle += 1
         self.pace = min(self.pace + LANE_BYTES_PER_CYCLE[self.speed] * self.width, 256.0)
@@ -661,11 +740,15 @@ class LinkPartner:
         return None
 
     def transmit(self):
-        """Return the segments of the next receive beat of this slot"""
+        """Return the DWs of the next receive beat of this slot, packed as the PHY finds them.
+
+        Packets follow one another on any DW, some after a few idle DWs, and run on without a
+        gap once started.
+        """
         out = []
-        while len(out) < self.seg_count:
+        while len(out) < SEG_DWS * self.seg_count:
             if self.current:
-                take = self.seg_count - len(out)
+                take = SEG_DWS * self.seg_count - len(out)
                 out.extend(self.current[:take])
                 self.current = self.current[take:]
                 continue
@@ -674,13 +757,17 @@ class LinkPartner:
             packet = self._next_packet()
             if packet is None:
                 break
-            self.pace -= 32 * len(packet)
-            self.current = packet
+            dws = packet_dws(packet)
+            self.pace -= 4 * len(dws)
+            if self.random.randrange(100) < self.idle_pct:
+                dws = [0] * self.random.randint(1, 3) + dws
+            self.current = dws
         return out
 
 
 class SwitchPhy:
-    """PHY model of the switch's ports: link state, pacing and the segment streams"""
+    """PHY model of the switch's ports: link state, pacing, the receive DW stream and the
+    transmit segment stream"""
 
     def __init__(self, dut, partners, speed=5, width=16, train_cycles=64):
         self.dut = dut
@@ -824,9 +911,9 @@ class SwitchPhy:
             for partner in self.partners:
                 partner.tick()
                 if partner.link_up:
-                    base = (partner.stack * BEAT_SEGS + partner.first_seg) * SEG_BITS
-                    for k, seg in enumerate(partner.transmit()):
-                        rx |= seg << (base + k * SEG_BITS)
+                    base = (partner.stack * BEAT_DWS + partner.first_seg * SEG_DWS) * DW_BITS
+                    for k, dw in enumerate(partner.transmit()):
+                        rx |= dw << (base + k * DW_BITS)
                 pace = self.ready_pace[partner.port] + LANE_BYTES_PER_CYCLE[self.speed] * self.width
                 ready = pace >= 32 * partner.seg_count
                 if ready:

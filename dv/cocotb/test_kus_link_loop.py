@@ -28,8 +28,8 @@ async def loop(dut, near, far):
         far.tick()
         near_out = near.transmit() if up else []
         far_out = far.transmit() if up else []
-        far.receive(near_out)
-        near.receive(far_out)
+        far.receive_dws(near_out)
+        near.receive_dws(far_out)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
