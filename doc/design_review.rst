@@ -177,14 +177,18 @@ crossbar, and M-1 from the protocol models.
      - The receive stream from the PHY is packed by DW (``doc/ports.rst``,
        Receive stream), and a receive FIFO behind a sequence filter expands
        it into segments. The DLLP intake, the sequence filter and the
-       receive FIFO are built as units of their own (``kus_dll_rx_dllp``,
-       ``kus_dll_rx_filter``, ``kus_dll_rx_fifo``) but not connected, so the
-       row stays open and the RTL still takes segment-aligned packets.
-     - ``dll_front_storm_w4``, ``_w2`` and ``_w1`` run storms at line rate
-       with 20, 24, 36 and 52-byte TLPs through the units alone, and
-       ``dll_front_storm36_*`` with 36-byte TLPs only, whose FIFO peak is
-       about two beats above the bound (listed). The top-level storms are
-       not written yet.
+       receive FIFO (``kus_dll_rx_dllp``, ``kus_dll_rx_filter``,
+       ``kus_dll_rx_fifo``) sit in ``kus_dll_rx`` in front of the segment
+       pipeline. The FIFO is not yet bypassed when empty, which costs the
+       latency target (``top_latency``, listed).
+     - ``top_rx_storm_x16``, ``_x8`` and ``_x4`` send 20, 24, 36 and
+       52-byte TLPs back to back at line rate from a x16, x8 and x4 slot
+       until every advertised header credit is spent, against a stalled
+       egress, then drain: nothing lost or duplicated, credits back at their
+       initial values, and the FIFO peak printed against the bound.
+       ``dll_front_storm_w4``, ``_w2`` and ``_w1`` run the units alone, and
+       ``dll_front_storm36_*`` find the FIFO peak about two beats above the
+       bound at 704 header credits (listed).
    * - R2-2
      - A TLP that ended bad after its header was routed freed its header
        entry and cells while a queue still linked the entry, so a reused
