@@ -455,6 +455,38 @@ the bound. Nothing is lost there, because the staging and drain rows hold
 data beside the RAM, but the bound has to take both effects in before the
 RAM depth is final.
 
+At the top level a slot is offered fewer header credits than the 704 of the
+table (320 posted and 64 non-posted at x16, half at x8, a quarter at x4). The
+storm tests spend them all against a stalled egress with no idle DW between
+the TLPs (``make test TEST_ARGS="--sim sim -k top_rx_storm dv/suites/top.tsv"``). The
+PHY model banks up to 256 bytes of line budget while the link is quiet, so a
+storm starts above the line rate and the tests print 101% to 127% of it,
+measured from the first TLP start to the last.
+
+.. list-table:: Receive FIFO peak in the top-level storms (bytes)
+   :header-rows: 1
+
+   * - Slot
+     - 20-byte reads
+     - 24-byte writes
+     - 36-byte writes
+     - 52-byte writes
+   * - x16 (port 1)
+     - 660
+     - 1,080
+     - 3,960
+     - 624
+   * - x8 (port 1)
+     - 400
+     - 720
+     - 2,088
+     - 520
+   * - x4 (port 1)
+     - 240
+     - 528
+     - 1,172
+     - 416
+
 Transmitter
 -----------
 
