@@ -17,6 +17,9 @@ is ``rtl/dll/dll.f``, which needs ``rtl/kus_pkg.sv``, ``kus_fifo`` and
      - Contents
    * - ``kus_crc_pkg``
      - CRC matrices, DLLP CRC and DLLP field helpers
+   * - ``kus_dll_rx_pkg``
+     - Selection of DWs by rank and the scan for frame ends, shared by the
+       receive filter and FIFO
    * - ``kus_lcrc_pipe``
      - LCRC of several frames per beat, shared by receiver and transmitter
    * - ``kus_dll_rx``, ``kus_dll_rx_seq``
@@ -361,8 +364,10 @@ Timing of the front end
      - +85.8
      - The ACKD_SEQ loop of the last stage.
    * - ``kus_dll_rx_filter``
-     - -45.4 (+1.0 by the layout estimate)
-     - The sequence loop: the compare chain over seven lanes.
+     - +9.9 (+8.0 by the layout estimate)
+     - The rank of the TLP starts in the first stage. The sequence loop
+       compares every lane with every expected value, runs the lower half of
+       the lanes and picks one of the precomputed runs of the upper half.
    * - ``kus_dll_rx_fifo``
      - -2,668
      - The drain finds the segment starts, checks each segment and moves

@@ -1,4 +1,5 @@
 rtl/dll/kus_crc_pkg.sv
+rtl/dll/kus_dll_rx_pkg.sv
 rtl/dll/kus_lcrc_pipe.sv
 rtl/dll/kus_dll_rx_dllp.sv
 rtl/dll/kus_dll_rx_filter.sv

@@ -2,6 +2,7 @@
 
 module kus_dll_rx_fifo
   import kus_pkg::*;
+  import kus_dll_rx_pkg::*;
 #(
     parameter int WIDTH = 4,
     parameter int WORDS = 64,
@@ -31,20 +32,28 @@ module kus_dll_rx_fifo
 
   // Find the end of every frame. A frame that starts and ends nullified in the beat is dropped
   // here, and the end of the frame left open from an earlier beat is reported on.
-  logic [DWS-1:0] in_valid;
-  logic [DWS-1:0] end_seen;
-  logic [DWS-1:0] end_null;
+  logic     [DWS-1:0] in_valid;
+  logic     [DWS-1:0] in_eop;
+  logic     [DWS-1:0] in_null;
+  rx_mask_t           eop_wide;
+  rx_mask_t           null_wide;
+  rx_end_t            ends;
+  logic     [DWS-1:0] end_seen;
+  logic     [DWS-1:0] end_null;
 
   always_comb begin
     for (int pos = 0; pos < DWS; pos++) begin
       in_valid[pos] = i_rx[pos].valid && (pos < SEG_DWS * int'(i_lanes));
+      in_eop[pos]   = in_valid[pos] && i_rx[pos].eop;
+      in_null[pos]  = i_rx[pos].nullify;
     end
-    end_seen[DWS-1] = in_valid[DWS-1] && i_rx[DWS-1].eop;
-    end_null[DWS-1] = i_rx[DWS-1].nullify;
-    for (int pos = DWS - 2; pos >= 0; pos--) begin
-      end_seen[pos] = (in_valid[pos] && i_rx[pos].eop) || end_seen[pos+1];
-      end_null[pos] = (in_valid[pos] && i_rx[pos].eop) ? i_rx[pos].nullify : end_null[pos+1];
-    end
+    eop_wide = '0;
+    null_wide = '0;
+    eop_wide[DWS-1:0] = in_eop;
+    null_wide[DWS-1:0] = in_null;
+    ends = end_scan(eop_wide, null_wide);
+    end_seen = ends.seen[DWS-1:0];
+    end_null = ends.null_end[DWS-1:0];
   end
 
   // Mark the DWs that start a segment: every eighth DW of a frame, counted from its start.
@@ -133,14 +142,23 @@ module kus_dll_rx_fifo
 
   // Gather the valid DWs to the front
   rx_fifo_dw_t [DWS-1:0] packed_dw;
+  rx_mask_t              tag_valid;
+  rx_rank_t              rank_wide;
+  rx_select_t            pack_select;
 
   always_comb begin
-    packed_dw = '0;
+    tag_valid = '0;
+    rank_wide = '0;
+    for (int pos = 0; pos < DWS; pos++) begin
+      tag_valid[pos] = tag_r[pos].valid;
+      rank_wide[pos][POS_W:0] = rank_r[pos];
+    end
+    pack_select = rank_select(tag_valid, rank_wide);
+    packed_dw   = '0;
     for (int slot = 0; slot < DWS; slot++) begin
       for (int pos = 0; pos < DWS; pos++) begin
-        if (tag_r[pos].valid && int'(rank_r[pos]) == slot) begin
-          packed_dw[slot] = tag_r[pos];
-        end
+        packed_dw[slot] = packed_dw[slot] |
+            ({$bits(rx_fifo_dw_t) {pack_select[slot][pos]}} & tag_r[pos]);
       end
     end
   end

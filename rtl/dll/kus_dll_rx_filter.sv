@@ -2,6 +2,7 @@
 
 module kus_dll_rx_filter
   import kus_pkg::*;
+  import kus_dll_rx_pkg::*;
 #(
     parameter  int WIDTH = 4,
     localparam int DWS   = WIDTH * SEG_DWS,
@@ -54,20 +55,26 @@ module kus_dll_rx_filter
   end
 
   // Rank the TLP starts and find the end of each frame
-  logic [DWS-1:0]             start;
-  logic [DWS-1:0]             frame_start;
-  logic [DWS-1:0]             eop;
-  logic [DWS-1:0][RANK_W-1:0] rank;
-  logic [DWS-1:0]             end_seen;
-  logic [DWS-1:0]             end_null;
-  logic                       carry_end;
-  logic                       carry_null;
+  logic     [DWS-1:0]             start;
+  logic     [DWS-1:0]             frame_start;
+  logic     [DWS-1:0]             eop;
+  logic     [DWS-1:0][RANK_W-1:0] rank;
+  logic     [DWS-1:0]             end_seen;
+  logic     [DWS-1:0]             end_null;
+  logic     [DWS-1:0]             nullify;
+  rx_mask_t                       eop_wide;
+  rx_mask_t                       null_wide;
+  rx_end_t                        ends;
+  logic     [DWS-1:0]             carry_at;
+  logic                           carry_end;
+  logic                           carry_null;
 
   always_comb begin
     for (int pos = 0; pos < DWS; pos++) begin
       start[pos] = live0_r && in_r[pos].valid && in_r[pos].tlp;
       frame_start[pos] = live0_r && in_r[pos].valid && (in_r[pos].tlp || in_r[pos].dllp);
       eop[pos] = live0_r && in_r[pos].valid && in_r[pos].eop;
+      nullify[pos] = in_r[pos].nullify;
     end
 
     // Count the starts below each DW as separate trees, because a running sum is too deep
@@ -75,23 +82,22 @@ module kus_dll_rx_filter
       rank[pos] = RANK_W'($countones(start & (pos == 0 ? '0 : low_mask(pos - 1))));
     end
 
-    // Scan from the top for the first end at or above each DW
-    end_seen[DWS-1] = eop[DWS-1];
-    end_null[DWS-1] = in_r[DWS-1].nullify;
-    for (int pos = DWS - 2; pos >= 0; pos--) begin
-      end_seen[pos] = eop[pos] || end_seen[pos+1];
-      end_null[pos] = eop[pos] ? in_r[pos].nullify : end_null[pos+1];
-    end
+    // Find the first end at or above each DW
+    eop_wide = '0;
+    null_wide = '0;
+    eop_wide[DWS-1:0] = eop;
+    null_wide[DWS-1:0] = nullify;
+    ends = end_scan(eop_wide, null_wide);
+    end_seen = ends.seen[DWS-1:0];
+    end_null = ends.null_end[DWS-1:0];
 
-    // The frame open at the start of the beat ends before the first start
-    carry_end  = 1'b0;
-    carry_null = 1'b0;
+    // The frame open at the start of the beat ends at the first end, if no start comes before it
     for (int pos = 0; pos < DWS; pos++) begin
-      if (eop[pos] && !carry_end && !(|(frame_start & low_mask(pos)))) begin
-        carry_end  = 1'b1;
-        carry_null = in_r[pos].nullify;
-      end
+      carry_at[pos] = eop[pos] && !(|(eop & (pos == 0 ? '0 : low_mask(pos - 1)))) &&
+          !(|(frame_start & low_mask(pos)));
     end
+    carry_end  = |carry_at;
+    carry_null = |(carry_at & nullify);
   end
 
   logic   [DWS-1:0]             start1_r;
@@ -127,24 +133,33 @@ module kus_dll_rx_filter
   end
 
   // Gather the starts into lanes in order
-  logic [LANES-1:0] lane_valid;
-  seq_t [LANES-1:0] lane_seq;
-  logic [LANES-1:0] lane_ends;
-  logic [LANES-1:0] lane_null;
+  logic       [LANES-1:0] lane_valid;
+  seq_t       [LANES-1:0] lane_seq;
+  logic       [LANES-1:0] lane_ends;
+  logic       [LANES-1:0] lane_null;
+  rx_mask_t               start_wide;
+  rx_rank_t               rank_wide;
+  rx_select_t             lane_select;
 
   always_comb begin
-    lane_valid = '0;
-    lane_seq   = '0;
-    lane_ends  = '0;
-    lane_null  = '0;
+    rank_wide  = '0;
+    start_wide = '0;
+    for (int pos = 0; pos < DWS; pos++) begin
+      rank_wide[pos][RANK_W-1:0] = rank1_r[pos];
+    end
+    start_wide[DWS-1:0] = start1_r;
+    lane_select = rank_select(start_wide, rank_wide);
+    lane_valid  = '0;
+    lane_seq    = '0;
+    lane_ends   = '0;
+    lane_null   = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int pos = 0; pos < DWS; pos++) begin
-        if (start1_r[pos] && int'(rank1_r[pos]) == lane) begin
-          lane_valid[lane] = 1'b1;
-          lane_seq[lane]   = beat1_r[pos].data[11:0];
-          lane_ends[lane]  = end_seen1_r[pos];
-          lane_null[lane]  = end_null1_r[pos];
-        end
+        lane_valid[lane] = lane_valid[lane] || lane_select[lane][pos];
+        lane_seq[lane] = lane_seq[lane] |
+            ({$bits(seq_t) {lane_select[lane][pos]}} & beat1_r[pos].data[11:0]);
+        lane_ends[lane] = lane_ends[lane] || (lane_select[lane][pos] && end_seen1_r[pos]);
+        lane_null[lane] = lane_null[lane] || (lane_select[lane][pos] && end_null1_r[pos]);
       end
     end
   end
@@ -184,18 +199,58 @@ module kus_dll_rx_filter
   end
 
   // Admit the TLP that carries the expected sequence number. expect_r[k] holds NEXT_RCV_SEQ+k-1,
-  // so the chain needs only compares. The next row is picked from sums of expect_r[0] that are
-  // formed beside the chain, so the loop ends in a multiplexer.
+  // so the chain needs only compares, and the step one-hot marks the entry that the next lane
+  // must match. The next row is picked from sums of expect_r[0] that are formed beside the
+  // chain, so the loop ends in a multiplexer.
   localparam int AHEAD = 2 * STEPS - 1;
+  // The chain is cut in two: the upper lanes run from every step that the lower ones can leave,
+  // and the step at the cut picks one of those runs.
+  localparam int LOW_LANES = (LANES + 1) / 2;
+  localparam int CUT_STEPS = LOW_LANES + 2;
 
-  seq_t [STEPS-1:0]            expect_r;
-  seq_t [AHEAD-1:0]            ahead;
-  logic [STEPS-1:0]            step;
-  logic [LANES-1:0]            admit;
-  logic [LANES-1:0][STEPS-1:0] lane_step;
-  logic                        open_admit_r;
-  logic                        open_admit_nxt;
-  seq_t [STEPS-1:0]            expect_nxt;
+  typedef struct packed {
+    logic [STEPS-1:0]            step;
+    logic [LANES-1:0]            admit;
+    logic [LANES-1:0][STEPS-1:0] lane_step;
+    logic                        open_seen;
+    logic                        open;
+  } chain_t;
+
+  seq_t   [    STEPS-1:0]            expect_r;
+  seq_t   [    AHEAD-1:0]            ahead;
+  logic   [    LANES-1:0][STEPS-1:0] match;
+  logic   [    LANES-1:0]            passes;
+  logic   [    STEPS-1:0]            first_step;
+  chain_t                            low_run;
+  chain_t [CUT_STEPS-1:0]            high_run;
+  chain_t                            high_pick;
+  logic   [    LANES-1:0]            admit;
+  logic   [    LANES-1:0][STEPS-1:0] lane_step;
+  logic                              open_admit_r;
+  logic                              open_admit_nxt;
+  seq_t   [    STEPS-1:0]            expect_nxt;
+  seq_t   [CUT_STEPS-1:0][STEPS-1:0] high_expect;
+
+  // Run the chain over lanes first to last from one step
+  function automatic chain_t run_chain(
+      logic [STEPS-1:0] step_in, int first, int last, logic [LANES-1:0][STEPS-1:0] lane_match,
+      logic [LANES-1:0] lane_passes, logic [LANES-1:0] valid, logic [LANES-1:0] ending);
+    chain_t run;
+    run      = '0;
+    run.step = step_in;
+    for (int lane = first; lane <= last; lane++) begin
+      run.lane_step[lane] = run.step;
+      run.admit[lane] = |(run.step & lane_match[lane]);
+      if (run.admit[lane] && lane_passes[lane]) begin
+        run.step = run.step << 1;
+      end
+      if (valid[lane]) begin
+        run.open_seen = 1'b1;
+        run.open = run.admit[lane] && !ending[lane];
+      end
+    end
+    return run;
+  endfunction
 
   always_comb begin
     for (int sum = 0; sum < AHEAD; sum++) begin
@@ -203,31 +258,57 @@ module kus_dll_rx_filter
     end
   end
 
+  // Compare every lane with every expected value
   always_comb begin
-    step = '0;
-    step[(carry_end2_r&&carry_null2_r&&open_admit_r)?0 : 1] = 1'b1;
-    open_admit_nxt = open_admit_r && !carry_end2_r;
     for (int lane = 0; lane < LANES; lane++) begin
-      logic hit;
-      hit = 1'b0;
       for (int k = 0; k < STEPS; k++) begin
-        hit = hit || (step[k] && lane2_seq_r[lane] == expect_r[k]);
+        match[lane][k] = lane2_valid_r[lane] && lane2_seq_r[lane] == expect_r[k];
       end
-      lane_step[lane] = step;
-      admit[lane] = lane2_valid_r[lane] && hit;
-      if (admit[lane] && !(lane2_ends_r[lane] && lane2_null_r[lane])) begin
-        step = step << 1;
+      passes[lane] = !(lane2_ends_r[lane] && lane2_null_r[lane]);
+    end
+    first_step = '0;
+    first_step[(carry_end2_r&&carry_null2_r&&open_admit_r)?0 : 1] = 1'b1;
+  end
+
+  // Run both halves of the chain, then pick the upper run
+  always_comb begin
+    low_run = run_chain(first_step, 0, LOW_LANES - 1, match, passes, lane2_valid_r, lane2_ends_r);
+    for (int cut = 0; cut < CUT_STEPS; cut++) begin
+      high_run[cut] = run_chain(STEPS'(1) << cut, LOW_LANES, LANES - 1, match, passes,
+                                lane2_valid_r, lane2_ends_r);
+    end
+    high_pick = '0;
+    for (int cut = 0; cut < CUT_STEPS; cut++) begin
+      if (low_run.step[cut]) begin
+        high_pick = high_pick | high_run[cut];
       end
-      if (lane2_valid_r[lane]) begin
-        open_admit_nxt = admit[lane] && !lane2_ends_r[lane];
+    end
+    admit     = low_run.admit | high_pick.admit;
+    lane_step = low_run.lane_step | high_pick.lane_step;
+    if (high_pick.open_seen) begin
+      open_admit_nxt = high_pick.open;
+    end else if (low_run.open_seen) begin
+      open_admit_nxt = low_run.open;
+    end else begin
+      open_admit_nxt = open_admit_r && !carry_end2_r;
+    end
+  end
+
+  // Pick the next row for each upper run beside the lower chain, so the lower step picks the row
+  always_comb begin
+    for (int cut = 0; cut < CUT_STEPS; cut++) begin
+      high_expect[cut] = '0;
+      for (int index = 0; index < STEPS; index++) begin
+        for (int k = 0; k < STEPS; k++) begin
+          high_expect[cut][k] = high_expect[cut][k] |
+              ({$bits(seq_t) {high_run[cut].step[index]}} & ahead[index+k]);
+        end
       end
     end
     expect_nxt = '0;
-    for (int index = 0; index < STEPS; index++) begin
+    for (int cut = 0; cut < CUT_STEPS; cut++) begin
       for (int k = 0; k < STEPS; k++) begin
-        if (step[index]) begin
-          expect_nxt[k] = ahead[index+k];
-        end
+        expect_nxt[k] = expect_nxt[k] | ({$bits(seq_t) {low_run.step[cut]}} & high_expect[cut][k]);
       end
     end
   end
@@ -440,6 +521,10 @@ module kus_dll_rx_filter
 
   a_expect_consecutive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) expect_r[1] == expect_r[0] + 1'b1);
+
+  a_cut_step_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (low_run.step >> CUT_STEPS) == '0);
 
   a_one_open_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(
