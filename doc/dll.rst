@@ -641,9 +641,10 @@ and DL_Active, and ``o_dl_up`` in DL_Active.
 Flow control
 ~~~~~~~~~~~~
 
-The InitFC values are ``i_fc_alloc`` as it stands when the first InitFC1 is
-requested, which is the cycle of entry to FC_INIT1 when ``i_fc_init_ok`` is
-already high. Scaled Flow Control is used when ``scaled_fc_en`` is set and the
+The InitFC values are ``i_fc_alloc`` less ``i_fc_rcvd`` as they stood in the
+cycle before the first InitFC1 is requested, which is the cycle of entry to
+FC_INIT1 when ``i_fc_init_ok`` is already high. Both inputs are registered
+before the subtraction, so the values are one cycle old. Scaled Flow Control is used when ``scaled_fc_en`` is set and the
 partner's Data_Link_Feature had Scaled FC set. The scale of each value is then
 chosen from our InitFC value:
 
@@ -669,7 +670,8 @@ so a partner without Scaled FC is offered at most 127 and 2047 per type.
 Values are divided by the scale rounding down.
 
 In FC_INIT2 and DL_Active a release of a type is a change of its ``i_fc_alloc``
-entry. The first release that no UpdateFC has reported starts an age count,
+entry, seen two cycles after it, because that is the age of the value an
+UpdateFC carries. The first release that no UpdateFC has reported starts an age count,
 and an UpdateFC of the type is requested when the count reaches
 ``fc_update_period``, so the releases of one period are coalesced into one
 UpdateFC. It is requested at once, and is urgent, when before the release the
@@ -680,11 +682,14 @@ passed since the last one of that type. Urgent types go first, otherwise P, NP
 and Cpl in that order.
 
 ``o_fc_req`` is held until ``i_fc_sent``, and falls in the cycle of
-``o_purge``. An InitFC keeps a stable ``o_fc_dllp``. An UpdateFC carries the
-advertised value of the cycle in which it is taken, so a release while it
-waits is reported by it, and only a release in the cycle after the take starts
-a new age count. The advertised value is ``i_fc_alloc`` limited to the field
-range above the received credits of the previous cycle.
+``o_purge``. An InitFC keeps a stable ``o_fc_dllp``. The UpdateFC of every type
+is built into a register each cycle, so ``o_fc_dllp`` of an UpdateFC comes from
+a register and carries ``i_fc_alloc`` of two cycles before the take. A release
+while it waits is reported by it, and only a release seen in the cycle after
+the take starts a new age count. The advertised value is that ``i_fc_alloc``
+limited to the field range above ``i_fc_rcvd`` of the same cycle. The two-cycle
+age is a change of the unit's timing at ``i_fc_alloc``: a release reaches the
+partner two cycles later than before.
 
 ``o_fc_limit`` is the partner's cumulative limit in credits. A zero InitFC
 field sets ``hdr_inf`` or ``data_inf``. The partner's scale is taken from its

@@ -75,14 +75,24 @@ module kus_dlcm_fc
   logic    [NUM_CLS-1:0][1:0] hdr_need;
   logic    [NUM_CLS-1:0][1:0] data_need;
 
-  // Advertised credits, limited to what the partner's counters can hold. The limit is taken from
-  // the received credits of the previous cycle, which only lowers it, so that the current
-  // allocation reaches an UpdateFC in the cycle in which it is sent.
+  // Advertised credits, limited to what the partner's counters can hold. The own counters are
+  // registered at the inputs, and the limit is taken from the received credits of the same
+  // cycle. Each UpdateFC is then built a cycle ahead, so an UpdateFC carries the allocation of
+  // two cycles before it is sent, and a release is seen two cycles late to match.
   fc_set_t                    adv;
   fc_set_t                    room_limit_r;
+  dllp_t   [NUM_CLS-1:0]      update_dllp_r;
+  fc_set_t                    update_adv_r;
+  dllp_t                      update_dllp;
+  fc_set_t                    alloc_q_r;
+  fc_set_t                    rcvd_q_r;
+  logic    [NUM_CLS-1:0]      changed_r;
 
   always_ff @(posedge i_clk) begin
+    alloc_q_r <= i_fc_alloc;
+    rcvd_q_r  <= i_fc_rcvd;
     for (int cls = 0; cls < NUM_CLS; cls++) begin
+      changed_r[cls] <= i_fc_alloc[cls] != alloc_q_r[cls];
       room_limit_r[cls].hdr <= i_fc_rcvd[cls].hdr + (HDR_FIELD_MAX << shift_of(
           own_hdr_scale_r[cls]
       ));
@@ -92,18 +102,31 @@ module kus_dlcm_fc
     end
   end
 
+  // Form the InitFC offer from the inputs into a register, and the base from the received count
+  // of the same cycle, so their sum is the allocation of that cycle
+  fc_set_t init_offer_r;
+  logic    init_capture;
+
+  always_ff @(posedge i_clk) begin
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      init_offer_r[cls].hdr  <= i_fc_alloc[cls].hdr - i_fc_rcvd[cls].hdr;
+      init_offer_r[cls].data <= i_fc_alloc[cls].data - i_fc_rcvd[cls].data;
+    end
+  end
+
+  assign init_capture = i_state == DL_INIT1 && !init_frozen_r && i_fc_init_ok;
+
   always_comb begin
     for (int cls = 0; cls < NUM_CLS; cls++) begin
       logic [ FC_HDR_W-1:0] hdr_over;
       logic [FC_DATA_W-1:0] data_over;
-      hdr_over = room_limit_r[cls].hdr - i_fc_alloc[cls].hdr;
-      data_over = room_limit_r[cls].data - i_fc_alloc[cls].data;
-      adv[cls].hdr = hdr_over[FC_HDR_W-1] ? room_limit_r[cls].hdr : i_fc_alloc[cls].hdr;
-      adv[cls].data = data_over[FC_DATA_W-1] ? room_limit_r[cls].data : i_fc_alloc[cls].data;
+      hdr_over = room_limit_r[cls].hdr - alloc_q_r[cls].hdr;
+      data_over = room_limit_r[cls].data - alloc_q_r[cls].data;
+      adv[cls].hdr = hdr_over[FC_HDR_W-1] ? room_limit_r[cls].hdr : alloc_q_r[cls].hdr;
+      adv[cls].data = data_over[FC_DATA_W-1] ? room_limit_r[cls].data : alloc_q_r[cls].data;
       adv_link[cls].hdr = adv[cls].hdr - base_r[cls].hdr;
       adv_link[cls].data = adv[cls].data - base_r[cls].data;
-      init_offer[cls].hdr = i_fc_alloc[cls].hdr - i_fc_rcvd[cls].hdr;
-      init_offer[cls].data = i_fc_alloc[cls].data - i_fc_rcvd[cls].data;
+      init_offer[cls] = init_offer_r[cls];
       hdr_need[cls] = hdr_scale_of(init_offer[cls].hdr, 1'b1);
       data_need[cls] = data_scale_of(init_offer[cls].data, 1'b1);
       if (hdr_need_r[cls] > hdr_need[cls]) begin
@@ -120,7 +143,7 @@ module kus_dlcm_fc
     if (!i_rst_n) begin
       hdr_need_r  <= '0;
       data_need_r <= '0;
-    end else if (i_state == DL_INIT1 && !init_frozen_r && i_fc_init_ok) begin
+    end else if (init_capture) begin
       hdr_need_r  <= hdr_need;
       data_need_r <= data_need;
     end
@@ -136,7 +159,7 @@ module kus_dlcm_fc
       own_data_scale_r <= '0;
     end else if (i_state == DL_INIT1 && !init_frozen_r) begin
       init_frozen_r <= i_fc_init_ok;
-      base_r        <= i_fc_rcvd;
+      base_r        <= rcvd_q_r;
       for (int cls = 0; cls < NUM_CLS; cls++) begin
         logic [1:0] hdr_scale;
         logic [1:0] data_scale;
@@ -179,7 +202,6 @@ module kus_dlcm_fc
   logic      [NUM_CLS-1:0]             pending_r;
   logic      [NUM_CLS-1:0]             urgent_r;
   fc_set_t                             last_adv_r;
-  fc_set_t                             alloc_q_r;
   logic      [NUM_CLS-1:0]             unreported_r;
   logic      [NUM_CLS-1:0][      15:0] age_r;
   logic      [NUM_CLS-1:0][KEEP_W-1:0] keep_r;
@@ -239,15 +261,11 @@ module kus_dlcm_fc
 
   always_comb begin
     for (int cls = 0; cls < NUM_CLS; cls++) begin
-      released[cls] = i_fc_alloc[cls] != alloc_q_r[cls];
-      starved[cls] = ((last_adv_r[cls].hdr - i_fc_rcvd[cls].hdr) < FC_HDR_W'(1)) ||
-                     ((last_adv_r[cls].data - i_fc_rcvd[cls].data) < FC_DATA_W'(32));
+      released[cls] = changed_r[cls];
+      starved[cls] = ((last_adv_r[cls].hdr - rcvd_q_r[cls].hdr) < FC_HDR_W'(1)) ||
+                     ((last_adv_r[cls].data - rcvd_q_r[cls].data) < FC_DATA_W'(32));
       taken[cls] = req_r && req_update_r && i_fc_sent && req_cls_r == 2'(cls);
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    alloc_q_r <= i_fc_alloc;
   end
 
   always_ff @(posedge i_clk) begin
@@ -283,9 +301,10 @@ module kus_dlcm_fc
         end
       end
 
-      // Age the first release not yet reported. Start once the InitFC values are taken, because
-      // a release after that point is not in them.
-      if (init_phase || active_phase) begin
+      // Age the first release not yet reported. Start in the cycle the InitFC values are taken,
+      // because they hold the counters of the cycle before and a release after that is not in
+      // them. A release seen here may already be in them, which costs one early UpdateFC.
+      if (init_capture || init_phase || active_phase) begin
         for (int cls = 0; cls < NUM_CLS; cls++) begin
           if (taken[cls]) begin
             unreported_r[cls] <= 1'b0;
@@ -310,7 +329,7 @@ module kus_dlcm_fc
       if (active_phase) begin
         for (int cls = 0; cls < NUM_CLS; cls++) begin
           if (taken[cls]) begin
-            last_adv_r[cls] <= adv[cls];
+            last_adv_r[cls] <= update_adv_r[cls];
             keep_r[cls] <= '0;
           end else if (keep_r[cls] != '1) begin
             keep_r[cls] <= keep_r[cls] + 1'b1;
@@ -369,22 +388,27 @@ module kus_dlcm_fc
     end
   end
 
-  // UpdateFC content from the latest advertised value
-  dllp_t update_dllp;
-
-  always_comb begin
-    update_dllp = '0;
+  // Build the UpdateFC of every class a cycle ahead, with the value it advertises
+  always_ff @(posedge i_clk) begin
     for (int cls = 0; cls < NUM_CLS; cls++) begin
-      if (req_cls_r == 2'(cls)) begin
-        update_dllp = fc_dllp(
+      update_dllp_r[cls] <= fc_dllp(
           kind_of(
-            DL_ACTIVE, req_cls_r
+              DL_ACTIVE, 2'(cls)
           ),
           own_hdr_scale_r[cls],
           adv_link[cls].hdr,
           own_data_scale_r[cls],
           adv_link[cls].data
-        );
+      );
+    end
+    update_adv_r <= adv;
+  end
+
+  always_comb begin
+    update_dllp = '0;
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      if (req_cls_r == 2'(cls)) begin
+        update_dllp = update_dllp_r[cls];
       end
     end
   end
