@@ -215,7 +215,13 @@ TLPs without data) two cycles after ``i_lhdr_rd_en``. The ``cells`` field is
 ``data_cr`` 0 or 1. ``dest`` is port 0 for MSIs, PME_TO_Ack and error
 messages, the port of the request for completions, and the downstream port for
 Set_Slot_Power_Limit and PM_Active_State_Nak. The decision queue holds one decision per entry and
-never fills.
+never fills. It feeds ``o_ldec`` through a skid buffer, whose registered ready
+keeps ``i_ldec_ready`` off the queue's write path. A decision appears on
+``o_ldec`` two cycles after it is pushed, at the earliest.
+
+The message sources present one request at a time to the executor, and load
+the next only once the previous one is taken, so at most one message enters
+the executor every two cycles.
 
 Limits
 ------

@@ -47,6 +47,9 @@ module kus_cfg_lbuf
   logic                           dec_full;
   logic                           dec_empty;
   logic       [        DEC_W-1:0] dec_data;
+  logic                           dec_pop;
+  logic                           dec_ready;
+  logic       [        DEC_W-1:0] ldec_data;
   logic       [    LOCAL_HID_W:0] dec_count;
 
   // Take the lowest free entry
@@ -129,14 +132,30 @@ module kus_cfg_lbuf
       .i_push (i_wr_en),
       .i_data (i_wr_dec),
       .o_full (dec_full),
-      .i_pop  (o_ldec_valid && i_ldec_ready),
+      .i_pop  (dec_pop),
       .o_data (dec_data),
       .o_empty(dec_empty),
       .o_count(dec_count)
   );
 
-  assign o_ldec_valid = !dec_empty;
-  assign o_ldec       = rt_dec_t'(dec_data);
+  // Present the decisions through a skid buffer, whose registered ready keeps the ready input off
+  // the queue's write path. This adds one cycle to a local decision.
+  assign dec_pop = !dec_empty && dec_ready;
+
+  kus_skid #(
+      .WIDTH(DEC_W)
+  ) u_dec_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(!dec_empty),
+      .o_ready(dec_ready),
+      .i_data (dec_data),
+      .o_valid(o_ldec_valid),
+      .i_ready(i_ldec_ready),
+      .o_data (ldec_data)
+  );
+
+  assign o_ldec = rt_dec_t'(ldec_data);
 
   // Count allocated entries for the assertions
   logic [LOCAL_HID_W:0] used_count;

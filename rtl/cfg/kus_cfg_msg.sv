@@ -115,8 +115,10 @@ module kus_cfg_msg
     raise[O_ERR+:N_ERR] = raise[O_ERR+:N_ERR] & ~((err_busy_r & ~err_busy_clear) | err_busy_set);
   end
 
-  // Present one request in an output register, refilled when it is empty or taken
-  assign load = (!out_valid_r || i_gen_take) && (|pending_r);
+  // Present one request in an output register, refilled only once it is empty. The take comes
+  // from the executor's arbiter, which follows the UR inputs of the unit, so waiting a cycle
+  // keeps it off the path to this arbiter. Messages are rare, so one every two cycles is enough.
+  assign load = !out_valid_r && (|pending_r);
 
   kus_rr_arb #(
       .N(N_REQ)
@@ -215,7 +217,8 @@ module kus_cfg_msg
       if (load) begin
         out_valid_r <= 1'b1;
         out_err_r   <= |err_busy_set;
-      end else if (i_gen_take) begin
+      end
+      if (i_gen_take) begin
         out_valid_r <= 1'b0;
         out_err_r   <= 1'b0;
       end
