@@ -58,7 +58,7 @@ define each_top
 endef
 
 .PHONY: all lint lint-verilator lint-slang test regress elab model coverage formal mutants synth \
-	pnr-synth pnr check-tools clean
+	synth-top pnr-synth pnr check-tools clean
 
 all: lint test elab
 
@@ -98,6 +98,17 @@ synth:
 	  --lefs $(ADDITIONAL_LEFS) --netlists $(SYN_BUILD)/*/netlist.v || status=1; \
 	python3 $(SYN_DIR)/report.py $(SYN_BUILD)/*/synth.log --times $(SYN_BUILD)/*/status \
 	  | tee $(SYN_BUILD)/report.txt; \
+	[ $${PIPESTATUS[0]} -eq 0 ] || status=1; exit $$status
+
+# Synthesize the default build as one flat design, with the real paths between the units, and
+# summarize its report
+SYN_TOP_BUILD ?= $(BUILD)/synth-top
+
+synth-top:
+	@mkdir -p $(SYN_TOP_BUILD)
+	$(call synth_command,$(SYN_TOP_BUILD),$(TOP):$(BUILD_DEFAULT)); status=$$?; \
+	python3 $(SYN_DIR)/report.py $(SYN_TOP_BUILD)/*/synth.log --times $(SYN_TOP_BUILD)/*/status \
+	  | tee $(SYN_TOP_BUILD)/report.txt; \
 	[ $${PIPESTATUS[0]} -eq 0 ] || status=1; exit $$status
 
 # Synthesize the reduced build for layout and check that every unit fits, then lay out the units of

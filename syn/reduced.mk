@@ -16,4 +16,4 @@ PNR_UNITS = kus_stack kus_stack_bif kus_stack_rxmap kus_stack_rb kus_stack_slot 
 	kus_csr
 
 # Units taken through layout so far
-PNR_LAYOUT_UNITS = kus_route
+PNR_LAYOUT_UNITS = kus_route kus_dlcm
