@@ -369,9 +369,10 @@ Timing of the front end
        compares every lane with every expected value, runs the lower half of
        the lanes and picks one of the precomputed runs of the upper half.
    * - ``kus_dll_rx_fifo``
-     - -2,668
+     - -2,965
      - The drain finds the segment starts, checks each segment and moves
-       the window in one cycle. It must be split over more stages before
+       the window in one cycle, 102 logic levels from the drain pointer to
+       the level count. It must be split over more stages before
        the FIFO is connected.
 
 Receive FIFO size
