@@ -3,35 +3,30 @@
 module kus_voq_clear
   import kus_pkg::*;
   import kus_xbar_pkg::*;
+  import kus_voq_pkg::*;
 #(
     parameter int NUM_PATHS = 40,
     parameter int NUM_QUEUES = 120,
     parameter int CNT_W = 11,
     localparam int Q_W = $clog2(NUM_QUEUES)
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    // queue events, as kus_voq_queues takes them
-    input  logic                          i_pop_a,
-    input  logic     [      Q_W-1:0]      i_pop_a_q,
-    input  logic                          i_pop_b,
-    input  logic     [      Q_W-1:0]      i_pop_b_q,
-    input  logic                          i_pushf,
-    input  logic     [      Q_W-1:0]      i_pushf_q,
-    input  voq_seq_t                      i_pushf_seq,
-    input  logic                          i_fix,
-    input  logic     [      Q_W-1:0]      i_fix_q,
-    input  logic                          i_app,
-    input  logic     [      Q_W-1:0]      i_app_q,
-    input  voq_seq_t                      i_app_seq,
-    input  logic     [    CNT_W-1:0]      i_count       [NUM_QUEUES],
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    // queue events, as kus_voq_queues takes them, and the stamps pushed and appended
+    // An instance with fewer queues reads the low bits of the queue numbers only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  voq_qevent_t                      i_event,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  voq_seq_t                         i_pushf_seq,
+    input  voq_seq_t                         i_app_seq,
+    input  logic        [    CNT_W-1:0]      i_count       [NUM_QUEUES],
     // oldest posted entry of each path
-    input  logic     [NUM_PATHS-1:0]      i_oldest_valid,
-    input  logic     [NUM_PATHS-1:0]      i_oldest_known,
-    input  voq_seq_t [NUM_PATHS-1:0]      i_oldest_seq,
+    input  logic        [NUM_PATHS-1:0]      i_oldest_valid,
+    input  logic        [NUM_PATHS-1:0]      i_oldest_known,
+    input  voq_seq_t    [NUM_PATHS-1:0]      i_oldest_seq,
     // no posted entry is left ahead of the head, or of the second entry
-    output logic     [NUM_PATHS-1:0][1:0] o_head_clear,
-    output logic     [NUM_PATHS-1:0][1:0] o_second_clear
+    output logic        [NUM_PATHS-1:0][1:0] o_head_clear,
+    output logic        [NUM_PATHS-1:0][1:0] o_second_clear
 );
 
   localparam int NUM_ORDERED = 2 * NUM_PATHS;
@@ -80,12 +75,13 @@ module kus_voq_clear
         voq_seq_t           tail_seq;
         logic               pop;
         logic     [Q_W-1:0] q;
-        q        = Q_W'(queue_of(i));
-        clear    = clear_r[i];
-        mark     = mark_r[i];
+        q = Q_W'(queue_of(i));
+        clear = clear_r[i];
+        mark = mark_r[i];
         mark_seq = mark_seq_r[i];
         tail_seq = tail_seq_r[i];
-        pop      = (i_pop_a && (i_pop_a_q == q)) || (i_pop_b && (i_pop_b_q == q));
+        pop      = (i_event.pop_a && (Q_W'(i_event.pop_a_q) == q)) ||
+            (i_event.pop_b && (Q_W'(i_event.pop_b_q) == q));
 
         // Take a mark at the tail, or turn a cleared mark into the prefix
         if (mark_clear[i]) begin
@@ -103,19 +99,19 @@ module kus_voq_clear
         end
 
         // A transfer put back in front is clear when the head behind it is
-        if (i_pushf && (i_pushf_q == q)) begin
+        if (i_event.pushf && (Q_W'(i_event.pushf_q) == q)) begin
           if (clear != '0) clear = clear + 1'b1;
           if (mark != '0) mark = mark + 1'b1;
           if (i_count[q] == '0) tail_seq = i_pushf_seq;
         end
 
         // An unlinked entry sits somewhere behind the head, so both counts are taken down
-        if (i_fix && (i_fix_q == q)) begin
+        if (i_event.fix && (Q_W'(i_event.fix_q) == q)) begin
           if (clear > cnt_t'(1)) clear = clear - 1'b1;
           if (mark > cnt_t'(1)) mark = mark - 1'b1;
         end
 
-        if (i_app && (i_app_q == q)) begin
+        if (i_event.app && (Q_W'(i_event.app_q) == q)) begin
           tail_seq = i_app_seq;
         end
 

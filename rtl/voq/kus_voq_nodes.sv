@@ -35,8 +35,100 @@ module kus_voq_nodes
 
   localparam int NODE_BITS = $bits(voq_node_t);
 
-  logic [NODE_BITS-1:0] info_a_word;
-  logic [NODE_BITS-1:0] info_b_word;
+  typedef logic [NODE_W-1:0] node_t;
+
+  logic                      info_wr_en_r;
+  node_t                     info_wr_addr_r;
+  voq_node_t                 info_wr_data_r;
+  logic                      next_wr_en_r;
+  node_t                     next_wr_addr_r;
+  node_t                     next_wr_data_r;
+  logic                      prev_wr_en_r;
+  node_t                     prev_wr_addr_r;
+  node_t                     prev_wr_data_r;
+  logic      [NODE_BITS-1:0] info_a_word;
+  logic      [NODE_BITS-1:0] info_b_word;
+  node_t                     next_a_word;
+  node_t                     next_b_word;
+  node_t                     prev_word;
+  logic                      info_a_fwd_r;
+  logic                      info_b_fwd_r;
+  logic                      next_a_fwd_r;
+  logic                      next_b_fwd_r;
+  logic                      prev_fwd_r;
+  voq_node_t                 info_a_fwd_data_r;
+  voq_node_t                 info_b_fwd_data_r;
+  node_t                     next_a_fwd_data_r;
+  node_t                     next_b_fwd_data_r;
+  node_t                     prev_fwd_data_r;
+
+  // Register the writes, so that the decisions of a cycle do not reach the RAM inputs. A read of
+  // a node whose write is still in the register takes the registered data, so a read sees every
+  // write of the cycles before, as with an unregistered write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      info_wr_en_r <= 1'b0;
+      next_wr_en_r <= 1'b0;
+      prev_wr_en_r <= 1'b0;
+    end else begin
+      info_wr_en_r <= i_info_wr_en;
+      next_wr_en_r <= i_next_wr_en;
+      prev_wr_en_r <= i_prev_wr_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    info_wr_addr_r <= i_info_wr_addr;
+    info_wr_data_r <= i_info_wr_data;
+    next_wr_addr_r <= i_next_wr_addr;
+    next_wr_data_r <= i_next_wr_data;
+    prev_wr_addr_r <= i_prev_wr_addr;
+    prev_wr_data_r <= i_prev_wr_data;
+  end
+
+  // Forward a registered write to a read of the same node. Like the RAM output, the forward
+  // holds while its port does not read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      info_a_fwd_r <= 1'b0;
+      info_b_fwd_r <= 1'b0;
+      next_a_fwd_r <= 1'b0;
+      next_b_fwd_r <= 1'b0;
+      prev_fwd_r   <= 1'b0;
+    end else begin
+      if (i_rda_en) begin
+        info_a_fwd_r <= info_wr_en_r && (i_rda_addr == info_wr_addr_r);
+        next_a_fwd_r <= next_wr_en_r && (i_rda_addr == next_wr_addr_r);
+      end
+      if (i_rdb_en) begin
+        info_b_fwd_r <= info_wr_en_r && (i_rdb_addr == info_wr_addr_r);
+        next_b_fwd_r <= next_wr_en_r && (i_rdb_addr == next_wr_addr_r);
+      end
+      if (i_prev_rd_en) begin
+        prev_fwd_r <= prev_wr_en_r && (i_prev_rd_addr == prev_wr_addr_r);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rda_en) begin
+      info_a_fwd_data_r <= info_wr_data_r;
+      next_a_fwd_data_r <= next_wr_data_r;
+    end
+    if (i_rdb_en) begin
+      info_b_fwd_data_r <= info_wr_data_r;
+      next_b_fwd_data_r <= next_wr_data_r;
+    end
+    if (i_prev_rd_en) begin
+      prev_fwd_data_r <= prev_wr_data_r;
+    end
+  end
+
+  assign o_info_a = info_a_fwd_r ? info_a_fwd_data_r : voq_node_t'(info_a_word);
+  assign o_info_b = info_b_fwd_r ? info_b_fwd_data_r : voq_node_t'(info_b_word);
+  assign o_next_a = next_a_fwd_r ? next_a_fwd_data_r : next_a_word;
+  assign o_next_b = next_b_fwd_r ? next_b_fwd_data_r : next_b_word;
+  assign o_prev   = prev_fwd_r ? prev_fwd_data_r : prev_word;
 
   // Node information, one copy per read port
   kus_ram_1r1w #(
@@ -45,9 +137,9 @@ module kus_voq_nodes
   ) u_info_a (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_wr_en  (i_info_wr_en),
-      .i_wr_addr(i_info_wr_addr),
-      .i_wr_data(i_info_wr_data),
+      .i_wr_en  (info_wr_en_r),
+      .i_wr_addr(info_wr_addr_r),
+      .i_wr_data(info_wr_data_r),
       .i_rd_en  (i_rda_en),
       .i_rd_addr(i_rda_addr),
       .o_rd_data(info_a_word)
@@ -59,16 +151,14 @@ module kus_voq_nodes
   ) u_info_b (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_wr_en  (i_info_wr_en),
-      .i_wr_addr(i_info_wr_addr),
-      .i_wr_data(i_info_wr_data),
+      .i_wr_en  (info_wr_en_r),
+      .i_wr_addr(info_wr_addr_r),
+      .i_wr_data(info_wr_data_r),
       .i_rd_en  (i_rdb_en),
       .i_rd_addr(i_rdb_addr),
       .o_rd_data(info_b_word)
   );
 
-  assign o_info_a = voq_node_t'(info_a_word);
-  assign o_info_b = voq_node_t'(info_b_word);
 
   // Next pointers, one copy per read port
   kus_ram_1r1w #(
@@ -77,12 +167,12 @@ module kus_voq_nodes
   ) u_next_a (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_wr_en  (i_next_wr_en),
-      .i_wr_addr(i_next_wr_addr),
-      .i_wr_data(i_next_wr_data),
+      .i_wr_en  (next_wr_en_r),
+      .i_wr_addr(next_wr_addr_r),
+      .i_wr_data(next_wr_data_r),
       .i_rd_en  (i_rda_en),
       .i_rd_addr(i_rda_addr),
-      .o_rd_data(o_next_a)
+      .o_rd_data(next_a_word)
   );
 
   kus_ram_1r1w #(
@@ -91,12 +181,12 @@ module kus_voq_nodes
   ) u_next_b (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_wr_en  (i_next_wr_en),
-      .i_wr_addr(i_next_wr_addr),
-      .i_wr_data(i_next_wr_data),
+      .i_wr_en  (next_wr_en_r),
+      .i_wr_addr(next_wr_addr_r),
+      .i_wr_data(next_wr_data_r),
       .i_rd_en  (i_rdb_en),
       .i_rd_addr(i_rdb_addr),
-      .o_rd_data(o_next_b)
+      .o_rd_data(next_b_word)
   );
 
   // Previous pointers
@@ -106,12 +196,12 @@ module kus_voq_nodes
   ) u_prev (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_wr_en  (i_prev_wr_en),
-      .i_wr_addr(i_prev_wr_addr),
-      .i_wr_data(i_prev_wr_data),
+      .i_wr_en  (prev_wr_en_r),
+      .i_wr_addr(prev_wr_addr_r),
+      .i_wr_data(prev_wr_data_r),
       .i_rd_en  (i_prev_rd_en),
       .i_rd_addr(i_prev_rd_addr),
-      .o_rd_data(o_prev)
+      .o_rd_data(prev_word)
   );
 
   // Assertions

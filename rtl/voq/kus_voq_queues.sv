@@ -3,6 +3,7 @@
 module kus_voq_queues
   import kus_pkg::*;
   import kus_xbar_pkg::*;
+  import kus_voq_pkg::*;
 #(
     parameter int NUM_QUEUES = 120,
     parameter int NODES = 752,
@@ -10,96 +11,109 @@ module kus_voq_queues
     localparam int CNT_W = NODE_W + 1,
     localparam int Q_W = $clog2(NUM_QUEUES)
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    // pop of the head: A for crossbar starts, B for the walk and the unlink of a head
-    input  logic                                   i_pop_a,
-    input  logic      [        Q_W-1:0]            i_pop_a_q,
-    input  logic                                   i_pop_b,
-    input  logic      [        Q_W-1:0]            i_pop_b_q,
-    // push in front, for the rollback of open transfers
-    input  logic                                   i_pushf,
-    input  logic      [        Q_W-1:0]            i_pushf_q,
-    input  logic      [     NODE_W-1:0]            i_pushf_node,
-    input  voq_node_t                              i_pushf_info,
-    // append at the tail
-    input  logic                                   i_app,
-    input  logic      [        Q_W-1:0]            i_app_q,
-    input  logic      [     NODE_W-1:0]            i_app_node,
-    input  voq_node_t                              i_app_info,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    // pops, push in front, unlink and append of this cycle
+    // An instance with fewer queues reads the low bits of the queue numbers only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  voq_qevent_t                  i_event,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // the node pushed in front, for the rollback of open transfers
+    input  logic        [    NODE_W-1:0] i_pushf_node,
+    input  voq_node_t                    i_pushf_info,
+    // the node appended at the tail
+    input  logic        [    NODE_W-1:0] i_app_node,
+    input  voq_node_t                    i_app_info,
     // unlink of a bad entry behind the head, with its neighbours read from the RAMs
-    input  logic                                   i_fix,
-    input  logic      [        Q_W-1:0]            i_fix_q,
-    input  logic      [     NODE_W-1:0]            i_fix_node,
-    input  logic      [     NODE_W-1:0]            i_fix_next,
-    input  logic      [     NODE_W-1:0]            i_fix_prev,
+    input  logic        [    NODE_W-1:0] i_fix_node,
+    input  logic        [    NODE_W-1:0] i_fix_next,
+    input  logic        [    NODE_W-1:0] i_fix_prev,
     // node RAM reads issued here and their data
-    output logic                                   o_rda_en,
-    output logic      [     NODE_W-1:0]            o_rda_addr,
-    input  voq_node_t                              i_info_a,
-    input  logic      [     NODE_W-1:0]            i_next_a,
-    output logic                                   o_rdb_en,
-    output logic      [     NODE_W-1:0]            o_rdb_addr,
-    input  voq_node_t                              i_info_b,
-    input  logic      [     NODE_W-1:0]            i_next_b,
+    output logic                         o_rda_en,
+    output logic        [    NODE_W-1:0] o_rda_addr,
+    input  voq_node_t                    i_info_a,
+    input  logic        [    NODE_W-1:0] i_next_a,
+    output logic                         o_rdb_en,
+    output logic        [    NODE_W-1:0] o_rdb_addr,
+    input  voq_node_t                    i_info_b,
+    input  logic        [    NODE_W-1:0] i_next_b,
     // link writes
-    output logic                                   o_next_wr_en,
-    output logic      [     NODE_W-1:0]            o_next_wr_addr,
-    output logic      [     NODE_W-1:0]            o_next_wr_data,
-    output logic                                   o_prev_wr_en,
-    output logic      [     NODE_W-1:0]            o_prev_wr_addr,
-    output logic      [     NODE_W-1:0]            o_prev_wr_data,
+    output logic                         o_next_wr_en,
+    output logic        [    NODE_W-1:0] o_next_wr_addr,
+    output logic        [    NODE_W-1:0] o_next_wr_data,
+    output logic                         o_prev_wr_en,
+    output logic        [    NODE_W-1:0] o_prev_wr_addr,
+    output logic        [    NODE_W-1:0] o_prev_wr_data,
     // state
-    output logic      [      CNT_W-1:0]            o_count    [NUM_QUEUES],
-    output logic      [     NODE_W-1:0]            o_head     [NUM_QUEUES],
-    output voq_node_t                              o_hinfo    [NUM_QUEUES],
-    output voq_node_t                              o_sinfo    [NUM_QUEUES],
-    output logic      [ NUM_QUEUES-1:0]            o_hld,
-    output logic      [ NUM_QUEUES-1:0]            o_sld,
-    output logic      [ NUM_QUEUES-1:0]            o_popped,
-    output logic      [ NUM_QUEUES-1:0]            o_changed,
-    output logic                                   o_loading
+    output logic        [     CNT_W-1:0] o_count       [NUM_QUEUES],
+    output logic        [    NODE_W-1:0] o_head        [NUM_QUEUES],
+    output voq_node_t                    o_hinfo       [NUM_QUEUES],
+    output voq_node_t                    o_sinfo       [NUM_QUEUES],
+    output logic        [NUM_QUEUES-1:0] o_hld,
+    output logic        [NUM_QUEUES-1:0] o_sld,
+    output logic        [NUM_QUEUES-1:0] o_popped,
+    output logic        [NUM_QUEUES-1:0] o_changed,
+    output logic                         o_loading
 );
 
   typedef logic [NODE_W-1:0] node_t;
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [Q_W-1:0] qidx_t;
 
-  cnt_t                    cnt_r     [NUM_QUEUES];
-  node_t                   h_r       [NUM_QUEUES];
-  node_t                   s_r       [NUM_QUEUES];
-  node_t                   t_r       [NUM_QUEUES];
-  node_t                   tail_r    [NUM_QUEUES];
-  voq_node_t               hinfo_r   [NUM_QUEUES];
-  voq_node_t               sinfo_r   [NUM_QUEUES];
-  logic  [NUM_QUEUES-1:0]  hld_r;
-  logic  [NUM_QUEUES-1:0]  sld_r;
-  logic  [NUM_QUEUES-1:0]  tld_r;
-  logic  [NUM_QUEUES-1:0]  popped_r;
-  logic  [NUM_QUEUES-1:0]  changed_r;
+  cnt_t                       cnt_r     [NUM_QUEUES];
+  node_t                      h_r       [NUM_QUEUES];
+  node_t                      s_r       [NUM_QUEUES];
+  node_t                      t_r       [NUM_QUEUES];
+  node_t                      tail_r    [NUM_QUEUES];
+  voq_node_t                  hinfo_r   [NUM_QUEUES];
+  voq_node_t                  sinfo_r   [NUM_QUEUES];
+  logic      [NUM_QUEUES-1:0] hld_r;
+  logic      [NUM_QUEUES-1:0] sld_r;
+  logic      [NUM_QUEUES-1:0] tld_r;
+  logic      [NUM_QUEUES-1:0] popped_r;
+  logic      [NUM_QUEUES-1:0] changed_r;
+
+  // Queue events, with the queue numbers of this instance
+  logic                       pop_a;
+  qidx_t                      pop_a_q;
+  logic                       pop_b;
+  qidx_t                      pop_b_q;
+  logic                       pushf;
+  qidx_t                      pushf_q;
+  logic                       fix;
+  qidx_t                      fix_q;
+  logic                       app;
+  qidx_t                      app_q;
 
   // Loads in flight, one per read port, landing the cycle after the read
-  logic                    lda_r;
-  qidx_t                   lda_q_r;
-  logic                    ldb_r;
-  qidx_t                   ldb_q_r;
+  logic                       lda_r;
+  qidx_t                      lda_q_r;
+  logic                       ldb_r;
+  qidx_t                      ldb_q_r;
 
-  cnt_t                    cnt_n     [NUM_QUEUES];
-  node_t                   h_n       [NUM_QUEUES];
-  node_t                   s_n       [NUM_QUEUES];
-  node_t                   t_n       [NUM_QUEUES];
-  node_t                   tail_n    [NUM_QUEUES];
-  voq_node_t               hinfo_n   [NUM_QUEUES];
-  voq_node_t               sinfo_n   [NUM_QUEUES];
-  logic  [NUM_QUEUES-1:0]  hld_n;
-  logic  [NUM_QUEUES-1:0]  sld_n;
-  logic  [NUM_QUEUES-1:0]  tld_n;
-  logic  [NUM_QUEUES-1:0]  popped_n;
-  logic  [NUM_QUEUES-1:0]  changed_n;
+  cnt_t                       cnt_n     [NUM_QUEUES];
+  node_t                      h_n       [NUM_QUEUES];
+  node_t                      s_n       [NUM_QUEUES];
+  node_t                      t_n       [NUM_QUEUES];
+  node_t                      tail_n    [NUM_QUEUES];
+  voq_node_t                  hinfo_n   [NUM_QUEUES];
+  voq_node_t                  sinfo_n   [NUM_QUEUES];
+  logic      [NUM_QUEUES-1:0] hld_n;
+  logic      [NUM_QUEUES-1:0] sld_n;
+  logic      [NUM_QUEUES-1:0] tld_n;
+  logic      [NUM_QUEUES-1:0] popped_n;
+  logic      [NUM_QUEUES-1:0] changed_n;
 
-  // Count and tail of every queue before this cycle's append
-  cnt_t                    cnt_pre   [NUM_QUEUES];
-  node_t                   tail_pre  [NUM_QUEUES];
+  assign pop_a   = i_event.pop_a;
+  assign pop_a_q = qidx_t'(i_event.pop_a_q);
+  assign pop_b   = i_event.pop_b;
+  assign pop_b_q = qidx_t'(i_event.pop_b_q);
+  assign pushf   = i_event.pushf;
+  assign pushf_q = qidx_t'(i_event.pushf_q);
+  assign fix     = i_event.fix;
+  assign fix_q   = qidx_t'(i_event.fix_q);
+  assign app     = i_event.app;
+  assign app_q   = qidx_t'(i_event.app_q);
 
   // Successor of the second node if it is known now: in a register or landing this cycle
   /* verilator lint_off UNUSEDSIGNAL */
@@ -117,27 +131,27 @@ module kus_voq_queues
       logic      land;
       voq_node_t land_info;
       node_t     land_next;
-      logic      pop;
-      logic      pop_b;
-      c         = cnt_r[q];
-      h_n[q]     = h_r[q];
-      s_n[q]     = s_r[q];
-      t_n[q]     = t_r[q];
-      tail_n[q]  = tail_r[q];
-      hinfo_n[q] = hinfo_r[q];
-      sinfo_n[q] = sinfo_r[q];
-      hld_n[q]   = hld_r[q];
-      sld_n[q]   = sld_r[q];
-      tld_n[q]   = tld_r[q];
+      logic      pop_here;
+      logic      pop_b_here;
+      c            = cnt_r[q];
+      h_n[q]       = h_r[q];
+      s_n[q]       = s_r[q];
+      t_n[q]       = t_r[q];
+      tail_n[q]    = tail_r[q];
+      hinfo_n[q]   = hinfo_r[q];
+      sinfo_n[q]   = sinfo_r[q];
+      hld_n[q]     = hld_r[q];
+      sld_n[q]     = sld_r[q];
+      tld_n[q]     = tld_r[q];
       popped_n[q]  = 1'b0;
       changed_n[q] = 1'b0;
-      land      = (lda_r && (lda_q_r == qidx_t'(q))) || (ldb_r && (ldb_q_r == qidx_t'(q)));
-      land_info = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_info_b : i_info_a;
-      land_next = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_next_b : i_next_a;
-      pop_b     = i_pop_b && (i_pop_b_q == qidx_t'(q));
-      pop       = (i_pop_a && (i_pop_a_q == qidx_t'(q))) || pop_b;
+      land         = (lda_r && (lda_q_r == qidx_t'(q))) || (ldb_r && (ldb_q_r == qidx_t'(q)));
+      land_info    = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_info_b : i_info_a;
+      land_next    = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_next_b : i_next_a;
+      pop_b_here   = pop_b && (pop_b_q == qidx_t'(q));
+      pop_here     = (pop_a && (pop_a_q == qidx_t'(q))) || pop_b_here;
 
-      if (pop) begin
+      if (pop_here) begin
         // The second entry moves up, and the third is read for its information and successor
         h_n[q]      = s_r[q];
         hinfo_n[q]  = sld_r[q] ? sinfo_r[q] : land_info;
@@ -157,7 +171,7 @@ module kus_voq_queues
       end
 
       // Put an open transfer back in front
-      if (i_pushf && (i_pushf_q == qidx_t'(q))) begin
+      if (pushf && (pushf_q == qidx_t'(q))) begin
         t_n[q]       = s_n[q];
         tld_n[q]     = (c >= cnt_t'(2));
         s_n[q]       = h_n[q];
@@ -172,9 +186,9 @@ module kus_voq_queues
       end
 
       // Unlink a bad entry behind the head
-      if (i_fix && (i_fix_q == qidx_t'(q))) begin
+      if (fix && (fix_q == qidx_t'(q))) begin
         if (i_fix_node == s_r[q]) begin
-          s_n[q]  = t_r[q];
+          s_n[q]   = t_r[q];
           sld_n[q] = 1'b0;
           tld_n[q] = 1'b0;
           if (tail_r[q] == i_fix_node) tail_n[q] = h_r[q];
@@ -189,9 +203,7 @@ module kus_voq_queues
       end
 
       // Append at the tail
-      cnt_pre[q]  = c;
-      tail_pre[q] = tail_n[q];
-      if (i_app && (i_app_q == qidx_t'(q))) begin
+      if (app && (app_q == qidx_t'(q))) begin
         if (c == '0) begin
           h_n[q]       = i_app_node;
           hinfo_n[q]   = i_app_info;
@@ -226,60 +238,55 @@ module kus_voq_queues
   // from the queue named by the event and not from the loop over the queues, whose chain of
   // overrides was too deep for the clock.
   always_comb begin
-    qidx_t fix_q;
-    fix_q      = i_fix_q;
-    o_rda_en   = i_pop_a && (cnt_r[i_pop_a_q] >= cnt_t'(3));
-    o_rda_addr = third_now(int'(i_pop_a_q));
-    o_rdb_en   = i_pop_b && (cnt_r[i_pop_b_q] >= cnt_t'(3));
-    o_rdb_addr = third_now(int'(i_pop_b_q));
-    if (i_fix && (i_fix_node == s_r[fix_q])) begin
+    o_rda_en   = pop_a && (cnt_r[pop_a_q] >= cnt_t'(3));
+    o_rda_addr = third_now(int'(pop_a_q));
+    o_rdb_en   = pop_b && (cnt_r[pop_b_q] >= cnt_t'(3));
+    o_rdb_addr = third_now(int'(pop_b_q));
+    if (fix && (i_fix_node == s_r[fix_q])) begin
       o_rdb_en   = (cnt_r[fix_q] >= cnt_t'(3));
       o_rdb_addr = t_r[fix_q];
     end
   end
 
-  // Link writes of a push in front, an unlink or an append, which never meet in one cycle
+  // Link writes of a push in front, an unlink or an append, which never meet in one cycle. An
+  // append links behind the tail as it was at the start of the cycle, also when a pop takes that
+  // tail in the same cycle. The links of a popped node are not read again before they are
+  // rewritten, so the write is harmless, and the address does not wait for the late pop.
   always_comb begin
-    qidx_t fix_q;
-    qidx_t pushf_q;
-    qidx_t app_q;
-    fix_q          = i_fix_q;
-    pushf_q        = i_pushf_q;
-    app_q          = i_app_q;
     o_next_wr_en   = 1'b0;
     o_next_wr_addr = i_app_node;
     o_next_wr_data = i_app_node;
     o_prev_wr_en   = 1'b0;
     o_prev_wr_addr = i_app_node;
     o_prev_wr_data = '0;
-    if (i_pushf) begin
+    if (pushf) begin
       o_next_wr_en   = (cnt_r[pushf_q] != '0);
       o_next_wr_addr = i_pushf_node;
       o_next_wr_data = h_r[pushf_q];
       o_prev_wr_en   = (cnt_r[pushf_q] != '0);
       o_prev_wr_addr = h_r[pushf_q];
       o_prev_wr_data = i_pushf_node;
-    end else if (i_fix && (i_fix_node == s_r[fix_q])) begin
+    end else if (fix && (i_fix_node == s_r[fix_q])) begin
       o_next_wr_en   = (tail_r[fix_q] != i_fix_node);
       o_next_wr_addr = h_r[fix_q];
       o_next_wr_data = i_fix_next;
       o_prev_wr_en   = (tail_r[fix_q] != i_fix_node);
       o_prev_wr_addr = i_fix_next;
       o_prev_wr_data = h_r[fix_q];
-    end else if (i_fix) begin
+    end else if (fix) begin
       o_next_wr_en   = 1'b1;
       o_next_wr_addr = i_fix_prev;
       o_next_wr_data = i_fix_next;
       o_prev_wr_en   = (tail_r[fix_q] != i_fix_node);
       o_prev_wr_addr = i_fix_next;
       o_prev_wr_data = i_fix_prev;
-    end else if (i_app) begin
-      o_next_wr_en   = (cnt_pre[app_q] != '0);
-      o_next_wr_addr = tail_pre[app_q];
+    end else if (app) begin
+      o_next_wr_en   = (cnt_r[app_q] != '0);
+      o_next_wr_addr = tail_r[app_q];
       o_next_wr_data = i_app_node;
-      o_prev_wr_en   = (cnt_pre[app_q] != '0);
+      o_prev_wr_en   = (cnt_r[app_q] != '0);
       o_prev_wr_addr = i_app_node;
-      o_prev_wr_data = tail_pre[app_q];
+      o_prev_wr_data = tail_r[app_q];
     end
   end
 
@@ -315,9 +322,9 @@ module kus_voq_queues
       popped_r  <= popped_n;
       changed_r <= changed_n;
       lda_r     <= o_rda_en;
-      lda_q_r   <= i_pop_a_q;
+      lda_q_r   <= pop_a_q;
       ldb_r     <= o_rdb_en;
-      ldb_q_r   <= i_pop_b ? i_pop_b_q : i_fix_q;
+      ldb_q_r   <= pop_b ? pop_b_q : fix_q;
     end
   end
 
@@ -331,10 +338,10 @@ module kus_voq_queues
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      o_count[q]  = cnt_r[q];
-      o_head[q]   = h_r[q];
-      o_hinfo[q]  = hinfo_r[q];
-      o_sinfo[q]  = sinfo_r[q];
+      o_count[q] = cnt_r[q];
+      o_head[q]  = h_r[q];
+      o_hinfo[q] = hinfo_r[q];
+      o_sinfo[q] = sinfo_r[q];
     end
   end
 
@@ -347,25 +354,25 @@ module kus_voq_queues
   // Assertions
   a_one_pop_per_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_pop_a && i_pop_b) |-> (i_pop_a_q != i_pop_b_q));
+      (pop_a && pop_b) |-> (pop_a_q != pop_b_q));
 
   a_no_pushf_with_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pushf |-> !(i_pop_a || i_pop_b));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pushf |-> !(pop_a || pop_b));
 
   a_fix_without_loads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fix |-> !(lda_r || ldb_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fix |-> !(lda_r || ldb_r));
 
   a_one_read_b :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pop_b && i_fix));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pop_b && fix));
 
   a_one_link_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_pushf && (i_fix || i_app)) && !(i_fix && i_app));
+      !(pushf && (fix || app)) && !(fix && app));
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_checks
     a_pop_needs_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ((i_pop_a && (i_pop_a_q == qidx_t'(q))) || (i_pop_b && (i_pop_b_q == qidx_t'(q)))) |->
+        ((pop_a && (pop_a_q == qidx_t'(q))) || (pop_b && (pop_b_q == qidx_t'(q)))) |->
         ((cnt_r[q] != '0) && hld_r[q]));
 
     a_count_in_range :
@@ -378,7 +385,9 @@ module kus_voq_queues
     // The head is always loaded unless it is the second entry whose read is landing
     a_head_loaded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ((cnt_r[q] != '0) && !hld_r[q]) |-> $past(popped_n[q]));
+        ((cnt_r[q] != '0) && !hld_r[q]) |-> $past(
+        popped_n[q]
+    ));
   end
 
 endmodule

@@ -924,7 +924,7 @@ module tb_kus_voq #(
       end
     end
     $display("  unit: dec_valid %0b lock %0b bad_state %0d flush %b dec_ready %0b",
-             u_dut.dec_valid_r, u_dut.lock_r, u_dut.bad_state_r, u_dut.flush_r, dec_ready);
+             u_dut.dec_valid, u_dut.lock_r, u_dut.u_bad.state_r, u_dut.flush_r, dec_ready);
     $display("  dest_empty %b, transfer %0s, pending %0d", dest_empty,
              (model.open.size() == 0) ? "none" : $sformatf("%0d open", model.open.size()),
              pending.size());

@@ -1,0 +1,198 @@
+// Bad TLP reports of kus_voq
+
+module kus_voq_bad
+  import kus_pkg::*;
+  import kus_xbar_pkg::*;
+#(
+    parameter int NUM_SLOTS = 4,
+    parameter int HDR_ENTRIES = HDR_ENTRIES_MAX,
+    parameter int NUM_QUEUES = 120,
+    parameter int NODE_W = 10,
+    localparam int Q_W = $clog2(NUM_QUEUES)
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_bad_valid,
+    input  hid_t                        i_bad_hid,
+    // decision stage
+    input  logic                        i_dec_valid,
+    input  hid_t                        i_dec_hid,
+    input  logic                        i_dec_bcast,
+    input  logic                        i_dec_done,
+    input  logic                        i_bc_busy,
+    // header entries seen by the queues, and those in a queue
+    input  logic      [HDR_ENTRIES-1:0] i_arrived,
+    input  logic      [HDR_ENTRIES-1:0] i_queued,
+    // where the reported entry is: open, a broadcast copy, or queued
+    input  logic                        i_open_hit,
+    input  logic                        i_open_empty,
+    input  logic                        i_group_hit,
+    input  logic                        i_rollback,
+    input  logic                        i_free_room,
+    input  logic                        i_loading,
+    // Only the path and class of the entry read for the unlink are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  voq_node_t                   i_info_b,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [     NODE_W-1:0] i_head         [NUM_QUEUES],
+    // report handled now, and the unlink of a queued entry
+    output logic                        o_to_pending,
+    output hid_t                        o_hid,
+    output logic                        o_eval,
+    output logic                        o_evaluating,
+    output logic                        o_loading_entry,
+    output logic                        o_fix,
+    output logic      [        Q_W-1:0] o_fix_q,
+    output logic                        o_fix_is_head,
+    output logic                        o_lock
+);
+
+  localparam int BAD_DEPTH = 16;
+  localparam int COUNT_W = $clog2(BAD_DEPTH + 1);
+
+  typedef logic [$clog2(HDR_ENTRIES)-1:0] entry_t;
+
+  typedef enum logic [2:0] {
+    BAD_IDLE,
+    BAD_SETTLE,
+    BAD_LOAD,
+    BAD_EVAL,
+    BAD_FIX
+  } bad_state_e;
+
+  bad_state_e               state_r;
+  logic                     lock_r;
+  logic       [    Q_W-1:0] fix_q_r;
+  logic                     in_stage;
+  logic                     push;
+  logic                     more;
+  logic                     empty;
+  logic                     full;
+  logic       [COUNT_W-1:0] count;
+  logic                     pop;
+  logic                     unlink_read;
+  logic                     queued;
+
+  // A header number is sized for the full build, and a reduced build reads its low bits only
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic entry_t entry_of(hid_t hid);
+    return entry_t'(hid);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [Q_W-1:0] queue_of(slot_t slot, port_t dest, cls_e cls);
+    if (NUM_SLOTS > 1) begin
+      return (Q_W'(slot) * Q_W'(NUM_DESTS) + Q_W'(dest)) * Q_W'(NUM_CLS) + Q_W'(cls);
+    end
+    return Q_W'(dest) * Q_W'(NUM_CLS) + Q_W'(cls);
+  endfunction
+
+  // Hold a report for a decision still to come, queue the others for the unlink
+  assign in_stage = i_dec_valid && (i_dec_hid == i_bad_hid);
+  assign o_to_pending = i_bad_valid &&
+      ((in_stage && !i_dec_done && !(i_dec_bcast && i_bc_busy)) ||
+       (!in_stage && !i_arrived[entry_of(
+      i_bad_hid
+  )]));
+  assign push = i_bad_valid && !o_to_pending;
+
+  // Keep the heads masked while further reports wait
+  assign more = (count > COUNT_W'(1)) || push;
+
+  // Reports wait here while one is handled
+  kus_fifo #(
+      .DEPTH(BAD_DEPTH),
+      .WIDTH($bits(hid_t))
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (push && !full),
+      .i_data (i_bad_hid),
+      .o_full (full),
+      .i_pop  (pop),
+      .o_data (o_hid),
+      .o_empty(empty),
+      .o_count(count)
+  );
+
+  // An open transfer is marked and freed at its end. A queued entry is unlinked once no
+  // transfer is open, which the hidden heads bring about.
+  // Hold the evaluation while a rollback runs. An open entry pushed back in front in the cycle
+  // of its evaluation would be marked as open and then be queued again, and never unlinked.
+  assign queued = i_queued[entry_of(o_hid)];
+  assign o_eval = (state_r == BAD_EVAL) && !i_rollback;
+  assign unlink_read = o_eval && !i_open_hit && !i_group_hit && queued && i_open_empty &&
+      i_free_room;
+  assign pop = (o_eval && !unlink_read && (i_open_hit || i_group_hit || !queued)) ||
+      (state_r == BAD_FIX);
+  assign o_evaluating = (state_r == BAD_EVAL);
+  assign o_loading_entry = (state_r == BAD_LOAD);
+  assign o_fix = (state_r == BAD_FIX);
+  assign o_fix_q = fix_q_r;
+  assign o_fix_is_head = (i_head[fix_q_r] == NODE_W'(o_hid));
+  assign o_lock = lock_r;
+
+  // Register the queue of the entry read for the unlink, so that the RAM output does not select
+  // among the queues in the same cycle. The read data holds while the lock stops every other read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fix_q_r <= '0;
+    end else if (state_r == BAD_LOAD) begin
+      fix_q_r <= queue_of(i_info_b.slot, i_info_b.dest, i_info_b.cls);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= BAD_IDLE;
+      lock_r  <= 1'b0;
+    end else begin
+      case (state_r)
+        BAD_IDLE: begin
+          if (!empty) begin
+            state_r <= BAD_SETTLE;
+            lock_r  <= 1'b1;
+          end else begin
+            lock_r <= 1'b0;
+          end
+        end
+        BAD_SETTLE: begin
+          if (!i_loading) state_r <= BAD_EVAL;
+        end
+        BAD_LOAD: begin
+          state_r <= BAD_FIX;
+        end
+        BAD_EVAL: begin
+          if (unlink_read) begin
+            state_r <= BAD_LOAD;
+          end else if (pop && more) begin
+            state_r <= BAD_SETTLE;
+          end else if (pop) begin
+            state_r <= BAD_IDLE;
+            lock_r  <= 1'b0;
+          end
+        end
+        // Keep the heads masked for one more cycle after an unlink, while the reload of the
+        // queue's new second entry lands, so that no head is popped before its successor is known
+        default: begin
+          if (more) begin
+            state_r <= BAD_SETTLE;
+          end else begin
+            state_r <= BAD_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Assertions
+  a_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bad_valid |-> !full);
+
+  a_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty == (count == '0));
+
+  a_unlink_only_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unlink_read |-> (queued && i_open_empty));
+
+endmodule
