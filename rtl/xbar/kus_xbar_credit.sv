@@ -6,38 +6,39 @@ module kus_xbar_credit
 #(
     parameter int LOC_FIFO_SEGS = 32
 ) (
-    input  logic                                              i_clk,
-    input  logic                                              i_rst_n,
-    input  fc_lim_set_t [  NUM_PORTS-1:0]                     i_fc_limit,
-    input  logic        [  NUM_PORTS-1:0]                     i_fc_limit_valid,
-    input  logic        [  NUM_DESTS-1:0]                     i_sink_up,
-    input  logic        [            2:0][          3:0][2:0] i_eg_ret,
-    input  logic        [            2:0]                     i_loc_ret,
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  fc_lim_set_t [  NUM_PORTS-1:0]                   i_fc_limit,
+    input  logic        [  NUM_PORTS-1:0]                   i_fc_limit_valid,
+    input  logic        [  NUM_DESTS-1:0]                   i_sink_up,
+    input  logic        [            2:0][        3:0][2:0] i_eg_ret,
+    input  logic        [            2:0]                   i_loc_ret,
     // reservations in the admission stage: the amounts are early, the take is late
-    input  logic        [  NUM_DESTS-1:0][  NUM_CLS-1:0]      i_take,
-    input  logic        [  NUM_DESTS-1:0][  NUM_CLS-1:0][7:0] i_take_cr,
-    input  segs_t       [  NUM_DESTS-1:0][  NUM_CLS-1:0]      i_take_segs,
+    input  logic        [  NUM_DESTS-1:0][NUM_CLS-1:0]      i_take,
+    input  logic        [  NUM_DESTS-1:0][NUM_CLS-1:0][7:0] i_take_cr,
+    input  segs_t       [  NUM_DESTS-1:0][NUM_CLS-1:0]      i_take_segs,
     // releases of TLPs that were not sent, were dropped or were retried
-    input  logic        [NUM_SOURCES-1:0]                     i_rel_valid,
-    input  xb_end_t     [NUM_SOURCES-1:0]                     i_rel,
+    input  logic        [NUM_SOURCES-1:0]                   i_rel_valid,
+    input  xb_end_t     [NUM_SOURCES-1:0]                   i_rel,
     // room left for the next cycle, which includes this cycle's reservations
-    output logic        [  NUM_DESTS-1:0][  NUM_CLS-1:0]      o_hdr_ok,
-    output logic        [  NUM_DESTS-1:0][  NUM_CLS-1:0][7:0] o_data_avail,
-    output logic        [  NUM_DESTS-1:0][          6:0]      o_fifo_avail
+    output logic        [  NUM_DESTS-1:0][NUM_CLS-1:0]      o_hdr_ok,
+    output logic        [  NUM_DESTS-1:0][NUM_CLS-1:0][7:0] o_data_avail,
+    output logic        [  NUM_DESTS-1:0][        6:0]      o_fifo_avail
 );
 
   typedef logic [6:0] fifo_cr_t;
   typedef logic [FC_HDR_W-1:0] hcnt_t;
   typedef logic [FC_DATA_W-1:0] dcnt_t;
 
-  fifo_cr_t       fifo_r       [NUM_DESTS];
-  fifo_cr_t       fifo_base    [NUM_DESTS];
-  fifo_cr_t       fifo_taken   [NUM_DESTS];
-  hcnt_t          used_hdr_r   [NUM_PORTS] [NUM_CLS];
-  dcnt_t          used_data_r  [NUM_PORTS] [NUM_CLS];
-  hcnt_t          base_hdr     [NUM_PORTS] [NUM_CLS];
-  dcnt_t          base_data    [NUM_PORTS] [NUM_CLS];
-  logic           any_take     [NUM_DESTS];
+  fifo_cr_t fifo_r     [NUM_DESTS];
+  fifo_cr_t fifo_base  [NUM_DESTS];
+  fifo_cr_t fifo_taken [NUM_DESTS];
+  fifo_cr_t fifo_after [NUM_DESTS] [NUM_CLS];
+  hcnt_t    used_hdr_r [NUM_PORTS] [NUM_CLS];
+  dcnt_t    used_data_r[NUM_PORTS] [NUM_CLS];
+  hcnt_t    base_hdr   [NUM_PORTS] [NUM_CLS];
+  dcnt_t    base_data  [NUM_PORTS] [NUM_CLS];
+  logic     any_take   [NUM_DESTS];
 
   function automatic int stack_of(int port);
     if (port == 0) return 0;
@@ -75,37 +76,43 @@ module kus_xbar_credit
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Counts after this cycle's releases, before the late take
+  // Counts after this cycle's releases, before the late take. The releases of the four sources
+  // are summed in a tree before they meet the count.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CLS; c++) begin
-        base_hdr[p][c]  = used_hdr_r[p][c];
-        base_data[p][c] = used_data_r[p][c];
-      end
-    end
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (i_rel_valid[s] && i_rel[s].rel_cr && (i_rel[s].port != port_t'(LOCAL_PORT))) begin
-        base_hdr[i_rel[s].port][i_rel[s].cls] = base_hdr[i_rel[s].port][i_rel[s].cls] - 1'b1;
-        base_data[i_rel[s].port][i_rel[s].cls] =
-            base_data[i_rel[s].port][i_rel[s].cls] - dcnt_t'(i_rel[s].data_cr);
+        hcnt_t hdr_rel [NUM_SOURCES];
+        dcnt_t data_rel[NUM_SOURCES];
+        for (int s = 0; s < NUM_SOURCES; s++) begin
+          logic hit;
+          hit = i_rel_valid[s] && i_rel[s].rel_cr && (i_rel[s].port == port_t'(p)) &&
+              (i_rel[s].cls == cls_e'(c));
+          hdr_rel[s] = hcnt_t'(hit);
+          data_rel[s] = hit ? dcnt_t'(i_rel[s].data_cr) : '0;
+        end
+        base_hdr[p][c] = used_hdr_r[p][c] - ((hdr_rel[0] + hdr_rel[1]) + (hdr_rel[2] + hdr_rel[3]));
+        base_data[p][c] = used_data_r[p][c] -
+            ((data_rel[0] + data_rel[1]) + (data_rel[2] + data_rel[3]));
       end
     end
     for (int p = 0; p < NUM_DESTS; p++) begin
-      fifo_base[p]  = fifo_r[p];
-      any_take[p]   = |i_take[p];
-      fifo_taken[p] = '0;
-      if (p == LOCAL_PORT) begin
-        fifo_base[p] = fifo_base[p] + fifo_cr_t'(i_loc_ret);
-      end else begin
-        fifo_base[p] = fifo_base[p] + fifo_cr_t'(i_eg_ret[stack_of(p)][slot_of(p)]);
+      fifo_cr_t ret;
+      fifo_cr_t fifo_rel[NUM_SOURCES];
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        fifo_rel[s] = (i_rel_valid[s] && (i_rel[s].port == port_t'(p))) ?
+            fifo_cr_t'(i_rel[s].rel_segs) : '0;
       end
+      if (p == LOCAL_PORT) begin
+        ret = fifo_cr_t'(i_loc_ret);
+      end else begin
+        ret = fifo_cr_t'(i_eg_ret[stack_of(p)][slot_of(p)]);
+      end
+      fifo_base[p] = (fifo_r[p] + ret) + ((fifo_rel[0] + fifo_rel[1]) + (fifo_rel[2] + fifo_rel[3]));
+      any_take[p] = |i_take[p];
+      fifo_taken[p] = '0;
       for (int c = 0; c < NUM_CLS; c++) begin
         fifo_taken[p] = fifo_taken[p] | (i_take[p][c] ? fifo_cr_t'(i_take_segs[p][c]) : '0);
-      end
-    end
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (i_rel_valid[s]) begin
-        fifo_base[i_rel[s].port] = fifo_base[i_rel[s].port] + fifo_cr_t'(i_rel[s].rel_segs);
+        fifo_after[p][c] = fifo_base[p] - fifo_cr_t'(i_take_segs[p][c]);
       end
     end
   end
@@ -131,8 +138,14 @@ module kus_xbar_credit
           fifo_r[p]       <= fifo_init(p);
           o_fifo_avail[p] <= fifo_init(p);
         end else begin
-          fifo_r[p]       <= fifo_base[p] - fifo_taken[p];
-          o_fifo_avail[p] <= fifo_base[p] - fifo_taken[p];
+          fifo_r[p]       <= fifo_base[p];
+          o_fifo_avail[p] <= fifo_base[p];
+          for (int c = 0; c < NUM_CLS; c++) begin
+            if (i_take[p][c]) begin
+              fifo_r[p]       <= fifo_after[p][c];
+              o_fifo_avail[p] <= fifo_after[p][c];
+            end
+          end
         end
       end
       for (int p = 0; p < NUM_PORTS; p++) begin

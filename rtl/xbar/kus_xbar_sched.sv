@@ -6,50 +6,50 @@ module kus_xbar_sched
 #(
     parameter bit KUS_EN_CUT_THROUGH = 1'b1
 ) (
-    input  logic                                                  i_clk,
-    input  logic                                                  i_rst_n,
-    input  logic            [NUM_SOURCES-1:0]                     i_src_up,
-    input  logic            [  NUM_DESTS-1:0]                     i_port_ok,
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic            [NUM_SOURCES-1:0]                   i_src_up,
+    input  logic            [  NUM_DESTS-1:0]                   i_port_ok,
     // queue heads
-    input  voq_head_valid_t [NUM_SOURCES-1:0]                     i_head_valid,
-    input  voq_heads_t      [NUM_SOURCES-1:0]                     i_head,
+    input  voq_head_valid_t [NUM_SOURCES-1:0]                   i_head_valid,
+    input  voq_heads_t      [NUM_SOURCES-1:0]                   i_head,
     // TLPs arriving on each ingress slot
-    input  logic            [            2:0][              3:0]  i_rx_busy,
-    input  hid_t            [            2:0][              3:0]  i_rx_hid,
-    input  logic            [            2:0][              3:0][4:0] i_rx_cells,
-    input  logic            [            2:0][              3:0]  i_rx_end,
-    input  logic            [            2:0][              3:0]  i_rx_end_bad,
-    input  bif_e            [            2:0]                     i_bif_mode,
-    input  logic                                                  i_ct_enable,
-    input  logic            [            4:0]                     i_ct_margin,
-    input  logic            [  NUM_DESTS-1:0][              7:0]  i_weight,
+    input  logic            [            2:0][        3:0]      i_rx_busy,
+    input  hid_t            [            2:0][        3:0]      i_rx_hid,
+    input  logic            [            2:0][        3:0][4:0] i_rx_cells,
+    input  logic            [            2:0][        3:0]      i_rx_end,
+    input  logic            [            2:0][        3:0]      i_rx_end_bad,
+    input  bif_e            [            2:0]                   i_bif_mode,
+    input  logic                                                i_ct_enable,
+    input  logic            [            4:0]                   i_ct_margin,
+    input  logic            [  NUM_DESTS-1:0][        7:0]      i_weight,
     // room at each egress port, registered
-    input  logic            [  NUM_DESTS-1:0][      NUM_CLS-1:0]  i_hdr_ok,
-    input  logic            [  NUM_DESTS-1:0][      NUM_CLS-1:0][7:0] i_data_avail,
-    input  logic            [  NUM_DESTS-1:0][              6:0]  i_fifo_avail,
+    input  logic            [  NUM_DESTS-1:0][NUM_CLS-1:0]      i_hdr_ok,
+    input  logic            [  NUM_DESTS-1:0][NUM_CLS-1:0][7:0] i_data_avail,
+    input  logic            [  NUM_DESTS-1:0][        6:0]      i_fifo_avail,
     // reservations
-    output logic            [  NUM_DESTS-1:0][      NUM_CLS-1:0]  o_take,
-    output logic            [  NUM_DESTS-1:0][      NUM_CLS-1:0][7:0] o_take_cr,
-    output segs_t           [  NUM_DESTS-1:0][      NUM_CLS-1:0]  o_take_segs,
+    output logic            [  NUM_DESTS-1:0][NUM_CLS-1:0]      o_take,
+    output logic            [  NUM_DESTS-1:0][NUM_CLS-1:0][7:0] o_take_cr,
+    output segs_t           [  NUM_DESTS-1:0][NUM_CLS-1:0]      o_take_segs,
     // source pipelines
-    input  logic            [NUM_SOURCES-1:0]                     i_src_room,
-    input  logic            [NUM_SOURCES-1:0]                     i_src_hold,
-    input  logic            [NUM_SOURCES-1:0]                     i_src_retry,
-    input  slot_t           [NUM_SOURCES-1:0]                     i_src_retry_slot,
-    input  hid_t            [NUM_SOURCES-1:0]                     i_src_retry_hid,
-    output logic            [NUM_SOURCES-1:0]                     o_push,
-    output xb_adm_t         [NUM_SOURCES-1:0]                     o_push_adm,
+    input  logic            [NUM_SOURCES-1:0]                   i_src_room,
+    input  logic            [NUM_SOURCES-1:0]                   i_src_hold,
+    input  logic            [NUM_SOURCES-1:0]                   i_src_retry,
+    input  slot_t           [NUM_SOURCES-1:0]                   i_src_retry_slot,
+    input  hid_t            [NUM_SOURCES-1:0]                   i_src_retry_hid,
+    output logic            [NUM_SOURCES-1:0]                   o_push,
+    output xb_adm_t         [NUM_SOURCES-1:0]                   o_push_adm,
     // queue starts
-    output logic            [NUM_SOURCES-1:0]                     o_xfer_start,
-    output slot_t           [NUM_SOURCES-1:0]                     o_xfer_slot,
-    output port_t           [NUM_SOURCES-1:0]                     o_xfer_dest,
-    output cls_e            [NUM_SOURCES-1:0]                     o_xfer_cls,
+    output logic            [NUM_SOURCES-1:0]                   o_xfer_start,
+    output slot_t           [NUM_SOURCES-1:0]                   o_xfer_slot,
+    output port_t           [NUM_SOURCES-1:0]                   o_xfer_dest,
+    output cls_e            [NUM_SOURCES-1:0]                   o_xfer_cls,
     // order of the bursts at each sink
-    output logic            [            3:0]                     o_turn_valid,
-    output logic            [            3:0][              1:0]  o_turn_src,
-    input  logic            [            3:0]                     i_turn_pop,
-    output logic            [            3:0]                     o_sink_busy,
-    output logic            [NUM_SOURCES-1:0]                     o_src_bound
+    output logic            [            3:0]                   o_turn_valid,
+    output logic            [            3:0][        1:0]      o_turn_src,
+    input  logic            [            3:0]                   i_turn_pop,
+    output logic            [            3:0]                   o_sink_busy,
+    output logic            [NUM_SOURCES-1:0]                   o_src_bound
 );
 
   localparam int NUM_SINKS = 4;
@@ -85,68 +85,66 @@ module kus_xbar_sched
   endfunction
 
   // Requests, registered
-  logic    [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] cand_r;
-  logic    [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] cand_nxt;
-  logic    [NUM_DESTS-1:0][NUM_DESTS-1:0]              drr_req;
-  logic    [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] adm_ok;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0]      cand_r;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0]      cand_nxt;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0]                         drr_req;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0]      adm_ok;
 
   // Cut-through and bad TLP guards per ingress slot
-  logic    [        2:0][3:0]                          in_progress_ok_r;
-  logic    [        2:0][3:0]                          in_progress_ok_nxt;
-  logic    [        2:0][3:0]                          retried_r;
-  logic    [        2:0][3:0]                          rx_busy_r;
-  hid_t    [        2:0][3:0]                          rx_hid_r;
-  hid_t    [        2:0][3:0]                          retried_hid_r;
-  logic    [        2:0][3:0][GUARD_ENTRIES-1:0]       guard_valid_r;
-  hid_t    [        2:0][3:0][GUARD_ENTRIES-1:0]       guard_hid_r;
-  logic    [        2:0][3:0][GUARD_ENTRIES-1:0][4:0]  guard_timer_r;
-  logic                                                ct_allowed;
+  logic      [            2:0][                     3:0]                         in_progress_ok_r;
+  logic      [            2:0][                     3:0]                         in_progress_ok_nxt;
+  logic      [            2:0][                     3:0]                         retried_r;
+  hid_t      [            2:0][                     3:0]                         retried_hid_r;
+  logic      [            2:0][                     3:0][GUARD_ENTRIES-1:0]      guard_valid_r;
+  hid_t      [            2:0][                     3:0][GUARD_ENTRIES-1:0]      guard_hid_r;
+  logic      [            2:0][                     3:0][GUARD_ENTRIES-1:0][4:0] guard_timer_r;
+  logic                                                                          ct_allowed;
 
   // Arbiters
-  logic    [NUM_DESTS-1:0]                             drr_valid;
-  in_idx_t [NUM_DESTS-1:0]                             drr_owner;
-  logic    [NUM_DESTS-1:0]                             drr_accept;
-  logic    [NUM_DESTS-1:0]                             drr_end;
-  logic    [NUM_DESTS-1:0][7:0]                        drr_cost;
-  logic    [NUM_SINKS-1:0][3:0]                        sink_req;
-  logic    [NUM_SINKS-1:0][3:0]                        sink_grant;
-  logic    [NUM_SINKS-1:0][1:0]                        sink_grant_idx;
-  logic    [NUM_SINKS-1:0]                             sink_advance;
-  logic    [NUM_SOURCES-1:0][NUM_SINKS-1:0]            src_req;
-  logic    [NUM_SOURCES-1:0][NUM_SINKS-1:0]            src_grant;
-  logic    [NUM_SOURCES-1:0][1:0]                      src_grant_idx;
-  logic    [NUM_SOURCES-1:0]                           src_advance;
+  logic      [  NUM_DESTS-1:0]                                                   drr_valid;
+  in_idx_t   [  NUM_DESTS-1:0]                                                   drr_owner;
+  logic      [  NUM_DESTS-1:0]                                                   drr_accept;
+  logic      [  NUM_DESTS-1:0]                                                   drr_end;
+  logic      [  NUM_DESTS-1:0][                     7:0]                         drr_cost;
+  logic      [  NUM_SINKS-1:0][                     3:0]                         sink_req;
+  logic      [  NUM_SINKS-1:0][                     3:0]                         sink_grant;
+  logic      [  NUM_SINKS-1:0][                     1:0]                         sink_grant_idx;
+  logic      [  NUM_SINKS-1:0]                                                   sink_advance;
+  logic      [NUM_SOURCES-1:0][           NUM_SINKS-1:0]                         src_req;
+  logic      [NUM_SOURCES-1:0][           NUM_SINKS-1:0]                         src_grant;
+  logic      [NUM_SOURCES-1:0][                     1:0]                         src_grant_idx;
+  logic      [NUM_SOURCES-1:0]                                                   src_advance;
 
   // Bursts: a source bound to one sink, ingress slot and egress port while it admits
-  logic    [NUM_SINKS-1:0]                             sink_bound_r;
-  logic    [NUM_SOURCES-1:0]                           bound_r;
-  logic    [NUM_SOURCES-1:0][1:0]                      bsink_r;
-  slot_t   [NUM_SOURCES-1:0]                           bslot_r;
-  port_t   [NUM_SOURCES-1:0]                           bport_r;
-  logic    [NUM_SOURCES-1:0][1:0]                      cls_ptr_r;
-  logic    [NUM_SOURCES-1:0]                           bind_now;
-  logic    [NUM_SOURCES-1:0][1:0]                      bind_sink;
-  port_t   [NUM_SOURCES-1:0]                           bind_port;
-  logic    [NUM_SOURCES-1:0]                           burst_end;
-  logic    [NUM_SOURCES-1:0]                           owner_now;
-  logic    [NUM_SOURCES-1:0][2:0]                      wait_r;
-  logic    [NUM_SOURCES-1:0][5:0]                      ahead_r;
-  logic    [NUM_SOURCES-1:0][8:0]                      spent_r;
-  logic    [NUM_SOURCES-1:0]                           spent;
-  logic    [NUM_SOURCES-1:0]                           other_work_r;
-  logic    [NUM_SOURCES-1:0]                           ahead_ok;
+  logic      [  NUM_SINKS-1:0]                                                   sink_bound_r;
+  logic      [NUM_SOURCES-1:0]                                                   bound_r;
+  logic      [NUM_SOURCES-1:0][                     1:0]                         bsink_r;
+  slot_t     [NUM_SOURCES-1:0]                                                   bslot_r;
+  port_t     [NUM_SOURCES-1:0]                                                   bport_r;
+  logic      [NUM_SOURCES-1:0][                     1:0]                         cls_ptr_r;
+  logic      [NUM_SOURCES-1:0]                                                   bind_now;
+  logic      [NUM_SOURCES-1:0][                     1:0]                         bind_sink;
+  port_t     [NUM_SOURCES-1:0]                                                   bind_port;
+  logic      [NUM_SOURCES-1:0]                                                   burst_end;
+  logic      [NUM_SOURCES-1:0]                                                   owner_now;
+  logic      [NUM_SOURCES-1:0][                     2:0]                         wait_r;
+  logic      [NUM_SOURCES-1:0][                     5:0]                         ahead_r;
+  logic      [NUM_SOURCES-1:0][                     8:0]                         spent_r;
+  logic      [NUM_SOURCES-1:0]                                                   spent;
+  logic      [NUM_SOURCES-1:0]                                                   other_work_r;
+  logic      [NUM_SOURCES-1:0]                                                   ahead_ok;
 
   // Admission
-  logic    [NUM_SOURCES-1:0]                           admit;
-  cls_e    [NUM_SOURCES-1:0]                           admit_cls;
-  voq_head_t [NUM_SOURCES-1:0]                         admit_head;
-  logic    [NUM_SOURCES-1:0]                           admit_ct;
-  voq_head_t [NUM_SOURCES-1:0][NUM_CLS-1:0]            path_head;
-  logic    [NUM_SOURCES-1:0][NUM_CLS-1:0]              path_ok;
+  logic      [NUM_SOURCES-1:0]                                                   admit;
+  cls_e      [NUM_SOURCES-1:0]                                                   admit_cls;
+  voq_head_t [NUM_SOURCES-1:0]                                                   admit_head;
+  logic      [NUM_SOURCES-1:0]                                                   admit_ct;
+  voq_head_t [NUM_SOURCES-1:0][             NUM_CLS-1:0]                         path_head;
+  logic      [NUM_SOURCES-1:0][             NUM_CLS-1:0]                         path_ok;
 
   // Sink order queues
-  logic    [NUM_SINKS-1:0][TURN_DEPTH-1:0][1:0]        turn_q_r;
-  logic    [NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]   turn_cnt_r;
+  logic      [  NUM_SINKS-1:0][          TURN_DEPTH-1:0][              1:0]      turn_q_r;
+  logic      [  NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]                         turn_cnt_r;
 
   assign ct_allowed = KUS_EN_CUT_THROUGH && i_ct_enable;
 
@@ -196,9 +194,7 @@ module kus_xbar_sched
               room_for(p, cls_e'(c), i_head[s][k][p][c].segs, i_head[s][k][p][c].data_cr);
           cand_nxt[p][i][c] = room && i_src_up[s] &&
               ready_to_send(s, k, i_head[s][k][p][c].hid, in_progress_ok_nxt);
-          adm_ok[p][i][c] = room && ready_to_send(s, k, i_head[s][k][p][c].hid, in_progress_ok_r) &&
-              ((s == LOCAL_SOURCE) || !(i_rx_end[s][k] && rx_busy_r[s][k] &&
-                                        (rx_hid_r[s][k] == i_head[s][k][p][c].hid)));
+          adm_ok[p][i][c] = room && ready_to_send(s, k, i_head[s][k][p][c].hid, in_progress_ok_r);
         end
       end
     end
@@ -244,8 +240,6 @@ module kus_xbar_sched
     if (!i_rst_n) begin
       cand_r           <= '0;
       in_progress_ok_r <= '0;
-      rx_busy_r        <= '0;
-      rx_hid_r         <= '0;
       guard_valid_r    <= '0;
       guard_hid_r      <= '0;
       guard_timer_r    <= '0;
@@ -254,8 +248,6 @@ module kus_xbar_sched
     end else begin
       cand_r           <= cand_nxt;
       in_progress_ok_r <= in_progress_ok_nxt;
-      rx_busy_r        <= i_rx_busy;
-      rx_hid_r         <= i_rx_hid;
 
       // Send a TLP that fell behind again only once it has fully arrived
       for (int s = 0; s < 3; s++) begin
@@ -383,7 +375,7 @@ module kus_xbar_sched
   end
 
   always_comb begin
-    bind_now         = '0;
+    bind_now     = '0;
     bind_sink    = '0;
     bind_port    = '0;
     sink_advance = '0;
@@ -392,7 +384,7 @@ module kus_xbar_sched
       int e;
       e = int'(src_grant_idx[s]);
       if ((|src_grant[s]) && !bound_r[s]) begin
-        bind_now[s]         = 1'b1;
+        bind_now[s]     = 1'b1;
         bind_sink[s]    = 2'(e);
         bind_port[s]    = port_t'(port_at(e, int'(sink_grant_idx[e])));
         sink_advance[e] = 1'b1;
@@ -436,9 +428,9 @@ module kus_xbar_sched
         end
         if (bound_r[s] && owner && i_src_up[s] && i_src_room[s] && !i_src_hold[s] &&
             ahead_ok[s] && !spent[s] && path_ok[s][c] && !found) begin
-          found         = 1'b1;
-          admit[s]      = 1'b1;
-          admit_cls[s]  = cls_e'(c);
+          found = 1'b1;
+          admit[s] = 1'b1;
+          admit_cls[s] = cls_e'(c);
           admit_head[s] = path_head[s][c];
           admit_ct[s]   = (s != LOCAL_SOURCE) && i_rx_busy[s][k] &&
               (i_rx_hid[s][k] == path_head[s][c].hid);
@@ -486,8 +478,9 @@ module kus_xbar_sched
         p = port_at(e, k);
         i = int'(drr_owner[p]);
         if ((((e != 0) && (e != LOCAL_SINK)) || (k == 0)) && !sink_bound_r[e] &&
-            drr_valid[p] && bound_r[source_of(i)] &&
-            ((drr_req[p] & ~(NUM_DESTS'(1) << i)) != '0)) begin
+            drr_valid[p] && bound_r[source_of(
+                i
+            )] && ((drr_req[p] & ~(NUM_DESTS'(1) << i)) != '0)) begin
           drr_end[p] = 1'b1;
         end
       end
@@ -533,13 +526,13 @@ module kus_xbar_sched
     end else begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         if (bind_now[s]) begin
-          bound_r[s]                <= 1'b1;
-          bsink_r[s]                <= bind_sink[s];
-          bport_r[s]                <= bind_port[s];
-          bslot_r[s]                <= slot_t'(slot_of(int'(drr_owner[bind_port[s]])));
+          bound_r[s]                 <= 1'b1;
+          bsink_r[s]                 <= bind_sink[s];
+          bport_r[s]                 <= bind_port[s];
+          bslot_r[s]                 <= slot_t'(slot_of(int'(drr_owner[bind_port[s]])));
           sink_bound_r[bind_sink[s]] <= 1'b1;
         end else if (burst_end[s]) begin
-          bound_r[s]             <= 1'b0;
+          bound_r[s]               <= 1'b0;
           sink_bound_r[bsink_r[s]] <= 1'b0;
         end
         if (admit[s]) begin
@@ -581,8 +574,8 @@ module kus_xbar_sched
       turn_cnt_r <= '0;
     end else begin
       for (int e = 0; e < NUM_SINKS; e++) begin
-        logic [$clog2(TURN_DEPTH+1)-1:0] cnt;
-        logic [TURN_DEPTH-1:0][1:0]      q;
+        logic [$clog2(TURN_DEPTH+1)-1:0]      cnt;
+        logic [          TURN_DEPTH-1:0][1:0] q;
         q   = turn_q_r[e];
         cnt = turn_cnt_r[e];
         if (i_turn_pop[e]) begin
@@ -643,8 +636,9 @@ module kus_xbar_sched
     ));
 
     a_turn_queue_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        turn_cnt_r[e] <= ($clog2(TURN_DEPTH + 1))'(TURN_DEPTH));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_cnt_r[e] <= ($clog2(
+        TURN_DEPTH + 1
+    ))'(TURN_DEPTH));
 
     a_turn_pop_nonempty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_turn_pop[e] |-> o_turn_valid[e]);

@@ -7,48 +7,48 @@ module kus_xbar_src
     parameter int SOURCE = 0,
     parameter bit LOCAL_SRC = 1'b0
 ) (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    input  logic                                           i_src_up,
-    input  logic       [NUM_DESTS-1:0]                     i_sink_up,
-    input  logic       [NUM_DESTS-1:0]                     i_fc_valid,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                                          i_src_up,
+    input  logic       [NUM_DESTS-1:0]                    i_sink_up,
+    input  logic       [NUM_DESTS-1:0]                    i_fc_valid,
     // admissions and burst markers from the scheduler
-    input  logic                                           i_push,
-    input  xb_adm_t                                        i_push_adm,
-    output logic                                           o_room,
-    output logic                                           o_hold,
-    output logic                                           o_empty,
-    output logic                                           o_retry,
-    output slot_t                                          o_retry_slot,
-    output hid_t                                           o_retry_hid,
+    input  logic                                          i_push,
+    input  xb_adm_t                                       i_push_adm,
+    output logic                                          o_room,
+    output logic                                          o_hold,
+    output logic                                          o_empty,
+    output logic                                          o_retry,
+    output slot_t                                         o_retry_slot,
+    output hid_t                                          o_retry_hid,
     // order of the bursts at each sink
-    input  logic       [          3:0]                     i_turn_valid,
-    input  logic       [          3:0][              1:0]  i_turn_src,
-    output logic       [          3:0]                     o_turn_pop,
+    input  logic       [          3:0]                    i_turn_valid,
+    input  logic       [          3:0][              1:0] i_turn_src,
+    output logic       [          3:0]                    o_turn_pop,
     // ends, in order, toward the queues and the credit counters
-    output logic                                           o_end_valid,
-    output xb_end_t                                        o_end,
+    output logic                                          o_end_valid,
+    output xb_end_t                                       o_end,
     // beats toward the sinks
-    output logic                                           o_beat_valid,
-    output logic       [          1:0]                     o_beat_sink,
-    output slot_t                                          o_beat_slot,
-    output beat_t                                          o_beat,
+    output logic                                          o_beat_valid,
+    output logic       [          1:0]                    o_beat_sink,
+    output slot_t                                         o_beat_slot,
+    output beat_t                                         o_beat,
     // ingress buffer reads
-    output logic                                           o_hdr_rd_en,
-    output hid_t                                           o_hdr_rd_hid,
-    input  hdr_entry_t                                     i_hdr_rd_data,
-    output logic       [          3:0]                     o_cell_rd_en,
-    output cell_t      [          3:0]                     o_cell_rd_cell,
+    output logic                                          o_hdr_rd_en,
+    output hid_t                                          o_hdr_rd_hid,
+    input  hdr_entry_t                                    i_hdr_rd_data,
+    output logic       [          3:0]                    o_cell_rd_en,
+    output cell_t      [          3:0]                    o_cell_rd_cell,
     // The local source reads no cells
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [          3:0][     SEG_BITS-1:0]  i_cell_rd_data,
+    input  logic       [          3:0][     SEG_BITS-1:0] i_cell_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
     // TLPs still arriving
-    input  logic       [          3:0][              4:0]  i_rx_cells,
-    input  cell_t      [          3:0][MAX_TLP_CELLS-1:0]  i_rx_cellmap,
-    input  logic       [          3:0]                     i_rx_end,
-    input  logic       [          3:0]                     i_rx_end_bad,
-    input  hid_t       [          3:0]                     i_rx_hid
+    input  logic       [          3:0][              4:0] i_rx_cells,
+    input  cell_t      [          3:0][MAX_TLP_CELLS-1:0] i_rx_cellmap,
+    input  logic       [          3:0]                    i_rx_end,
+    input  logic       [          3:0]                    i_rx_end_bad,
+    input  hid_t       [          3:0]                    i_rx_hid
 );
 
   localparam int D = 2 * XFER_OPEN_MAX;
@@ -58,110 +58,102 @@ module kus_xbar_src
   typedef logic [DW-1:0] dix_t;
 
   // Open TLPs and markers
-  xb_adm_t                                   d_adm    [D];
-  tlp_hdr_t                                  d_hdr    [D];
-  logic     [              31:0]             d_dig    [D];
-  logic     [              10:0]             d_len    [D];
-  logic     [              10:0]             d_pend   [D];
-  logic     [               4:0]             d_ncell  [D];
-  cell_t    [MAX_TLP_CELLS-1:0]              d_map    [D];
-  logic     [               4:0]             d_arr    [D];
-  xb_pos_t                                   d_base   [D];
-  logic     [               4:0]             d_gcnt   [D];
-  logic     [             D-1:0]             d_hv;
-  logic     [             D-1:0]             d_h4;
-  logic     [             D-1:0]             d_td;
-  logic     [             D-1:0]             d_ctl;
-  logic     [             D-1:0]             d_drop;
-  logic     [             D-1:0]             d_retry;
-  logic     [             D-1:0]             d_cancel;
-  logic     [             D-1:0]             d_nore;
-  logic     [             D-1:0]             d_lostc;
-  logic     [             D-1:0]             d_lostf;
-  logic     [             D-1:0]             d_sent;
-  logic     [             D-1:0]             d_gdone;
+  xb_adm_t                                         d_adm           [D];
+  tlp_hdr_t                                        d_hdr           [D];
+  logic     [                  31:0]               d_dig           [D];
+  logic     [                  10:0]               d_len           [D];
+  logic     [                  10:0]               d_pend          [D];
+  logic     [                   4:0]               d_ncell         [D];
+  cell_t    [     MAX_TLP_CELLS-1:0]               d_map           [D];
+  logic     [                   4:0]               d_arr           [D];
+  xb_pos_t                                         d_base          [D];
+  logic     [                   4:0]               d_gcnt          [D];
+  logic     [                 D-1:0]               d_hv;
+  logic     [                 D-1:0]               d_h4;
+  logic     [                 D-1:0]               d_td;
+  logic     [                 D-1:0]               d_ctl;
+  logic     [                 D-1:0]               d_drop;
+  logic     [                 D-1:0]               d_retry;
+  logic     [                 D-1:0]               d_cancel;
+  logic     [                 D-1:0]               d_nore;
+  logic     [                 D-1:0]               d_lostc;
+  logic     [                 D-1:0]               d_lostf;
+  logic     [                 D-1:0]               d_sent;
+  logic     [                 D-1:0]               d_gdone;
+  logic     [                 D-1:0]               d_stop;
 
-  dix_t                                      wr_r;
-  dix_t                                      bp_r;
-  logic     [                DW:0]           cnt_r;
-  logic     [                DW:0]           goff_r;
-  logic     [               4:0]             gi_r;
-  segs_t                                     bseg_r;
-  xb_pos_t                                   cf_r;
-  logic                                      hold_r;
-  logic     [               1:0]             hq_v_r;
-  dix_t     [               1:0]             hq_ix_r;
+  dix_t                                            wr_r;
+  dix_t                                            bp_r;
+  logic     [                  DW:0]               cnt_r;
+  logic     [                  DW:0]               goff_r;
+  logic     [                   4:0]               gi_r;
+  segs_t                                           bseg_r;
+  xb_pos_t                                         cf_r;
+  logic                                            hold_r;
+  logic     [                   1:0]               hq_v_r;
+  dix_t     [                   1:0]               hq_ix_r;
 
   // End queue
-  xb_end_t  [            EQ-1:0]             eq_r;
-  logic     [     $clog2(EQ+1)-1:0]          eq_cnt_r;
+  logic     [      $clog2(EQ+1)-1:0]               eq_cnt_r;
 
   // Staging buffer. The local source has none, and the space never exceeds four in use.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [               2:0]             wr_n;
-  cell_t    [               3:0]             wr_cell;
-  logic     [$clog2(XB_STAGE+1)-1:0]         st_space;
+  logic     [                   2:0]               wr_n;
+  cell_t    [                   3:0]               wr_cell;
+  logic     [$clog2(XB_STAGE+1)-1:0]               st_space;
   /* verilator lint_on UNUSEDSIGNAL */
-  xb_pos_t                                   st_wp;
-  logic     [               4:0]             win_full;
-  logic     [               4:0][SEG_BITS-1:0] win_data;
+  xb_pos_t                                         st_wp;
+  logic     [                   4:0]               win_full;
+  logic     [                   4:0][SEG_BITS-1:0] win_data;
 
   // Generator decisions
-  logic     [               1:0]             g_adv;
-  logic     [               4:0]             gi_nxt;
-  logic     [               1:0]             g_touch;
-  logic     [               1:0]             g_done;
-  logic     [               1:0][4:0]        g_cnt;
-  xb_pos_t  [               1:0]             g_base;
-  dix_t     [               1:0]             g_ix;
+  logic     [                   1:0]               g_adv;
+  logic     [                   4:0]               gi_nxt;
+  logic     [                   1:0]               g_touch;
+  logic     [                   1:0]               g_done;
+  logic     [                   1:0][         4:0] g_cnt;
+  xb_pos_t  [                   1:0]               g_base;
+  dix_t     [                   1:0]               g_ix;
 
   // Builder decisions
-  logic     [               1:0]             b_adv;
-  segs_t                                     bseg_nxt;
-  xb_pos_t                                   cf_nxt;
-  logic                                      b_beat;
-  logic     [               3:0]             l_valid;
-  logic     [               3:0]             l_next;
-  segs_t    [               3:0]             l_seg;
-  logic     [               3:0]             l_fill;
-  logic     [               3:0]             l_null;
-  logic     [               3:0][2:0]        l_ca;
-  logic     [               3:0][2:0]        l_cb;
-  logic     [               1:0]             e_push;
-  xb_end_t  [               1:0]             e_rec;
-  logic     [               1:0]             b_sent;
-  logic                                      b_retry;
-  logic                                      turn_pop;
-  logic     [               1:0]             pop_sink;
-  logic     [               1:0]             b_sink;
-  beat_t                                     packed_beat;
-  logic                                      pk_valid_r;
-  logic     [               1:0]             pk_sink_r;
-  slot_t                                     pk_slot_r;
-  logic     [               3:0]             pk_l_valid_r;
-  logic     [               3:0]             pk_l_next_r;
-  segs_t    [               3:0]             pk_l_seg_r;
-  logic     [               3:0]             pk_l_fill_r;
-  logic     [               3:0]             pk_l_null_r;
-  logic     [               3:0][2:0]        pk_l_ca_r;
-  logic     [               3:0][2:0]        pk_l_cb_r;
-  logic     [               1:0][31:0]       pk_frame_dw_r;
-  tlp_hdr_t [               1:0]             pk_hdr_r;
-  logic     [               1:0][31:0]       pk_dig_r;
-  logic     [               1:0]             pk_h4_r;
-  logic     [               1:0]             pk_td_r;
-  logic     [               1:0][10:0]       pk_pend_r;
-  logic     [               1:0][10:0]       pk_len_r;
-  segs_t    [               1:0]             pk_segs_r;
-  logic     [               4:0][SEG_BITS-1:0] pk_win_r;
-  logic     [               1:0]             e_push_r;
-  xb_end_t  [               1:0]             e_rec_r;
-  logic     [               1:0]             e_pend;
-  dix_t                                      xi;
-  dix_t                                      yi;
+  logic     [                   1:0]               b_adv;
+  segs_t                                           bseg_nxt;
+  xb_pos_t                                         cf_nxt;
+  logic                                            b_beat;
+  logic     [                   3:0]               l_valid;
+  logic     [                   3:0]               l_next;
+  segs_t    [                   3:0]               l_seg;
+  logic     [                   3:0]               l_fill;
+  logic     [                   3:0]               l_null;
+  logic     [                   3:0][         2:0] l_ca;
+  logic     [                   3:0][         2:0] l_cb;
+  logic     [                   1:0]               e_push;
+  xb_end_t  [                   1:0]               e_rec;
+  logic     [                   1:0]               b_sent;
+  logic                                            b_retry;
+  logic                                            turn_pop;
+  logic     [                   1:0]               pop_sink;
+  logic     [                   1:0]               b_sink;
+  slot_t                                           beat_slot;
+  logic                                            out_idle;
+  logic     [                   1:0]               e_pend;
+  dix_t                                            xi;
+  dix_t                                            yi;
+
+  // Admission in the table's write stage
+  logic                                            push_r;
+  xb_adm_t                                         push_adm_r;
+  logic                                            push_end_now;
+  logic                                            push_end_before;
+  logic                                            push_ct;
+  logic                                            push_bad;
+  xb_adm_t                                         push_entry;
+  logic     [                   3:0]               rx_end_r;
+  logic     [                   3:0]               rx_end_bad_r;
+  hid_t     [                   3:0]               rx_end_hid_r;
 
   // Payload cells of the header entry arriving this cycle
-  logic [4:0] cells_in;
+  logic     [                   4:0]               cells_in;
   assign cells_in = LOCAL_SRC ? 5'd0 : 5'((9'(i_hdr_rd_data.pay_dw) + 9'd7) >> 3);
 
   function automatic port_t src_port_of(slot_t slot);
@@ -177,9 +169,44 @@ module kus_xbar_src
   assign xi = bp_r;
   assign yi = bp_r + 1'b1;
 
+  // Take each admission into the table one cycle after the scheduler made it, so that the
+  // admission logic does not reach the table's write enables. A TLP that ends on its slot in
+  // that cycle is caught as it is written, and one admitted in the cycle of a retry is cancelled
+  // with the others.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_r       <= 1'b0;
+      push_adm_r   <= '0;
+      rx_end_r     <= '0;
+      rx_end_bad_r <= '0;
+      rx_end_hid_r <= '0;
+    end else begin
+      push_r       <= i_push;
+      push_adm_r   <= i_push_adm;
+      rx_end_r     <= i_rx_end;
+      rx_end_bad_r <= i_rx_end_bad;
+      rx_end_hid_r <= i_rx_hid;
+    end
+  end
+
+  // The scheduler can admit a TLP in the cycle its last cell arrives. That TLP is taken as fully
+  // arrived, and one that ended bad is dropped.
+  assign push_end_now = !LOCAL_SRC && i_rx_end[push_adm_r.slot] &&
+      (i_rx_hid[push_adm_r.slot] == push_adm_r.hid);
+  assign push_end_before = !LOCAL_SRC && rx_end_r[push_adm_r.slot] &&
+      (rx_end_hid_r[push_adm_r.slot] == push_adm_r.hid);
+  assign push_ct = push_adm_r.ct && !push_end_before;
+  assign push_bad = (push_end_now && i_rx_end_bad[push_adm_r.slot]) ||
+      (push_end_before && rx_end_bad_r[push_adm_r.slot]);
+
+  always_comb begin
+    push_entry    = push_adm_r;
+    push_entry.ct = push_ct;
+  end
+
   // Header reads for admitted TLPs
-  assign o_hdr_rd_en  = i_push && !i_push_adm.marker;
-  assign o_hdr_rd_hid = i_push_adm.hid;
+  assign o_hdr_rd_en  = push_r && !push_adm_r.marker;
+  assign o_hdr_rd_hid = push_adm_r.hid;
 
   // Staging buffer and payload reads
   if (!LOCAL_SRC) begin : g_stage
@@ -206,99 +233,64 @@ module kus_xbar_src
     assign o_cell_rd_cell = '0;
   end
 
-  // Generate the cell numbers of the open TLPs in order, from two TLPs a cycle at most
-  always_comb begin
-    logic [4:0] budget;
-    logic [2:0] used;
-    logic       go;
-    wr_n    = '0;
-    budget  = (st_space >= ($clog2(XB_STAGE + 1))'(4)) ? 5'd4 : 5'(st_space);
-    used    = '0;
-    go      = 1'b1;
-    g_adv   = '0;
-    gi_nxt  = gi_r;
-    g_touch = '0;
-    g_done  = '0;
-    g_cnt   = '0;
-    g_base  = '0;
-    wr_cell = '0;
-    for (int t = 0; t < 2; t++) begin
-      dix_t                              e;
-      logic                              arriving;
-      logic  [              4:0]         ncell;
-      cell_t [MAX_TLP_CELLS-1:0]         map;
-      logic [4:0] from;
-      logic [4:0] avail;
-      logic [4:0] n;
-      logic       stop;
-      e       = bp_r + dix_t'(goff_r) + dix_t'(t);
-      g_ix[t] = e;
-      stop    = 1'b0;
-      avail   = '0;
-      n       = '0;
-      from    = (t == 0) ? gi_r : 5'd0;
-      // The header entry arriving this cycle is used at once
-      arriving = hq_v_r[1] && (hq_ix_r[1] == e);
-      ncell    = arriving ? cells_in : d_ncell[e];
-      map      = (arriving && !d_adm[e].ct) ? i_hdr_rd_data.cells : d_map[e];
-      if (go && ((goff_r + (DW + 1)'(t)) < cnt_r) && (d_adm[e].marker || d_hv[e] || arriving)) begin
-        if (d_adm[e].marker || d_gdone[e]) begin
-          g_done[t] = 1'b1;
-        end else begin
-          stop     = d_drop[e] || d_retry[e] || d_cancel[e];
-          avail    = stop ? from : (d_ctl[e] ? min5(d_arr[e], ncell) : ncell);
-          n        = min5(budget - 5'(used), (avail > from) ? avail - from : 5'd0);
-          g_touch[t] = 1'b1;
-          g_base[t]  = (from == '0) ? st_wp + xb_pos_t'(used) : d_base[e];
-          g_cnt[t]   = from + n;
-          g_done[t]  = stop || (from + n == ncell);
-          for (int j = 0; j < 4; j++) begin
-            if (5'(j) < n) begin
-              wr_cell[used+3'(j)] = map[4'(from+5'(j))];
-            end
-          end
-          used = used + 3'(n);
-        end
-      end
-      if (!g_done[t]) begin
-        go = 1'b0;
-      end
-      if (go) begin
-        g_adv = g_adv + 2'd1;
-      end
-    end
-    gi_nxt = '0;
-    if (g_adv == 2'd0) begin
-      gi_nxt = g_cnt[0];
-    end else if ((g_adv == 2'd1) && g_touch[1]) begin
-      gi_nxt = g_cnt[1];
-    end else begin
-      gi_nxt = '0;
-    end
-    wr_n = LOCAL_SRC ? 3'd0 : used;
-  end
+  // Cell numbers of the open TLPs, from two TLPs a cycle at most
+  assign d_stop = d_drop | d_retry | d_cancel;
+
+  kus_xbar_gen #(
+      .LOCAL_SRC(LOCAL_SRC),
+      .D        (D)
+  ) u_gen (
+      .i_space         (st_space),
+      .i_wp            (st_wp),
+      .i_bp            (bp_r),
+      .i_offset        (goff_r),
+      .i_count         (cnt_r),
+      .i_from          (gi_r),
+      .i_adm           (d_adm),
+      .i_hv            (d_hv),
+      .i_gdone         (d_gdone),
+      .i_stop          (d_stop),
+      .i_ctl           (d_ctl),
+      .i_arr           (d_arr),
+      .i_ncell         (d_ncell),
+      .i_map           (d_map),
+      .i_base          (d_base),
+      .i_arriving      (hq_v_r[1]),
+      .i_arriving_ix   (hq_ix_r[1]),
+      .i_arriving_cells(cells_in),
+      .i_arriving_map  (i_hdr_rd_data.cells),
+      .o_wr_n          (wr_n),
+      .o_wr_cell       (wr_cell),
+      .o_adv           (g_adv),
+      .o_from_nxt      (gi_nxt),
+      .o_touch         (g_touch),
+      .o_done          (g_done),
+      .o_cnt           (g_cnt),
+      .o_base          (g_base),
+      .o_ix            (g_ix)
+  );
 
   // Pack the next beat: the oldest TLP's next segments, then the start of the next TLP of the
   // same burst in the segments left
   always_comb begin
     // Only some fields of the two admissions decide the beat
     /* verilator lint_off UNUSEDSIGNAL */
-    xb_adm_t    ax;
-    xb_adm_t    ay;
+    xb_adm_t       ax;
+    xb_adm_t       ay;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [4:0] n;
-    logic [4:0] lo;
-    logic [4:0] hi_seg;
-    logic [4:0] need;
-    logic       last_x;
-    logic       ready;
-    logic       eq_room1;
-    logic       eq_room2;
-    logic [4:0] off_y;
-    logic [4:0] m;
-    logic [4:0] need_y;
-    logic       last_y;
-    logic       ready_y;
+    logic    [4:0] n;
+    logic    [4:0] lo;
+    logic    [4:0] hi_seg;
+    logic    [4:0] need;
+    logic          last_x;
+    logic          ready;
+    logic          eq_room1;
+    logic          eq_room2;
+    logic    [4:0] off_y;
+    logic    [4:0] m;
+    logic    [4:0] need_y;
+    logic          last_y;
+    logic          ready_y;
     last_x   = 1'b0;
     hi_seg   = '0;
     need     = '0;
@@ -339,8 +331,8 @@ module kus_xbar_src
     e_rec[1].port    = ay.port;
     e_rec[1].cls     = ay.cls;
     e_rec[1].data_cr = ay.data_cr;
-    n = '0;
-    lo = '0;
+    n                = '0;
+    lo               = '0;
     if (cnt_r == '0) begin
       // nothing open
     end else if (ax.marker) begin
@@ -354,14 +346,14 @@ module kus_xbar_src
     end else if (d_cancel[xi] || ((d_drop[xi] || d_retry[xi]) && !d_sent[xi])) begin
       // Skip a TLP of which no beat was sent, once no more of its cells are coming
       if (d_gdone[xi] && eq_room1) begin
-      b_adv              = 2'd1;
-      bseg_nxt           = '0;
-      cf_nxt             = cf_r + xb_pos_t'(d_gcnt[xi]);
-      e_push[0]          = 1'b1;
-      e_rec[0].report    = !d_cancel[xi] && !d_nore[xi];
-      e_rec[0].result    = d_retry[xi] ? XFER_RETRY : XFER_DROP;
-      e_rec[0].rel_cr    = !d_lostc[xi];
-      e_rec[0].rel_segs  = d_lostf[xi] ? '0 : ax.segs;
+        b_adv             = 2'd1;
+        bseg_nxt          = '0;
+        cf_nxt            = cf_r + xb_pos_t'(d_gcnt[xi]);
+        e_push[0]         = 1'b1;
+        e_rec[0].report   = !d_cancel[xi] && !d_nore[xi];
+        e_rec[0].result   = d_retry[xi] ? XFER_RETRY : XFER_DROP;
+        e_rec[0].rel_cr   = !d_lostc[xi];
+        e_rec[0].rel_segs = d_lostf[xi] ? '0 : ax.segs;
       end
     end else if (d_drop[xi] || d_retry[xi]) begin
       // Fill a started frame up to its length and nullify it
@@ -428,16 +420,16 @@ module kus_xbar_src
           bseg_nxt = bseg_r + n;
           cf_nxt   = cf_r + xb_pos_t'(n) - xb_pos_t'(bseg_r == '0);
         end else begin
-          off_y             = d_ncell[xi] - lo;
-          e_push[0]         = 1'b1;
-          e_rec[0].report   = 1'b1;
-          e_rec[0].result   = XFER_COMMIT;
-          b_adv             = 2'd1;
-          bseg_nxt          = '0;
-          cf_nxt            = cf_r + xb_pos_t'(off_y);
+          off_y           = d_ncell[xi] - lo;
+          e_push[0]       = 1'b1;
+          e_rec[0].report = 1'b1;
+          e_rec[0].result = XFER_COMMIT;
+          b_adv           = 2'd1;
+          bseg_nxt        = '0;
+          cf_nxt          = cf_r + xb_pos_t'(off_y);
           // Start the next TLP of the burst in the segments left
-          m                 = min5(5'd4 - n, ay.segs);
-          last_y            = (m == ay.segs);
+          m               = min5(5'd4 - n, ay.segs);
+          last_y          = (m == ay.segs);
           if (d_ctl[yi] && last_y) begin
             m      = m - 5'd1;
             last_y = 1'b0;
@@ -446,8 +438,7 @@ module kus_xbar_src
           if ((m != '0) && (d_ncell[yi] != '0)) begin
             need_y = min5(m, d_ncell[yi]);
           end
-          ready_y = (off_y + need_y <= 5'd5) &&
-              (!d_ctl[yi] || (need_y <= d_arr[yi]));
+          ready_y = (off_y + need_y <= 5'd5) && (!d_ctl[yi] || (need_y <= d_arr[yi]));
           for (int j = 0; j < 5; j++) begin
             if ((5'(j) >= off_y) && (5'(j) < off_y + need_y) && !win_full[j]) ready_y = 1'b0;
           end
@@ -488,61 +479,51 @@ module kus_xbar_src
         i_turn_valid[d_adm[yi].sink] && (i_turn_src[d_adm[yi].sink] == 2'(SOURCE));
   end
 
-  // The beat's data
-  // The beat's lanes, its two frames and the staged cells are registered, and the beat is
-  // assembled from them in the next cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pk_valid_r <= 1'b0;
-    end else begin
-      pk_valid_r <= b_beat;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pk_sink_r     <= b_sink;
-    pk_slot_r     <= (d_adm[xi].port == port_t'(LOCAL_PORT)) ? slot_t'(0) :
+  // Slot of the beat's egress port
+  always_comb begin
+    beat_slot = (d_adm[xi].port == port_t'(LOCAL_PORT)) ? slot_t'(0) :
         ((d_adm[xi].port == '0) ? slot_t'(0) :
          ((d_adm[xi].port <= port_t'(4)) ? slot_t'(d_adm[xi].port - port_t'(1)) :
           slot_t'(d_adm[xi].port - port_t'(5))));
-    pk_l_valid_r  <= l_valid;
-    pk_l_next_r   <= l_next;
-    pk_l_seg_r    <= l_seg;
-    pk_l_fill_r   <= l_fill;
-    pk_l_null_r   <= l_null;
-    pk_l_ca_r     <= l_ca;
-    pk_l_cb_r     <= l_cb;
-    pk_frame_dw_r <= {frame_dw_of(yi), frame_dw_of(xi)};
-    pk_hdr_r      <= {d_hdr[yi], d_hdr[xi]};
-    pk_dig_r      <= {d_dig[yi], d_dig[xi]};
-    pk_h4_r       <= {d_h4[yi], d_h4[xi]};
-    pk_td_r       <= {d_td[yi], d_td[xi]};
-    pk_pend_r     <= {d_pend[yi], d_pend[xi]};
-    pk_len_r      <= {d_len[yi], d_len[xi]};
-    pk_segs_r     <= {d_adm[yi].segs, d_adm[xi].segs};
-    pk_win_r      <= win_data;
   end
 
-  kus_xbar_pack #(
-      .LOCAL_SRC(LOCAL_SRC)
-  ) u_pack (
-      .i_lane_valid(pk_l_valid_r),
-      .i_lane_next (pk_l_next_r),
-      .i_lane_seg  (pk_l_seg_r),
-      .i_lane_fill (pk_l_fill_r),
-      .i_lane_null (pk_l_null_r),
-      .i_lane_ca   (pk_l_ca_r),
-      .i_lane_cb   (pk_l_cb_r),
-      .i_frame_dw  (pk_frame_dw_r),
-      .i_hdr       (pk_hdr_r),
-      .i_digest    (pk_dig_r),
-      .i_h4        (pk_h4_r),
-      .i_td        (pk_td_r),
-      .i_pay_end   (pk_pend_r),
-      .i_len       (pk_len_r),
-      .i_segs      (pk_segs_r),
-      .i_win       (pk_win_r),
-      .o_beat      (packed_beat)
+  // Beat assembly and end queue
+  kus_xbar_out #(
+      .LOCAL_SRC(LOCAL_SRC),
+      .EQ       (EQ)
+  ) u_out (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_beat       (b_beat),
+      .i_sink       (b_sink),
+      .i_slot       (beat_slot),
+      .i_lane_valid (l_valid),
+      .i_lane_next  (l_next),
+      .i_lane_seg   (l_seg),
+      .i_lane_fill  (l_fill),
+      .i_lane_null  (l_null),
+      .i_lane_ca    (l_ca),
+      .i_lane_cb    (l_cb),
+      .i_frame_dw   ({frame_dw_of(yi), frame_dw_of(xi)}),
+      .i_hdr        ({d_hdr[yi], d_hdr[xi]}),
+      .i_digest     ({d_dig[yi], d_dig[xi]}),
+      .i_h4         ({d_h4[yi], d_h4[xi]}),
+      .i_td         ({d_td[yi], d_td[xi]}),
+      .i_pay_end    ({d_pend[yi], d_pend[xi]}),
+      .i_len        ({d_len[yi], d_len[xi]}),
+      .i_segs       ({d_adm[yi].segs, d_adm[xi].segs}),
+      .i_win        (win_data),
+      .i_end_push   (e_push),
+      .i_end        (e_rec),
+      .o_end_valid  (o_end_valid),
+      .o_end        (o_end),
+      .o_end_count  (eq_cnt_r),
+      .o_end_pending(e_pend),
+      .o_idle       (out_idle),
+      .o_beat_valid (o_beat_valid),
+      .o_beat_sink  (o_beat_sink),
+      .o_beat_slot  (o_beat_slot),
+      .o_beat       (o_beat)
   );
 
   function automatic logic [31:0] frame_dw_of(dix_t e);
@@ -579,14 +560,14 @@ module kus_xbar_src
       d_gdone  <= '0;
     end else begin
       logic [DW:0] goff;
-      hq_v_r  <= {hq_v_r[0], i_push && !i_push_adm.marker};
+      hq_v_r  <= {hq_v_r[0], push_r && !push_adm_r.marker};
       hq_ix_r <= {hq_ix_r[0], wr_r};
 
       // Generator progress, before the builder moves on
       for (int t = 0; t < 2; t++) begin
         if (g_touch[t]) begin
-          d_base[g_ix[t]]  <= g_base[t];
-          d_gcnt[g_ix[t]]  <= g_cnt[t];
+          d_base[g_ix[t]] <= g_base[t];
+          d_gcnt[g_ix[t]] <= g_cnt[t];
           if (g_done[t]) d_gdone[g_ix[t]] <= 1'b1;
         end
       end
@@ -620,21 +601,24 @@ module kus_xbar_src
 
       // Capture the header entry two cycles after the admission
       if (hq_v_r[1]) begin
-        tlp_hdr_t   hdr;
+        tlp_hdr_t hdr;
         logic [4:0] cells;
         hdr = i_hdr_rd_data.hdr;
         if (d_adm[hq_ix_r[1]].t0_convert && (hdr_type(hdr) == TYPE_CFG1)) begin
           hdr[4:0] = TYPE_CFG0;
         end
         cells = cells_in;
-        d_hv[hq_ix_r[1]]    <= 1'b1;
-        d_hdr[hq_ix_r[1]]   <= hdr;
-        d_dig[hq_ix_r[1]]   <= i_hdr_rd_data.digest;
-        d_h4[hq_ix_r[1]]    <= hdr_is_4dw(hdr);
-        d_td[hq_ix_r[1]]    <= hdr_td(hdr) && !LOCAL_SRC;
-        d_pend[hq_ix_r[1]]  <= 11'd1 + 11'(hdr_dws(hdr)) + 11'(i_hdr_rd_data.pay_dw);
-        d_len[hq_ix_r[1]]   <= 11'd1 + 11'(hdr_dws(hdr)) + 11'(i_hdr_rd_data.pay_dw) +
-            11'(hdr_td(hdr) && !LOCAL_SRC) + 11'd1;
+        d_hv[hq_ix_r[1]] <= 1'b1;
+        d_hdr[hq_ix_r[1]] <= hdr;
+        d_dig[hq_ix_r[1]] <= i_hdr_rd_data.digest;
+        d_h4[hq_ix_r[1]] <= hdr_is_4dw(hdr);
+        d_td[hq_ix_r[1]] <= hdr_td(hdr) && !LOCAL_SRC;
+        d_pend[hq_ix_r[1]] <= 11'd1 + 11'(hdr_dws(hdr)) + 11'(i_hdr_rd_data.pay_dw);
+        d_len[hq_ix_r[1]] <= 11'd1 + 11'(hdr_dws(
+            hdr
+        )) + 11'(i_hdr_rd_data.pay_dw) + 11'(hdr_td(
+            hdr
+        ) && !LOCAL_SRC) + 11'd1;
         d_ncell[hq_ix_r[1]] <= cells;
         if (cells == '0) begin
           d_gdone[hq_ix_r[1]] <= 1'b1;
@@ -654,7 +638,7 @@ module kus_xbar_src
           if (dix_t'(e) != xi) d_cancel[e] <= 1'b1;
         end
         hold_r <= 1'b1;
-      end else if ((cnt_r == '0) && (eq_cnt_r == '0) && (e_push_r == '0)) begin
+      end else if (!push_r && (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0)) begin
         hold_r <= 1'b0;
       end
       bseg_r <= bseg_nxt;
@@ -662,82 +646,26 @@ module kus_xbar_src
       bp_r   <= bp_r + dix_t'(b_adv) + dix_t'(merge_marker);
 
       // Take a new TLP or marker
-      if (i_push) begin
-        d_adm[wr_r]    <= i_push_adm;
+      if (push_r) begin
+        d_adm[wr_r]    <= push_entry;
         d_hv[wr_r]     <= 1'b0;
-        d_ctl[wr_r]    <= !LOCAL_SRC && i_push_adm.ct;
-        d_drop[wr_r]   <= 1'b0;
+        d_ctl[wr_r]    <= !LOCAL_SRC && push_ct && !push_end_now && i_src_up;
+        d_drop[wr_r]   <= push_bad || !i_src_up;
         d_retry[wr_r]  <= 1'b0;
-        d_cancel[wr_r] <= b_retry;
-        d_nore[wr_r]   <= 1'b0;
-        d_lostc[wr_r]  <= 1'b0;
-        d_lostf[wr_r]  <= 1'b0;
+        d_cancel[wr_r] <= b_retry || hold_r;
+        d_nore[wr_r]   <= !i_src_up;
+        d_lostc[wr_r]  <= !i_fc_valid[push_adm_r.port];
+        d_lostf[wr_r]  <= !i_sink_up[push_adm_r.port];
         d_sent[wr_r]   <= 1'b0;
         d_gdone[wr_r]  <= 1'b0;
         d_gcnt[wr_r]   <= '0;
-        d_arr[wr_r]    <= i_rx_cells[i_push_adm.slot];
-        if (i_push_adm.ct) begin
-          d_map[wr_r] <= i_rx_cellmap[i_push_adm.slot];
+        d_arr[wr_r]    <= i_rx_cells[push_adm_r.slot];
+        if (push_ct) begin
+          d_map[wr_r] <= i_rx_cellmap[push_adm_r.slot];
         end
         wr_r <= wr_r + 1'b1;
       end
-      cnt_r <= cnt_r + (DW + 1)'(i_push) - (DW + 1)'(b_adv) - (DW + 1)'(merge_marker);
-    end
-  end
-
-  // Ends wait here and leave one per cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      eq_cnt_r <= '0;
-      eq_r     <= '0;
-    end else begin
-      logic [$clog2(EQ+1)-1:0] c;
-      xb_end_t [EQ-1:0]        q;
-      q = eq_r;
-      c = eq_cnt_r;
-      if (c != '0) begin
-        for (int j = 0; j < EQ - 1; j++) q[j] = q[j+1];
-        c = c - 1'b1;
-      end
-      for (int k = 0; k < 2; k++) begin
-        if (e_push_r[k]) begin
-          q[c[$clog2(EQ)-1:0]] = e_rec_r[k];
-          c = c + 1'b1;
-        end
-      end
-      eq_r     <= q;
-      eq_cnt_r <= c;
-    end
-  end
-
-  // An end enters the queue with its last beat's registers, so it is not reported before the beat
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      e_push_r <= '0;
-      e_rec_r  <= '0;
-    end else begin
-      e_push_r <= e_push;
-      e_rec_r  <= e_rec;
-    end
-  end
-
-  assign e_pend = 2'(e_push_r[0]) + 2'(e_push_r[1]);
-
-  assign o_end_valid = (eq_cnt_r != '0);
-  assign o_end       = eq_r[0];
-
-  // Register the beat toward its sink
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_beat_valid <= 1'b0;
-      o_beat_sink  <= '0;
-      o_beat_slot  <= '0;
-      o_beat       <= '0;
-    end else begin
-      o_beat_valid <= pk_valid_r;
-      o_beat_sink  <= pk_sink_r;
-      o_beat_slot  <= pk_slot_r;
-      o_beat       <= pk_valid_r ? packed_beat : '0;
+      cnt_r <= cnt_r + (DW + 1)'(push_r) - (DW + 1)'(b_adv) - (DW + 1)'(merge_marker);
     end
   end
 
@@ -748,41 +676,38 @@ module kus_xbar_src
   end
 
   // Admit while the open TLPs are within the queues' limit
-  assign o_room       = ((cnt_r + (DW + 1)'(eq_cnt_r) + (DW + 1)'(e_pend)) <=
+  assign o_room       = ((cnt_r + (DW + 1)'(push_r) + (DW + 1)'(eq_cnt_r) + (DW + 1)'(e_pend)) <=
                          (DW + 1)'(XFER_OPEN_MAX - 1)) && !hold_r;
-  assign o_hold       = hold_r;
-  assign o_empty      = (cnt_r == '0) && (eq_cnt_r == '0) && (e_push_r == '0) && !pk_valid_r &&
-      !o_beat_valid;
-  assign o_retry      = b_retry;
-  assign o_retry_slot = d_adm[xi].slot;
-  assign o_retry_hid  = d_adm[xi].hid;
+  assign o_hold = hold_r;
+  assign o_empty = !push_r && (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0) && out_idle;
+
+  // Tell the scheduler of a retry one cycle later, while the hold already stops admissions
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_retry      <= 1'b0;
+      o_retry_slot <= '0;
+      o_retry_hid  <= '0;
+    end else begin
+      o_retry      <= b_retry;
+      o_retry_slot <= d_adm[xi].slot;
+      o_retry_hid  <= d_adm[xi].hid;
+    end
+  end
 
   // Assertions
   a_no_push_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (cnt_r < (DW + 1)'(D)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_r |-> (cnt_r < (DW + 1)'(D)));
 
   a_generator_behind_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) goff_r <= cnt_r);
 
-  a_end_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (eq_cnt_r + ($clog2(EQ + 1))'(e_push_r[0]) + ($clog2(EQ + 1))'(e_push_r[1])) <=
-      ($clog2(EQ + 1))'(EQ));
-
   a_frame_length_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (hq_v_r[1] && i_src_up) |-> (((11'd1 + 11'(hdr_dws(i_hdr_rd_data.hdr)) +
-        11'(i_hdr_rd_data.pay_dw) + 11'(hdr_td(i_hdr_rd_data.hdr) && !LOCAL_SRC) + 11'd1 + 11'd7)
-        >> 3) == 11'(d_adm[hq_ix_r[1]].segs)));
-
-  a_beat_prefix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid |-> (o_beat[0].valid && (!o_beat[2].valid || o_beat[1].valid) &&
-                        (!o_beat[3].valid || o_beat[2].valid)));
-
-  a_one_start_per_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid |-> $onehot0({o_beat[3].sop, o_beat[2].sop, o_beat[1].sop, o_beat[0].sop}));
+      (hq_v_r[1] && i_src_up) |-> (((11'd1 + 11'(hdr_dws(
+      i_hdr_rd_data.hdr
+  )) + 11'(i_hdr_rd_data.pay_dw) + 11'(hdr_td(
+      i_hdr_rd_data.hdr
+  ) && !LOCAL_SRC) + 11'd1 + 11'd7) >> 3) == 11'(d_adm[hq_ix_r[1]].segs)));
 
   a_beat_holds_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
