@@ -22,3 +22,13 @@ set_input_delay -min 50 -clock core_clk [get_ports i_rst_n]
 if {![info exists ::env(KUS_TIME_RESET)]} {
   set_false_path -from [get_ports i_rst_n]
 }
+
+# Transfer inputs of the queues
+# kus_voq takes the slot, the port and the end of a transfer from registers of kus_xbar (the
+# burst's registers and the end queue of a source), so these inputs get the delay of a register
+# output instead of 40% of the cycle. The start and the class are decided late in the crossbar
+# and keep the port budget.
+set xfer_register_inputs [get_ports -quiet {i_xfer_slot* i_xfer_dest* i_xfer_end* i_xfer_result*}]
+if {[llength $xfer_register_inputs] > 0} {
+  set_input_delay -max [expr {0.1 * $clock_period}] -clock core_clk $xfer_register_inputs
+}
