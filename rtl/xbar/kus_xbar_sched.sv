@@ -55,7 +55,6 @@ module kus_xbar_sched
   localparam int NUM_SINKS = 4;
   localparam int LOCAL_SINK = 3;
   localparam int GUARD_ENTRIES = 2;
-  localparam int GUARD_CYCLES = 31;
   localparam int IN_W = $clog2(NUM_DESTS);
   localparam int TURN_DEPTH = 4;
   localparam logic [2:0] WAIT_MAX = 3'd7;
@@ -85,66 +84,65 @@ module kus_xbar_sched
   endfunction
 
   // Requests, registered
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0]      cand_r;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0]      cand_nxt;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0]                         drr_req;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0]      adm_ok;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] cand_r;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] cand_nxt;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0]                    drr_req;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] adm_ok;
 
   // Cut-through and bad TLP guards per ingress slot
-  logic      [            2:0][                     3:0]                         in_progress_ok_r;
-  logic      [            2:0][                     3:0]                         in_progress_ok_nxt;
-  logic      [            2:0][                     3:0]                         retried_r;
-  hid_t      [            2:0][                     3:0]                         retried_hid_r;
-  logic      [            2:0][                     3:0][GUARD_ENTRIES-1:0]      guard_valid_r;
-  hid_t      [            2:0][                     3:0][GUARD_ENTRIES-1:0]      guard_hid_r;
-  logic      [            2:0][                     3:0][GUARD_ENTRIES-1:0][4:0] guard_timer_r;
-  logic                                                                          ct_allowed;
+  logic      [            2:0][                     3:0]                    in_progress_ok_r;
+  logic      [            2:0][                     3:0]                    in_progress_ok_nxt;
+  logic      [            2:0][                     3:0]                    retried_r;
+  hid_t      [            2:0][                     3:0]                    retried_hid_r;
+  logic      [            2:0][                     3:0][GUARD_ENTRIES-1:0] guard_valid_r;
+  hid_t      [            2:0][                     3:0][GUARD_ENTRIES-1:0] guard_hid_r;
+  logic                                                                     ct_allowed;
 
   // Arbiters
-  logic      [  NUM_DESTS-1:0]                                                   drr_valid;
-  in_idx_t   [  NUM_DESTS-1:0]                                                   drr_owner;
-  logic      [  NUM_DESTS-1:0]                                                   drr_accept;
-  logic      [  NUM_DESTS-1:0]                                                   drr_end;
-  logic      [  NUM_DESTS-1:0][                     7:0]                         drr_cost;
-  logic      [  NUM_SINKS-1:0][                     3:0]                         sink_req;
-  logic      [  NUM_SINKS-1:0][                     3:0]                         sink_grant;
-  logic      [  NUM_SINKS-1:0][                     1:0]                         sink_grant_idx;
-  logic      [  NUM_SINKS-1:0]                                                   sink_advance;
-  logic      [NUM_SOURCES-1:0][           NUM_SINKS-1:0]                         src_req;
-  logic      [NUM_SOURCES-1:0][           NUM_SINKS-1:0]                         src_grant;
-  logic      [NUM_SOURCES-1:0][                     1:0]                         src_grant_idx;
-  logic      [NUM_SOURCES-1:0]                                                   src_advance;
+  logic      [  NUM_DESTS-1:0]                                              drr_valid;
+  in_idx_t   [  NUM_DESTS-1:0]                                              drr_owner;
+  logic      [  NUM_DESTS-1:0]                                              drr_accept;
+  logic      [  NUM_DESTS-1:0]                                              drr_end;
+  logic      [  NUM_DESTS-1:0][                     7:0]                    drr_cost;
+  logic      [  NUM_SINKS-1:0][                     3:0]                    sink_req;
+  logic      [  NUM_SINKS-1:0][                     3:0]                    sink_grant;
+  logic      [  NUM_SINKS-1:0][                     1:0]                    sink_grant_idx;
+  logic      [  NUM_SINKS-1:0]                                              sink_advance;
+  logic      [NUM_SOURCES-1:0][           NUM_SINKS-1:0]                    src_req;
+  logic      [NUM_SOURCES-1:0][           NUM_SINKS-1:0]                    src_grant;
+  logic      [NUM_SOURCES-1:0][                     1:0]                    src_grant_idx;
+  logic      [NUM_SOURCES-1:0]                                              src_advance;
 
   // Bursts: a source bound to one sink, ingress slot and egress port while it admits
-  logic      [  NUM_SINKS-1:0]                                                   sink_bound_r;
-  logic      [NUM_SOURCES-1:0]                                                   bound_r;
-  logic      [NUM_SOURCES-1:0][                     1:0]                         bsink_r;
-  slot_t     [NUM_SOURCES-1:0]                                                   bslot_r;
-  port_t     [NUM_SOURCES-1:0]                                                   bport_r;
-  logic      [NUM_SOURCES-1:0][                     1:0]                         cls_ptr_r;
-  logic      [NUM_SOURCES-1:0]                                                   bind_now;
-  logic      [NUM_SOURCES-1:0][                     1:0]                         bind_sink;
-  port_t     [NUM_SOURCES-1:0]                                                   bind_port;
-  logic      [NUM_SOURCES-1:0]                                                   burst_end;
-  logic      [NUM_SOURCES-1:0]                                                   owner_now;
-  logic      [NUM_SOURCES-1:0][                     2:0]                         wait_r;
-  logic      [NUM_SOURCES-1:0][                     5:0]                         ahead_r;
-  logic      [NUM_SOURCES-1:0][                     8:0]                         spent_r;
-  logic      [NUM_SOURCES-1:0]                                                   spent;
-  logic      [NUM_SOURCES-1:0]                                                   other_work_r;
-  logic      [NUM_SOURCES-1:0]                                                   ahead_ok;
+  logic      [  NUM_SINKS-1:0]                                              sink_bound_r;
+  logic      [NUM_SOURCES-1:0]                                              bound_r;
+  logic      [NUM_SOURCES-1:0][                     1:0]                    bsink_r;
+  slot_t     [NUM_SOURCES-1:0]                                              bslot_r;
+  port_t     [NUM_SOURCES-1:0]                                              bport_r;
+  logic      [NUM_SOURCES-1:0][                     1:0]                    cls_ptr_r;
+  logic      [NUM_SOURCES-1:0]                                              bind_now;
+  logic      [NUM_SOURCES-1:0][                     1:0]                    bind_sink;
+  port_t     [NUM_SOURCES-1:0]                                              bind_port;
+  logic      [NUM_SOURCES-1:0]                                              burst_end;
+  logic      [NUM_SOURCES-1:0]                                              owner_now;
+  logic      [NUM_SOURCES-1:0][                     2:0]                    wait_r;
+  logic      [NUM_SOURCES-1:0][                     5:0]                    ahead_r;
+  logic      [NUM_SOURCES-1:0][                     8:0]                    spent_r;
+  logic      [NUM_SOURCES-1:0]                                              spent;
+  logic      [NUM_SOURCES-1:0]                                              other_work_r;
+  logic      [NUM_SOURCES-1:0]                                              ahead_ok;
 
   // Admission
-  logic      [NUM_SOURCES-1:0]                                                   admit;
-  cls_e      [NUM_SOURCES-1:0]                                                   admit_cls;
-  voq_head_t [NUM_SOURCES-1:0]                                                   admit_head;
-  logic      [NUM_SOURCES-1:0]                                                   admit_ct;
-  voq_head_t [NUM_SOURCES-1:0][             NUM_CLS-1:0]                         path_head;
-  logic      [NUM_SOURCES-1:0][             NUM_CLS-1:0]                         path_ok;
+  logic      [NUM_SOURCES-1:0]                                              admit;
+  cls_e      [NUM_SOURCES-1:0]                                              admit_cls;
+  voq_head_t [NUM_SOURCES-1:0]                                              admit_head;
+  logic      [NUM_SOURCES-1:0]                                              admit_ct;
+  voq_head_t [NUM_SOURCES-1:0][             NUM_CLS-1:0]                    path_head;
+  logic      [NUM_SOURCES-1:0][             NUM_CLS-1:0]                    path_ok;
 
   // Sink order queues
-  logic      [  NUM_SINKS-1:0][          TURN_DEPTH-1:0][              1:0]      turn_q_r;
-  logic      [  NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]                         turn_cnt_r;
+  logic      [  NUM_SINKS-1:0][          TURN_DEPTH-1:0][              1:0] turn_q_r;
+  logic      [  NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]                    turn_cnt_r;
 
   assign ct_allowed = KUS_EN_CUT_THROUGH && i_ct_enable;
 
@@ -200,90 +198,36 @@ module kus_xbar_sched
     end
   end
 
-  // Judge the cut-through start rule for the TLP arriving on each slot
-  always_comb begin
-    for (int s = 0; s < 3; s++) begin
-      for (int k = 0; k < 4; k++) begin
-        logic [ 7:0] credits;
-        logic [11:0] total;
-        logic [11:0] arrived;
-        logic [11:0] behind;
-        logic [11:0] ahead;
-        logic [ 1:0] rate_log;
-        logic        matched;
-        credits = '0;
-        matched = 1'b0;
-        for (int p = 0; p < NUM_DESTS; p++) begin
-          for (int c = 0; c < NUM_CLS; c++) begin
-            if (i_head_valid[s][k][p][c] && (i_head[s][k][p][c].hid == i_rx_hid[s][k])) begin
-              credits = i_head[s][k][p][c].data_cr;
-              matched = 1'b1;
-            end
-          end
-        end
-        rate_log = 2'd0;
-        if ((s == 0) || ((i_bif_mode[s] == BIF_X16) && (k == 0))) begin
-          rate_log = 2'd2;
-        end else if ((i_bif_mode[s] == BIF_X8) && ((k == 0) || (k == 2))) begin
-          rate_log = 2'd1;
-        end
-        total = (12'(credits) + 12'd1) >> 1;
-        arrived = 12'(i_rx_cells[s][k]);
-        behind = ((total - arrived) << 2) + (12'(i_ct_margin) << (2 + rate_log));
-        ahead = (total + 12'd7) << rate_log;
-        in_progress_ok_nxt[s][k] = matched && ((arrived >= total) || (behind <= ahead));
-      end
-    end
-  end
+  // Cut-through start rule, retried TLPs and bad TLP guard of each ingress slot
+  kus_xbar_guard #(
+      .GUARD_ENTRIES(GUARD_ENTRIES)
+  ) u_guard (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_head_valid (i_head_valid[2:0]),
+      .i_head       (i_head[2:0]),
+      .i_rx_hid     (i_rx_hid),
+      .i_rx_cells   (i_rx_cells),
+      .i_rx_end     (i_rx_end),
+      .i_rx_end_bad (i_rx_end_bad),
+      .i_bif_mode   (i_bif_mode),
+      .i_ct_margin  (i_ct_margin),
+      .i_retry      (i_src_retry),
+      .i_retry_slot (i_src_retry_slot),
+      .i_retry_hid  (i_src_retry_hid),
+      .o_ct_ok_nxt  (in_progress_ok_nxt),
+      .o_ct_ok      (in_progress_ok_r),
+      .o_retried    (retried_r),
+      .o_retried_hid(retried_hid_r),
+      .o_guard_valid(guard_valid_r),
+      .o_guard_hid  (guard_hid_r)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cand_r           <= '0;
-      in_progress_ok_r <= '0;
-      guard_valid_r    <= '0;
-      guard_hid_r      <= '0;
-      guard_timer_r    <= '0;
-      retried_r        <= '0;
-      retried_hid_r    <= '0;
+      cand_r <= '0;
     end else begin
-      cand_r           <= cand_nxt;
-      in_progress_ok_r <= in_progress_ok_nxt;
-
-      // Send a TLP that fell behind again only once it has fully arrived
-      for (int s = 0; s < 3; s++) begin
-        for (int k = 0; k < 4; k++) begin
-          if (i_rx_end[s][k]) begin
-            retried_r[s][k] <= 1'b0;
-          end
-        end
-        if (i_src_retry[s]) begin
-          retried_r[s][i_src_retry_slot[s]]     <= 1'b1;
-          retried_hid_r[s][i_src_retry_slot[s]] <= i_src_retry_hid[s];
-        end
-      end
-
-      // Hold back a TLP that ended bad until its queue has unlinked it
-      for (int s = 0; s < 3; s++) begin
-        for (int k = 0; k < 4; k++) begin
-          for (int g = 0; g < GUARD_ENTRIES; g++) begin
-            if (guard_timer_r[s][k][g] != '0) begin
-              guard_timer_r[s][k][g] <= guard_timer_r[s][k][g] - 1'b1;
-            end else begin
-              guard_valid_r[s][k][g] <= 1'b0;
-            end
-          end
-          if (i_rx_end[s][k] && i_rx_end_bad[s][k]) begin
-            for (int g = 1; g < GUARD_ENTRIES; g++) begin
-              guard_valid_r[s][k][g] <= guard_valid_r[s][k][g-1];
-              guard_hid_r[s][k][g]   <= guard_hid_r[s][k][g-1];
-              guard_timer_r[s][k][g] <= guard_timer_r[s][k][g-1];
-            end
-            guard_valid_r[s][k][0] <= 1'b1;
-            guard_hid_r[s][k][0]   <= i_rx_hid[s][k];
-            guard_timer_r[s][k][0] <= 5'(GUARD_CYCLES);
-          end
-        end
-      end
+      cand_r <= cand_nxt;
     end
   end
 
