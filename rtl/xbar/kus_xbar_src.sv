@@ -140,9 +140,9 @@ module kus_xbar_src
   dix_t                                            xi;
   dix_t                                            yi;
 
-  // Admission in the table's write stage
-  logic                                            push_r;
-  xb_adm_t                                         push_adm_r;
+  // Admission written into the table
+  logic                                            push;
+  xb_adm_t                                         push_adm;
   logic                                            push_end_now;
   logic                                            push_end_before;
   logic                                            push_ct;
@@ -169,44 +169,41 @@ module kus_xbar_src
   assign xi = bp_r;
   assign yi = bp_r + 1'b1;
 
-  // Take each admission into the table one cycle after the scheduler made it, so that the
-  // admission logic does not reach the table's write enables. A TLP that ends on its slot in
-  // that cycle is caught as it is written, and one admitted in the cycle of a retry is cancelled
-  // with the others.
+  // Keep the end reports of the last cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      push_r       <= 1'b0;
-      push_adm_r   <= '0;
       rx_end_r     <= '0;
       rx_end_bad_r <= '0;
       rx_end_hid_r <= '0;
     end else begin
-      push_r       <= i_push;
-      push_adm_r   <= i_push_adm;
       rx_end_r     <= i_rx_end;
       rx_end_bad_r <= i_rx_end_bad;
       rx_end_hid_r <= i_rx_hid;
     end
   end
 
-  // The scheduler can admit a TLP in the cycle its last cell arrives. That TLP is taken as fully
-  // arrived, and one that ended bad is dropped.
-  assign push_end_now = !LOCAL_SRC && i_rx_end[push_adm_r.slot] &&
-      (i_rx_hid[push_adm_r.slot] == push_adm_r.hid);
-  assign push_end_before = !LOCAL_SRC && rx_end_r[push_adm_r.slot] &&
-      (rx_end_hid_r[push_adm_r.slot] == push_adm_r.hid);
-  assign push_ct = push_adm_r.ct && !push_end_before;
-  assign push_bad = (push_end_now && i_rx_end_bad[push_adm_r.slot]) ||
-      (push_end_before && rx_end_bad_r[push_adm_r.slot]);
+  // The scheduler can admit a TLP in the cycle its last cell arrives, without looking at the late
+  // end reports. The TLP is written into the table as fully arrived, and dropped if it ended bad.
+  // A TLP named on its slot in the cycle after its end is treated the same way.
+  assign push_end_now = !LOCAL_SRC && i_rx_end[push_adm.slot] &&
+      (i_rx_hid[push_adm.slot] == push_adm.hid);
+  assign push_end_before = !LOCAL_SRC && rx_end_r[push_adm.slot] &&
+      (rx_end_hid_r[push_adm.slot] == push_adm.hid);
+  assign push_ct = push_adm.ct && !push_end_before;
+  assign push_bad = (push_end_now && i_rx_end_bad[push_adm.slot]) ||
+      (push_end_before && rx_end_bad_r[push_adm.slot]);
 
   always_comb begin
-    push_entry    = push_adm_r;
+    push_entry    = push_adm;
     push_entry.ct = push_ct;
   end
 
+  assign push         = i_push;
+  assign push_adm     = i_push_adm;
+
   // Header reads for admitted TLPs
-  assign o_hdr_rd_en  = push_r && !push_adm_r.marker;
-  assign o_hdr_rd_hid = push_adm_r.hid;
+  assign o_hdr_rd_en  = push && !push_adm.marker;
+  assign o_hdr_rd_hid = push_adm.hid;
 
   // Staging buffer and payload reads
   if (!LOCAL_SRC) begin : g_stage
@@ -560,7 +557,7 @@ module kus_xbar_src
       d_gdone  <= '0;
     end else begin
       logic [DW:0] goff;
-      hq_v_r  <= {hq_v_r[0], push_r && !push_adm_r.marker};
+      hq_v_r  <= {hq_v_r[0], push && !push_adm.marker};
       hq_ix_r <= {hq_ix_r[0], wr_r};
 
       // Generator progress, before the builder moves on
@@ -638,7 +635,7 @@ module kus_xbar_src
           if (dix_t'(e) != xi) d_cancel[e] <= 1'b1;
         end
         hold_r <= 1'b1;
-      end else if (!push_r && (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0)) begin
+      end else if (!push && (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0)) begin
         hold_r <= 1'b0;
       end
       bseg_r <= bseg_nxt;
@@ -646,7 +643,7 @@ module kus_xbar_src
       bp_r   <= bp_r + dix_t'(b_adv) + dix_t'(merge_marker);
 
       // Take a new TLP or marker
-      if (push_r) begin
+      if (push) begin
         d_adm[wr_r]    <= push_entry;
         d_hv[wr_r]     <= 1'b0;
         d_ctl[wr_r]    <= !LOCAL_SRC && push_ct && !push_end_now && i_src_up;
@@ -654,18 +651,18 @@ module kus_xbar_src
         d_retry[wr_r]  <= 1'b0;
         d_cancel[wr_r] <= b_retry || hold_r;
         d_nore[wr_r]   <= !i_src_up;
-        d_lostc[wr_r]  <= !i_fc_valid[push_adm_r.port];
-        d_lostf[wr_r]  <= !i_sink_up[push_adm_r.port];
+        d_lostc[wr_r]  <= !i_fc_valid[push_adm.port];
+        d_lostf[wr_r]  <= !i_sink_up[push_adm.port];
         d_sent[wr_r]   <= 1'b0;
         d_gdone[wr_r]  <= 1'b0;
         d_gcnt[wr_r]   <= '0;
-        d_arr[wr_r]    <= i_rx_cells[push_adm_r.slot];
+        d_arr[wr_r]    <= i_rx_cells[push_adm.slot];
         if (push_ct) begin
-          d_map[wr_r] <= i_rx_cellmap[push_adm_r.slot];
+          d_map[wr_r] <= i_rx_cellmap[push_adm.slot];
         end
         wr_r <= wr_r + 1'b1;
       end
-      cnt_r <= cnt_r + (DW + 1)'(push_r) - (DW + 1)'(b_adv) - (DW + 1)'(merge_marker);
+      cnt_r <= cnt_r + (DW + 1)'(push) - (DW + 1)'(b_adv) - (DW + 1)'(merge_marker);
     end
   end
 
@@ -676,10 +673,10 @@ module kus_xbar_src
   end
 
   // Admit while the open TLPs are within the queues' limit
-  assign o_room       = ((cnt_r + (DW + 1)'(push_r) + (DW + 1)'(eq_cnt_r) + (DW + 1)'(e_pend)) <=
+  assign o_room       = ((cnt_r + (DW + 1)'(eq_cnt_r) + (DW + 1)'(e_pend)) <=
                          (DW + 1)'(XFER_OPEN_MAX - 1)) && !hold_r;
   assign o_hold = hold_r;
-  assign o_empty = !push_r && (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0) && out_idle;
+  assign o_empty = !push && (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0) && out_idle;
 
   // Tell the scheduler of a retry one cycle later, while the hold already stops admissions
   always_ff @(posedge i_clk) begin
@@ -696,7 +693,7 @@ module kus_xbar_src
 
   // Assertions
   a_no_push_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_r |-> (cnt_r < (DW + 1)'(D)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> (cnt_r < (DW + 1)'(D)));
 
   a_generator_behind_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) goff_r <= cnt_r);
