@@ -134,16 +134,49 @@ The ports are those of the previous release, with these rules:
 The queues
 ----------
 
-The queues are ``kus_voq`` with its parts ``kus_voq_queues`` (queue registers
-and pops), ``kus_voq_open`` (open transfers and rollback),
-``kus_voq_order`` (posted ordering per path), ``kus_voq_nodes`` (node RAMs),
-``kus_voq_free`` (free queue) and ``kus_voq_flush`` (flush mode per port),
-listed in ``rtl/voq/voq.f``. The crossbar is ``kus_xbar`` with
-``kus_xbar_sched`` (requests, bursts and admissions), ``kus_xbar_credit``
-(reservations), and per source ``kus_xbar_src`` (open TLPs, header capture,
-packing control and ends), ``kus_xbar_stage`` (cell reads and the staging
-buffer) and ``kus_xbar_pack`` (beat assembly), listed with ``kus_xbar_pkg`` in
-``rtl/xbar/xbar.f``, which must be compiled before ``rtl/voq/voq.f``.
+The queues are ``kus_voq`` with the parts in this table, listed with
+``kus_voq_pkg`` in ``rtl/voq/voq.f``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``kus_voq_dec``
+     - Decision stage, its classification and the append of a node
+   * - ``kus_voq_queues``
+     - Queue registers, pops, push in front, unlink and append
+   * - ``kus_voq_nodes``
+     - Node RAMs with their registered write port
+   * - ``kus_voq_open``
+     - Open transfers and rollback
+   * - ``kus_voq_elig``
+     - Head eligibility and the heads toward the crossbar, with
+       ``kus_voq_order`` (posted numbers and ID table per path) and
+       ``kus_voq_clear`` (clear prefixes)
+   * - ``kus_voq_walk``
+     - Flush walk
+   * - ``kus_voq_bcast``
+     - Broadcast copies, groups, spare nodes and the release of header
+       entries
+   * - ``kus_voq_bad``
+     - Bad TLP reports and the unlink state machine
+   * - ``kus_voq_free``, ``kus_voq_flush``
+     - Free queue, flush mode per port
+
+``kus_voq_queues`` and ``kus_voq_clear`` take the events of a cycle on the
+queues (two pops, a push in front, an unlink and an append) as one
+``voq_qevent_t`` from ``kus_voq_pkg``.
+
+The crossbar is ``kus_xbar`` with ``kus_xbar_sched`` (requests, bursts and
+admissions) and its ``kus_xbar_guard`` (cut-through rule, retried TLPs and the
+bad TLP guard), ``kus_xbar_credit`` (reservations), and per source
+``kus_xbar_src`` (open TLPs, header capture, packing control and ends),
+``kus_xbar_gen`` (cell numbers), ``kus_xbar_stage`` (cell reads and the
+staging buffer) and ``kus_xbar_out`` (beat assembly through ``kus_xbar_pack``
+and the end queue), listed with ``kus_xbar_pkg`` in ``rtl/xbar/xbar.f``,
+which must be compiled before ``rtl/voq/voq.f``.
 
 Storage
 ~~~~~~~
@@ -186,6 +219,14 @@ registers, and the successor read in that cycle names the node read next, so a
 queue pops once per cycle. A start uses read port A, the walk and the unlink
 port B.
 
+The RAM writes are registered, so that no decision of a cycle reaches the RAM
+inputs. A read of a node whose write is still in the register returns the
+registered data, so every read sees the writes of the cycles before it. An
+append links the new node behind the tail register of its queue even when a
+pop takes that tail in the same cycle, so that the write address does not
+wait for the late pop; the links of a popped node are rewritten before they
+are read again.
+
 Open transfers
 ~~~~~~~~~~~~~~
 
@@ -201,6 +242,8 @@ Decisions
 ~~~~~~~~~
 
 A routing decision is taken into a stage register and handled the next cycle.
+Its queue, its path and its pending bad flag are looked up as it enters the
+stage, and a bad report for it while it waits there sets the flag.
 A decision with ``drop`` set, one for a bad TLP already reported, and a posted
 request or completion toward a port in flush mode is freed without being
 queued. A non-posted request toward a port in flush mode is queued on the local
@@ -282,6 +325,10 @@ new decisions held until it is done:
   being unlinked.
 * A report for an entry that was already freed is ignored.
 
+The entry of the report under evaluation is read on port B in every
+evaluation cycle, whether it is unlinked or not, so that the read address
+depends only on the state register.
+
 You must report a bad TLP only while its header entry is allocated, that is,
 never after the entry was freed on ``o_free_valid``.
 
@@ -301,7 +348,11 @@ made earlier can still be in the route pipeline, and no entry is left for it,
 queued or open. The local instance, whose decisions come from ``kus_cfg`` and
 not from the route pipeline, waits one cycle of ``o_dec_ready`` instead of 32,
 so that a completion to a request received just after the port came up is not
-discarded. The walk pops one queue at most every two cycles, so a walk of
+discarded. The walk registers the queue it picks with its head node and
+information, and pops it in the next cycle; the head cannot change in between,
+because a walked queue is not presented, the queue being popped is not picked
+again, and no pick is taken during a rollback or a bad report. The walk pops
+one queue at most every two cycles, so a walk of
 752 nodes of one instance takes at most 1,504 cycles, and the four instances
 walk in parallel, within the 4,096-cycle bound.
 
@@ -325,17 +376,17 @@ pipeline:
    header entry read.
 2. *Header* (``kus_xbar_src``): the header entry arrives two cycles later into
    the source's table of open TLPs.
-3. *Cells* (``kus_xbar_stage``): the cell numbers of the open TLPs, in order
+3. *Cells* (``kus_xbar_gen`` and ``kus_xbar_stage``): the cell numbers of the open TLPs, in order
    and up to four per cycle from at most two TLPs, fill a staging buffer of
    32 cells, starting in the cycle the header entry arrives; the oldest cell
    of each payload bank that is not yet read is read, and its data lands in
    its staging slot two cycles later, where it can be packed at once.
-4. *Packing* (``kus_xbar_src`` and ``kus_xbar_pack``): every cycle the oldest
+4. *Packing* (``kus_xbar_src`` and ``kus_xbar_out``): every cycle the oldest
    open TLP sends its next segments, up to four, and when it ends inside the
    beat the next TLP of the same burst starts in the free segments. The
    lanes of the beat, its two frames and the five staged cells are
-   registered, and ``kus_xbar_pack`` assembles the beat from them in the
-   next cycle into the source's output register.
+   registered, and ``kus_xbar_pack`` in ``kus_xbar_out`` assembles the beat
+   from them in the next cycle into the source's output register.
 5. *End*: each TLP ends in order with commit, drop or retry, toward the queues
    and the credit counters.
 
@@ -370,7 +421,7 @@ The request, grant and accept round runs over registered stages:
    waiting (a source whose port the arbiter keeps granting, being the only
    requester, must still serve its other sinks), when the path has no head,
    or when its heads have been blocked for seven cycles (FIFO space,
-   credits, a TLP ending on the slot) while the source's pipeline has room.
+   credits, the cut-through rule) while the source's pipeline has room.
    A marker then goes down the source's pipeline behind the burst's last
    TLP.
 
@@ -383,15 +434,18 @@ another ingress port requests the port, so a free sink is offered to that
 port instead of waiting. A source
 admits while fewer than ``XFER_OPEN_MAX`` TLPs are open toward its queues.
 
-A TLP that ends on a slot in the cycle of an admission is not admitted in
-that cycle if it is the head (its bad end is then seen by the 31-cycle
-guard). The ingress names only TLPs that span beats on ``i_rx_hid``, so the
-check uses the slot's TLP of the previous cycle; a TLP within one beat ends
-before its header can reach a queue head.
+A TLP can be admitted in the cycle its end arrives on the slot. The source
+checks the end reports of that cycle and of the cycle before as it writes the
+admission into its table: such a TLP is taken as fully arrived, with the cell
+numbers of its header entry, and one that ended bad is dropped (the queues,
+which get its bad report while it is open, free it at its end). The
+admission therefore does not wait for the end reports, which arrive late in
+the cycle. A source reports a retry to the scheduler from a register, one
+cycle after the retry, while its hold already stops its admissions.
 
 The admission stage judges every head in parallel (valid, FIFO space and
-credits against the registered remainders, the cut-through rule, the bad-TLP
-guard, a TLP ending on the slot) into one bit per egress port, ingress port
+credits against the registered remainders, the cut-through rule and the
+bad-TLP guard) into one bit per egress port, ingress port
 and class, and a bound source only selects the three bits of its path with
 its registered burst, so that the admission, its reservation and the start
 toward the queues fit in one cycle.
@@ -410,7 +464,9 @@ Credits and FIFO space
 
 Per port and class the crossbar counts the partner's header and data credits
 reserved and consumed, modulo 2^12 and 2^16, and per port the FIFO space
-reserved and in use. Only the admission stage adds to them, and only one
+reserved and in use. The releases of the four sources in a cycle are summed
+in a tree before they meet a count, and the FIFO space after the take of
+each class is prepared so that the late take only selects it. Only the admission stage adds to them, and only one
 source admits toward a port in a cycle, because a port belongs to one sink
 and a sink to one admitting burst. The admission checks the registered
 remainders, which already hold the reservation of the previous cycle, so two
@@ -490,7 +546,8 @@ without payload leaves the source's output register five cycles after its
 admission (header entry, capture, packing, assembly), and one with payload
 seven (header entry, cell read, data, packing, assembly), so the egress stack
 sees its first beat eight or ten cycles after the head became valid. The
-unloaded 64-byte read of ``top_latency`` takes 39 cycles in both builds.
+unloaded 64-byte read of ``top_latency`` takes 39 cycles against the
+48-cycle limit.
 
 Resets and idle
 ~~~~~~~~~~~~~~~
@@ -553,26 +610,31 @@ Measured figures
 
 ``xbar_unit`` prints the source throughput of 96 back-to-back 128-byte writes
 toward the x16 sink: 480 segments in 120 cycles, 4.00 segments per cycle
-(R3-5), and 3.5 to 3.6 segments per cycle for 200 back-to-back TLPs of 1 to 17
+(R3-5), and 3.45 to 3.62 segments per cycle for 200 back-to-back TLPs of 1 to 17
 segments of every class from one slot, whose short TLPs are bound by one start
-per cycle. 32 one-segment reads of one queue start in 32 to 34 consecutive
-cycles in ``xbar_unit``, and eight pops of one queue take eight consecutive
-cycles in ``voq_unit``. ``top_utilization`` (writes of 0 to 512 bytes, three
-x16 ports) gives 83.5% egress utilization on the worst port (85.1%, 83.5%,
-83.6%) against the 90% target, from 24% before the redesign, and the link
-partners now send 91% to 95% of their line rate (60% before), held for switch
-credits in 1,800 to 2,600 of 20,000 cycles (9,400 before). The sources then
-wait mostly on the FIFO space of the 64-segment slot 0 FIFO, which the
-pipeline holds from the admission to the FIFO read (about 13 cycles), and on
-bursts that change sink; without the assembly stage the same run gave 86.2%.
-``top_latency`` and ``top_min_latency`` give 39 cycles against the 48-cycle
-limit.
+per cycle. 33 one-segment reads of one queue start in 33 consecutive cycles
+in ``xbar_unit``, and eight pops of one queue take eight consecutive cycles in
+``voq_unit``. ``top_utilization`` (writes of 0 to 128 bytes, all stacks x16)
+gives 84.1% egress utilization on the worst port (84.1%, 84.8%, 85.4%)
+against the 90% target, while the link partners send 94% to 95% of their line
+rate and hold new TLPs for switch credits in 1,771 to 1,981 of 20,000
+cycles. A register between the admission and the source's table, tried for
+timing, gave 78.2% in the same run and was removed. ``top_latency`` and
+``top_min_latency`` give 39 cycles against the 48-cycle limit.
 
 Both units miss 600 MHz at the ASAP7 slow corner in ``make synth``, each
-synthesized alone. ``kus_voq`` has a worst setup slack of -1,832 ps, on paths
-from the broadcast group state through the flush walk's pick of a queue, the
-node it pops and the append of a moved request into the link writes and the
-queue registers. ``kus_xbar`` has -1,108 ps, on paths from the ingress end
-reports and the egress credit returns (inputs timed at 40% of the cycle)
-through a source's cell map, the DRR deficits and the credit counts.
-
+synthesized alone. The inputs ``i_xfer_slot``, ``i_xfer_dest``,
+``i_xfer_end`` and ``i_xfer_result`` of ``kus_voq`` are timed as register
+outputs of the crossbar (10% of the cycle) in ``syn/constraints.sdc``, and
+every other port at 40% of the cycle. ``kus_voq`` has a worst setup slack of
+-798 ps (from -1,339 ps in the same flow before the changes of this release),
+on paths from the transfer result through the open FIFO's release and the
+rollback into the node RAM write address, from the start's class through the
+pop into the RAM read address, and from the bad report FIFO into the queue
+registers. These figures were taken before the node RAM writes were
+registered, which takes the write address and data paths off the cycle.
+``kus_xbar`` has -970 ps (from -1,108 ps), on paths from a source's table
+position through the packing decision into the sinks' order queues, and from
+the ingress TLP numbers (``i_rx_hid``) through the cut-through rule and the
+admission into the requests, the DRR deficits and the credit counts. That
+figure was taken with the admission register described above.
