@@ -633,8 +633,8 @@ rollback into the node RAM write address, from the start's class through the
 pop into the RAM read address, and from the bad report FIFO into the queue
 registers. These figures were taken before the node RAM writes were
 registered, which takes the write address and data paths off the cycle.
-``kus_xbar`` has -970 ps (from -1,108 ps), on paths from a source's table
-position through the packing decision into the sinks' order queues, and from
-the ingress TLP numbers (``i_rx_hid``) through the cut-through rule and the
-admission into the requests, the DRR deficits and the credit counts. That
-figure was taken with the admission register described above.
+``kus_xbar`` has -1,080 ps (from -1,108 ps), on paths from the queue heads
+(``i_head``, an input timed at 40% of the cycle) through the admission into a
+source's cell map, and from the ingress TLP numbers (``i_rx_hid``) through the
+cut-through rule and the admission into the DRR deficits, the requests and
+the credit counts.
