@@ -631,8 +631,8 @@ every other port at 40% of the cycle. ``kus_voq`` has a worst setup slack of
 on paths from the transfer result through the open FIFO's release and the
 rollback into the node RAM write address, from the start's class through the
 pop into the RAM read address, and from the bad report FIFO into the queue
-registers. These figures were taken before the node RAM writes were
-registered, which takes the write address and data paths off the cycle.
+registers. This figure was taken before the node RAM writes were
+registered, and synthesis has not yet been run on the registered writes.
 ``kus_xbar`` has -1,080 ps (from -1,108 ps), on paths from the queue heads
 (``i_head``, an input timed at 40% of the cycle) through the admission into a
 source's cell map, and from the ingress TLP numbers (``i_rx_hid``) through the
