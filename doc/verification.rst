@@ -222,9 +222,22 @@ chosen by plusargs. There are two such models in each simulator, the default
 build (``dv/tb/tb.f``) and the minimum build (``dv/tb/tb_min.f``). Verilator
 writes its C++ in pieces of about 20,000 statements and leaves them
 ungrouped, so the compile of the top level is spread over every job that the
-runner is given (``-j``). The simulator keeps its compiled image in the build
-folder, and the first seed of each image runs before the others so that they
-reuse it.
+runner is given (``-j``). The C++ is compiled at ``-O1`` unless you set
+``VERILATOR_OPT``. The random start of the simulator is fixed when the
+testbench is compiled, so the runner hands every simulator row of one model
+and seed to the simulator as one batch, which compiles the testbench once and
+then runs the rows side by side. Each row still starts from the random values
+of its own seed.
+
+The runner orders its work longest first, with a row's timeout standing in for
+its run time. It splits the simulator rows of each model and seed, longest
+first, into batches of four rows (``TEST_BATCH_ROWS``) that run two at a time,
+so that every job stays busy to the end while each batch compiles once. The
+Verilator builds count as half of the jobs while they run, and a Verilator row
+starts once its model is built. A row that runs past its timeout in a batch
+fails like one that is stopped at its timeout. Set ``TEST_SERIAL_BUILDS=1`` to
+build one Verilator model at a time, which keeps a shared machine to one large
+compile.
 
 A top-level row runs in both simulators once it has been run in Verilator.
 A row that fails in Verilator alone is listed in ``dv/known_failures.txt``

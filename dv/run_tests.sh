@@ -20,7 +20,9 @@ dv/known_failures.txt still run, and do not fail the whole run.
 with every seed. --coverage builds the Verilator models with line, toggle and covergroup coverage
 and writes one coverage file a run into the build folder's coverage/.
 
-Environment: TEST_BUILD is the build folder (build/test), VERILATOR_FLAGS adds Verilator options.
+Environment: TEST_BUILD is the build folder (build/test), VERILATOR_FLAGS adds Verilator options,
+VERILATOR_OPT is the C++ optimization level of the Verilator models (-O1), and TEST_SERIAL_BUILDS,
+when set, builds one Verilator model at a time.
 END
 }
 
@@ -87,6 +89,12 @@ mkdir -p "$logs" "$build/results" "$build/times"
 # compiles on every free core instead of as a few files of several minutes each
 VERILATOR_OPTIONS="--x-assign unique --x-initial unique"
 VERILATOR_OPTIONS+=" --output-split 20000 --output-split-cfuncs 20000 --output-groups 0"
+
+# Compile the C++ at VERILATOR_OPT
+VERILATOR_OPT=${VERILATOR_OPT:--O1}
+for opt_variable in OPT_FAST OPT_SLOW OPT_GLOBAL; do
+  VERILATOR_OPTIONS+=" -MAKEFLAGS $opt_variable=$VERILATOR_OPT"
+done
 if ((coverage)); then
   VERILATOR_OPTIONS+=" --coverage-line --coverage-toggle --coverage-user"
   mkdir -p "$build/coverage"
@@ -113,7 +121,7 @@ run_plusargs=()
 run_timeout=()
 run_start=()
 run_build=()
-declare -A build_list build_top build_sim build_first seen_name
+declare -A build_list build_top build_sim seen_name
 
 for suite in "${suites[@]}"; do
   if [[ ! -f "$suite" ]]; then
@@ -199,46 +207,21 @@ verilator_rule() {
   printf '%s %s %s -f %s --top-module %s -Mdir %s -o sim >%s 2>&1; ' "$VERILATOR_OPTIONS" \
     "${VERILATOR_FLAGS:-}" "$waivers" "${build_list[$key]}" "${build_top[$key]}" "$dir" \
     "$logs/build-$key.log"
-  printf 'then echo "built   %s for verilator in $$(($$(date +%%s) - start)) s"; ' \
-    "${build_top[$key]}"
+  printf 'then touch %s/built; ' "$dir"
+  printf 'echo "built   %s for verilator in $$(($$(date +%%s) - start)) s"; ' "${build_top[$key]}"
   printf 'else echo "FAILED  build of %s for verilator, see %s"; touch %s/failed; fi\n' \
     "${build_top[$key]}" "$logs/build-$key.log" "$dir"
 }
 
-# Run one test and write its verdict
-run_test() {
-  local i=$1 name=${run_name[$1]} sim=${run_sim[$1]} seed=${run_seed[$1]} key=${run_build[$1]}
-  local log=$logs/${run_name[$1]}.${run_sim[$1]}.s${run_seed[$1]}.log
-  local result=$build/results/$i status start_time=$SECONDS verdict last plusargs=()
-  read -r -a plusargs <<<"${run_plusargs[$i]}"
-  if ((coverage)) && [[ "$sim" == verilator ]]; then
-    plusargs+=("+verilator+coverage+file+$build/coverage/$name.s$seed.dat")
-  fi
-  if [[ "$sim" == verilator ]]; then
-    if [[ -f "$build/verilator/$key/failed" ]]; then
-      echo "build failed, see $logs/build-$key.log" >"$result"
-      echo "FAIL    $name [$sim seed $seed] build failed"
-      return
-    fi
-    timeout --kill-after=10 "${run_timeout[$i]}" "$build/verilator/$key/sim" \
-      "+verilator+seed+$seed" +verilator+rand+reset+2 "+seed=$seed" "${plusargs[@]}" \
-      >"$log" 2>&1 </dev/null
-    status=$?
-  elif [[ "$sim" == script ]]; then
-    timeout --kill-after=10 "${run_timeout[$i]}" bash "${run_list[$i]}" "${plusargs[@]}" \
-      >"$log" 2>&1 </dev/null
-    status=$?
-  else
-    local start_args=()
-    [[ -n "${run_start[$i]}" ]] && start_args=(--random-start "${run_start[$i]}")
-    timeout --kill-after=10 "${run_timeout[$i]}" bash tools/sim.sh "${start_args[@]}" \
-      "${run_list[$i]}" "${run_top[$i]}" "$seed" "$build/sim/$key" "+seed=$seed" \
-      "${plusargs[@]}" >"$log" 2>&1 </dev/null
-    status=$?
-  fi
-  last=$(grep -E '^TEST (PASSED|FAILED)' "$log" | tail -n 1)
-  if ((status == 124 || status == 137)); then
-    verdict="timed out after ${run_timeout[$i]} s"
+# Judge one run from its exit status and log, and write its verdict and time
+judge() {
+  local i=$1 status=$2 seconds=$3 log=$4 label verdict last
+  label="${run_name[$i]} [${run_sim[$i]} seed ${run_seed[$i]}]"
+  last=$(grep -E '^TEST (PASSED|FAILED)' "$log" 2>/dev/null | tail -n 1)
+  if [[ "$status" == timeout ]] || ((seconds > run_timeout[i])); then
+    verdict="timed out after $seconds s (limit ${run_timeout[$i]} s)"
+  elif [[ ! "$status" =~ ^[0-9]+$ ]]; then
+    verdict="no result: $status"
   elif ((status != 0)); then
     verdict="exit status $status"
   elif [[ -z "$last" ]]; then
@@ -248,24 +231,125 @@ run_test() {
   else
     verdict=PASS
   fi
-  echo "$verdict" >"$result"
-  echo "$((SECONDS - start_time)) $name [$sim seed $seed]" >"$build/times/$i"
+  echo "$verdict" >"$build/results/$i"
+  echo "$seconds $label" >"$build/times/$i"
   if [[ "$verdict" == PASS ]]; then
-    echo "pass    $name [$sim seed $seed] $((SECONDS - start_time)) s"
+    echo "pass    $label $seconds s"
   else
-    echo "FAIL    $name [$sim seed $seed] $verdict after $((SECONDS - start_time)) s, see $log"
+    echo "FAIL    $label $verdict after $seconds s, see $log"
   fi
 }
 
-# Run jobs in the background, at most jobs_max at a time
-throttle() {
-  while (($(jobs -rp | wc -l) >= jobs_max)); do
-    wait -n
+# Run one Verilator or script test
+run_test() {
+  local i=$1 name=${run_name[$1]} sim=${run_sim[$1]} seed=${run_seed[$1]} key=${run_build[$1]}
+  local log=$logs/${run_name[$1]}.${run_sim[$1]}.s${run_seed[$1]}.log
+  local start_time=$SECONDS status plusargs=()
+  read -r -a plusargs <<<"${run_plusargs[$i]}"
+  if ((coverage)) && [[ "$sim" == verilator ]]; then
+    plusargs+=("+verilator+coverage+file+$build/coverage/$name.s$seed.dat")
+  fi
+  if [[ "$sim" == verilator ]]; then
+    if [[ ! -f "$build/verilator/$key/built" ]]; then
+      echo "build failed, see $logs/build-$key.log" >"$log"
+      judge "$i" "build failed" 0 "$log"
+      return
+    fi
+    timeout --kill-after=10 "${run_timeout[$i]}" "$build/verilator/$key/sim" \
+      "+verilator+seed+$seed" +verilator+rand+reset+2 "+seed=$seed" "${plusargs[@]}" \
+      >"$log" 2>&1 </dev/null
+    status=$?
+  else
+    timeout --kill-after=10 "${run_timeout[$i]}" bash "${run_list[$i]}" "${plusargs[@]}" \
+      >"$log" 2>&1 </dev/null
+    status=$?
+  fi
+  ((status == 124 || status == 137)) && status=timeout
+  judge "$i" "$status" "$((SECONDS - start_time))" "$log"
+}
+
+# Run the simulator rows of one image and seed from one compiled image, longest first
+run_batch() {
+  local batch=$1 dir=$build/sim/$1 row=0 i result status seconds log
+  local -a members
+  read -r -a members <<<"${batch_runs[$batch]}"
+  mkdir -p "$dir"
+  for i in "${members[@]}"; do
+    printf '%s\t%s\t+seed=%s %s\n' "${run_seed[$i]}" "${run_start[$i]:--}" "${run_seed[$i]}" \
+      "${run_plusargs[$i]}"
+  done >"$dir/rows.tsv"
+  bash tools/sim_batch.sh "${run_list[${members[0]}]}" "${run_top[${members[0]}]}" "$dir" \
+    "${batch_width[$batch]}" "${batch_timeout[$batch]}" "$dir/rows.tsv" >"$dir/hook.log" 2>&1
+  for i in "${members[@]}"; do
+    log=$logs/${run_name[$i]}.sim.s${run_seed[$i]}.log
+    cp "$dir/row-$row.log" "$log" 2>/dev/null || cp "$dir/hook.log" "$log"
+    read -r status seconds <"$dir/row-$row.result" 2>/dev/null || status='missing result'
+    case "$status" in
+      exit) read -r _ status seconds <"$dir/row-$row.result" ;;
+      timeout) ;;
+      *)
+        status="the simulator batch left no result for this row, see $dir/hook.log"
+        seconds=0
+        ;;
+    esac
+    judge "$i" "$status" "${seconds:-0}" "$log"
+    row=$((row + 1))
   done
 }
 
-# Build the Verilator models in the background, largest first (by runs), and meanwhile run the
-# first seed of each simulator build so that later runs find its compiled image
+# Group the simulator runs by image, seed and random start, since Poppy compiles once for a batch
+# of runs that share those, and let the Verilator and script runs stand alone. A task's cost is the
+# sum of its runs' timeouts, which stands in for their run times.
+declare -A group_runs batch_runs batch_width batch_timeout
+task_kind=()
+task_id=()
+task_cost=()
+for ((i = 0; i < total; i++)); do
+  if [[ "${run_sim[$i]}" == sim ]]; then
+    group=${run_build[$i]}-s${run_seed[$i]}-$(printf '%s' "${run_start[$i]}" | md5sum | cut -c1-6)
+    group_runs[$group]+="$i "
+  else
+    task_kind+=(run)
+    task_id+=("$i")
+    task_cost+=("${run_timeout[$i]}")
+  fi
+done
+
+# Split each group, longest row first, into batches of TEST_BATCH_ROWS rows (4) that run two at a
+# time. Small batches keep every job busy to the end, and still compile once for several rows.
+batch_rows=${TEST_BATCH_ROWS:-4}
+for group in "${!group_runs[@]}"; do
+  mapfile -t members < <(for i in ${group_runs[$group]}; do
+    echo "${run_timeout[$i]} $i"
+  done | sort -k1,1nr -k2,2n | cut -d' ' -f2)
+  for ((first = 0; first < ${#members[@]}; first += batch_rows)); do
+    batch=$group-$first
+    batch_runs[$batch]="${members[*]:first:batch_rows}"
+    cost=0
+    count=0
+    for i in ${batch_runs[$batch]}; do
+      cost=$((cost + run_timeout[i]))
+      count=$((count + 1))
+      if ((run_timeout[i] > ${batch_timeout[$batch]:-0})); then
+        batch_timeout[$batch]=${run_timeout[$i]}
+      fi
+    done
+    width=$(((count + 1) / 2))
+    ((width > jobs_max)) && width=$jobs_max
+    batch_width[$batch]=$width
+    task_kind+=(batch)
+    task_id+=("$batch")
+    task_cost+=("$(((cost + width - 1) / width))")
+  done
+done
+
+# Order the tasks by their expected length, longest first
+mapfile -t task_order < <(for ((t = 0; t < ${#task_kind[@]}; t++)); do
+  echo "${task_cost[$t]} $t"
+done | sort -k1,1nr -k2,2n | cut -d' ' -f2)
+
+# Build the Verilator models in the background, largest first (by runs). With TEST_SERIAL_BUILDS
+# set, each build waits for the one before, so that only one large model compiles at a time.
 verilator_keys=()
 declare -A build_runs
 for ((i = 0; i < total; i++)); do
@@ -275,6 +359,7 @@ for key in "${!build_list[@]}"; do
   [[ "${build_sim[$key]}" == verilator ]] && verilator_keys+=("$key")
 done
 builder=''
+builder_width=0
 if ((${#verilator_keys[@]} > 0)); then
   mkdir -p "$build/verilator"
   mapfile -t verilator_keys < <(for key in "${verilator_keys[@]}"; do
@@ -282,45 +367,68 @@ if ((${#verilator_keys[@]} > 0)); then
   done | sort -k1,1nr -k2 | cut -d' ' -f2)
   {
     printf 'all: %s\n\n' "${verilator_keys[*]}"
+    previous=''
     for key in "${verilator_keys[@]}"; do
+      if [[ -n "${TEST_SERIAL_BUILDS:-}" && -n "$previous" ]]; then
+        printf '%s: | %s\n' "$key" "$previous"
+      fi
       verilator_rule "$key"
+      previous=$key
     done
   } >"$build/verilator/builds.mk"
   echo "Building ${#verilator_keys[@]} Verilator model(s) with up to $jobs_max compile jobs"
   make -s -k -j "$jobs_max" -f "$build/verilator/builds.mk" </dev/null &
   builder=$!
+  builder_width=$(((jobs_max + 1) / 2))
 fi
-for ((i = 0; i < total; i++)); do
-  key=${run_build[$i]}
-  if [[ "${run_sim[$i]}" == sim && -z "${build_first[$key]+set}" ]]; then
-    build_first[$key]=$i
-    throttle
-    run_test "$i" &
+
+# Start tasks while jobs are free, longest first. The builder counts as half of the jobs while it
+# runs, and a Verilator run waits for its model.
+declare -A running_width=()
+used=$builder_width
+waiting=("${task_order[@]}")
+echo "Scheduling ${#task_order[@]} task(s): $(printf '%s\n' "${batch_runs[@]}" | wc -l) simulator" \
+  "batch(es) and $((${#task_order[@]} - ${#batch_runs[@]})) single runs"
+while ((${#waiting[@]} > 0 || ${#running_width[@]} > 0)); do
+  for pid in "${!running_width[@]}"; do
+    if ! kill -0 "$pid" 2>/dev/null; then
+      wait "$pid"
+      used=$((used - running_width[$pid]))
+      unset "running_width[$pid]"
+    fi
+  done
+  if [[ -n "$builder" ]] && ! kill -0 "$builder" 2>/dev/null; then
+    wait "$builder"
+    builder=''
+    used=$((used - builder_width))
   fi
+  still=()
+  for t in "${waiting[@]}"; do
+    width=1
+    [[ "${task_kind[$t]}" == batch ]] && width=${batch_width[${task_id[$t]}]}
+    ready=1
+    if [[ "${task_kind[$t]}" == run && "${run_sim[${task_id[$t]}]}" == verilator ]]; then
+      key=${run_build[${task_id[$t]}]}
+      if [[ ! -f "$build/verilator/$key/built" && ! -f "$build/verilator/$key/failed" &&
+        -n "$builder" ]]; then
+        ready=0
+      fi
+    fi
+    if ((ready && (used + width <= jobs_max || used == 0))); then
+      if [[ "${task_kind[$t]}" == batch ]]; then
+        run_batch "${task_id[$t]}" &
+      else
+        run_test "${task_id[$t]}" &
+      fi
+      running_width[$!]=$width
+      used=$((used + width))
+    else
+      still+=("$t")
+    fi
+  done
+  waiting=("${still[@]}")
+  sleep 1
 done
-
-# Wait for the first seeds, without waiting for the Verilator builds
-for pid in $(jobs -rp); do
-  [[ "$pid" == "$builder" ]] || wait "$pid"
-done
-
-# Run the other simulator and script runs, then the Verilator runs once every model is built
-for ((i = 0; i < total; i++)); do
-  key=${run_build[$i]}
-  [[ "${run_sim[$i]}" == verilator ]] && continue
-  [[ "${run_sim[$i]}" == sim && "${build_first[$key]}" == "$i" ]] && continue
-  throttle
-  run_test "$i" &
-done
-if [[ -n "$builder" ]]; then
-  wait "$builder" 2>/dev/null || true
-fi
-for ((i = 0; i < total; i++)); do
-  [[ "${run_sim[$i]}" == verilator ]] || continue
-  throttle
-  run_test "$i" &
-done
-wait
 
 # Summarize the time spent
 echo
