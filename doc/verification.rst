@@ -273,6 +273,25 @@ longest runs and the run time summed over all runs.
 Both targets pass their ``TEST_ARGS`` to the runner, for example
 ``make regress TEST_ARGS="-k ing_unit"``.
 
+Continuous integration
+======================
+
+``.ci/run`` installs the packages it needs, checks that every tool is on the
+path and then starts ``make lint``, ``make elab``, ``make formal`` and
+``make mutants`` in the background, each on its own, before it runs
+``make test`` in the foreground with one job per core. None of the four keeps
+more than four cores busy and the test step is far the longest, so they run
+beside it rather than after it. Their output is printed once the tests end,
+followed by the wall time of every stage and the total. A stage fails CI when it exits with an error or writes no
+status, and a missing tool stops CI before any stage starts.
+
+Only the default build of the top level is built in Verilator in CI, because
+the 30 rows of the minimum build and 47 of the 78 rows of the default build
+are marked ``sim`` in their suites. Each of those rows would add a Verilator
+run of one to several minutes to the test step, which is already well past ten
+minutes on eight cores, and the minimum build would add a second large
+Verilator build. ``make coverage`` runs all of them in Verilator.
+
 Coverage
 ========
 
