@@ -219,7 +219,7 @@ judge() {
   label="${run_name[$i]} [${run_sim[$i]} seed ${run_seed[$i]}]"
   last=$(grep -E '^TEST (PASSED|FAILED)' "$log" 2>/dev/null | tail -n 1)
   if [[ "$status" == timeout ]] || ((seconds > run_timeout[i])); then
-    verdict="timed out after $seconds s (limit ${run_timeout[$i]} s)"
+    verdict="timed out (limit ${run_timeout[$i]} s)"
   elif [[ ! "$status" =~ ^[0-9]+$ ]]; then
     verdict="no result: $status"
   elif ((status != 0)); then
@@ -286,7 +286,7 @@ run_batch() {
     read -r status seconds <"$dir/row-$row.result" 2>/dev/null || status='missing result'
     case "$status" in
       exit) read -r _ status seconds <"$dir/row-$row.result" ;;
-      timeout) ;;
+      timeout) seconds=${batch_timeout[$batch]} ;;
       *)
         status="the simulator batch left no result for this row, see $dir/hook.log"
         seconds=0
