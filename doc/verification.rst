@@ -224,9 +224,22 @@ chosen by plusargs. There are two such models in each simulator, the default
 build (``dv/tb/tb.f``) and the minimum build (``dv/tb/tb_min.f``). Verilator
 writes its C++ in pieces of about 20,000 statements and leaves them
 ungrouped, so the compile of the top level is spread over every job that the
-runner is given (``-j``). The simulator keeps its compiled image in the build
-folder, and the first seed of each image runs before the others so that they
-reuse it.
+runner is given (``-j``). The C++ is compiled at ``-O1`` unless you set
+``VERILATOR_OPT``. The random start of the simulator is fixed when the
+testbench is compiled, so the runner hands every simulator row of one model
+and seed to the simulator as one batch, which compiles the testbench once and
+then runs the rows side by side. Each row still starts from the random values
+of its own seed.
+
+The runner orders its work longest first, with a row's timeout standing in for
+its run time. It splits the simulator rows of each model and seed, longest
+first, into batches of four rows (``TEST_BATCH_ROWS``) that run two at a time,
+so that every job stays busy to the end while each batch compiles once. The
+Verilator builds count as half of the jobs while they run, and a Verilator row
+starts once its model is built. A row that runs past its timeout in a batch
+fails like one that is stopped at its timeout. Set ``TEST_SERIAL_BUILDS=1`` to
+build one Verilator model at a time, which keeps a shared machine to one large
+compile.
 
 A top-level row runs in both simulators once it has been run in Verilator.
 A row that fails in Verilator alone is listed in ``dv/known_failures.txt``
@@ -261,6 +274,25 @@ longest runs and the run time summed over all runs.
 
 Both targets pass their ``TEST_ARGS`` to the runner, for example
 ``make regress TEST_ARGS="-k ing_unit"``.
+
+Continuous integration
+======================
+
+``.ci/run`` installs the packages it needs, checks that every tool is on the
+path and then starts ``make lint``, ``make elab``, ``make formal`` and
+``make mutants`` in the background, each on its own, before it runs
+``make test`` in the foreground with one job per core. None of the four keeps
+more than four cores busy and the test step is far the longest, so they run
+beside it rather than after it. Their output is printed once the tests end,
+followed by the wall time of every stage and the total. A stage fails CI when it exits with an error or writes no
+status, and a missing tool stops CI before any stage starts.
+
+Only the default build of the top level is built in Verilator in CI, because
+the 30 rows of the minimum build and 47 of the 78 rows of the default build
+are marked ``sim`` in their suites. Each of those rows would add a Verilator
+run of one to several minutes to the test step, which is already well past ten
+minutes on eight cores, and the minimum build would add a second large
+Verilator build. ``make coverage`` runs all of them in Verilator.
 
 Coverage
 ========
