@@ -179,9 +179,12 @@ complete two cells in its last segment). A cell takes its cell number when it
 is written, not when it is queued. A TLP's entry in the tracker collects its
 cell numbers and its digest. When the TLP has ended and all its cells are
 written, the tracker writes the complete header entry and a release record,
-and frees the tracker entry. While a TLP is in the tracker, a header read of
-its entry is answered from the tracker, so ``o_hdr_rd_data`` is never older
-than the TLP.
+and frees the tracker entry. Each header bank writes one entry a cycle. When
+several TLPs of one bank are ready, the oldest goes first, so a TLP waits at
+most for the older TLPs of its bank. A TLP that continues past its first beat
+is ready only once every older such TLP of its slot has left. While a TLP is
+in the tracker, a header read of its entry is answered from the tracker, so
+``o_hdr_rd_data`` is never older than the TLP.
 
 The tracker entries and the cell queues are registers, not RAMs. Every entry
 is written by its own decode of the entry number, because four starts, four

@@ -77,6 +77,9 @@ module kus_ing_track
   logic [TC_ENTRIES-1:0] ready;
   logic [3:0] retire;
   logic [3:0][TC_ENTRIES-1:0] retire_sel;
+  logic [TC_ENTRIES-1:0][TC_ENTRIES-1:0] older_r;
+  logic [3:0][TC_ENTRIES-1:0] bank_valid;
+  logic [TC_ENTRIES-1:0] oldest;
   entry_t [3:0] leaving_entry;
   logic [TC_ENTRIES-1:0] retiring;
   logic [TC_ENTRIES-1:0] allocating;
@@ -149,17 +152,22 @@ module kus_ing_track
       ready[i] = tc_r[i].valid && tc_r[i].ended && cells_complete(tc_r[i].mask, tc_r[i].total) &&
           (!tc_r[i].multi || head_r[i]);
     end
-    retiring = '0;
-    for (int b = 0; b < 4; b++) begin
-      logic [TC_ENTRIES-1:0] in_bank;
-      for (int i = 0; i < TC_ENTRIES; i++) begin
-        in_bank[i] = ready[i] && tc_r[i].hid[1:0] == 2'(b);
-      end
+  end
 
-      // Take the lowest ready entry of the bank as a one-hot choice
-      retire_sel[b] = in_bank & (~in_bank + 1'b1);
-      retire[b] = in_bank != '0;
-      retiring = retiring | retire_sel[b];
+  // Retire the oldest ready entry of each bank. A bank can take a new header every cycle, so a
+  // fixed order by entry number would let a stream of short TLPs, which take the lowest free
+  // entries, hold an older TLP back for good.
+  always_comb begin
+    retiring = '0;
+    for (int i = 0; i < TC_ENTRIES; i++) begin
+      oldest[i] = ready[i] && ((ready & older_r[i]) == '0);
+    end
+    for (int b = 0; b < 4; b++) begin
+      for (int i = 0; i < TC_ENTRIES; i++) begin
+        retire_sel[b][i] = oldest[i] && tc_r[i].hid[1:0] == 2'(b);
+      end
+      retire[b] = retire_sel[b] != '0;
+      retiring  = retiring | retire_sel[b];
     end
   end
 
@@ -178,6 +186,33 @@ module kus_ing_track
     for (int j = 0; j < ING_LANES; j++) begin
       if (i_alloc_valid[j]) begin
         allocating[i_alloc_tc[j]] = 1'b1;
+      end
+    end
+  end
+
+  // List the entries in use in each header bank
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      for (int i = 0; i < TC_ENTRIES; i++) begin
+        bank_valid[b][i] = tc_r[i].valid && tc_r[i].hid[1:0] == 2'(b);
+      end
+    end
+  end
+
+  // Record the entries of the same bank that are older than each new entry. A new entry is
+  // younger than every other, so its column is cleared in every row. The starts of one beat take
+  // distinct header banks, so they need no order among themselves.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      older_r <= '0;
+    end else begin
+      for (int i = 0; i < TC_ENTRIES; i++) begin
+        older_r[i] <= older_r[i] & ~allocating;
+        for (int j = 0; j < ING_LANES; j++) begin
+          if (i_alloc_valid[j] && i_alloc_tc[j] == tc_t'(i)) begin
+            older_r[i] <= bank_valid[i_alloc_hid[j][1:0]];
+          end
+        end
       end
     end
   end
@@ -542,6 +577,30 @@ module kus_ing_track
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         head_r[i] |-> tc_r[i].valid && tc_r[i].multi
         && show_count_r[tc_r[i].slot] != '0 && show_r[tc_r[i].slot][0] == tc_t'(i));
+  end
+
+  for (genvar b = 0; b < 4; b++) begin : g_retire_checks
+    a_retire_one_per_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_sel[b]));
+  end
+
+  for (genvar i = 0; i < TC_ENTRIES; i++) begin : g_age_checks
+    for (genvar k = 0; k < TC_ENTRIES; k++) begin : g_pair
+      if (k != i) begin : g_other
+        a_age_ordered :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            tc_r[i].valid && tc_r[k].valid && tc_r[i].hid[1:0] == tc_r[k].hid[1:0]
+            |-> older_r[i][k] != older_r[k][i]);
+      end
+    end
+  end
+
+  for (genvar j = 0; j < ING_LANES; j++) begin : g_alloc_checks
+    for (genvar n = j + 1; n < ING_LANES; n++) begin : g_later
+      a_alloc_banks_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_alloc_valid[j] && i_alloc_valid[n] |-> i_alloc_hid[j][1:0] != i_alloc_hid[n][1:0]);
+    end
   end
 
   for (genvar j = 0; j < ING_LANES; j++) begin : g_lane_checks
