@@ -22,7 +22,8 @@ module kus_ing_rq
   localparam int PF_DEPTH = 4;
   localparam int PF_W = $clog2(PF_DEPTH + 1);
 
-  logic [POS_W-1:0] wr_pos_r;
+  logic [1:0] wr_bank_r;
+  logic [3:0][ROW_W-1:0] wr_row_r;
   logic [POS_W-1:0] rd_pos_r;
   logic [COUNT_W-1:0] ram_count_r;
   rq_entry_t pf_r[PF_DEPTH];
@@ -43,11 +44,12 @@ module kus_ing_rq
   rq_entry_t [3:0] bank_data;
   rq_entry_t [3:0] bank_rd;
 
+  // Leave the pop of this cycle out of the room for writes and reads, so that the ready of the
+  // next unit reaches no write or read enable
   assign pop = o_rq_valid && i_rq_ready;
   assign bypass_ok = (ram_count_r == '0) && !inflight_r;
-  assign room = PF_W'(PF_DEPTH) - pf_count_r + PF_W'(pop);
-  assign read = (ram_count_r != '0)
-             && ((pf_count_r - PF_W'(pop) + PF_W'(inflight_r)) < PF_W'(PF_DEPTH));
+  assign room = PF_W'(PF_DEPTH) - pf_count_r;
+  assign read = (ram_count_r != '0) && ((pf_count_r + PF_W'(inflight_r)) < PF_W'(PF_DEPTH));
 
   // Pack the writes in lane order, the oldest into the prefetch buffer when the RAM is empty
   always_comb begin
@@ -71,21 +73,19 @@ module kus_ing_rq
     total = count;
   end
 
-  // Place RAM writes on consecutive positions, one per bank
+  // Place RAM writes on consecutive positions, one per bank. Position 4r+b is row r of bank b,
+  // and each bank keeps its own write row, so a write needs no position add.
   always_comb begin
     bank_wr   = '0;
     bank_row  = '0;
     bank_data = '0;
     for (int j = 0; j < ING_LANES; j++) begin
-      logic [POS_W:0] pos;
-      pos = (POS_W + 1)'(wr_pos_r) + (POS_W + 1)'(order[j] - bypassed);
-      if (pos >= (POS_W + 1)'(DEPTH)) begin
-        pos = pos - (POS_W + 1)'(DEPTH);
-      end
+      logic [1:0] bank;
+      bank = wr_bank_r + 2'(order[j] - bypassed);
       if (to_ram[j]) begin
-        bank_wr[pos[1:0]]   = 1'b1;
-        bank_row[pos[1:0]]  = ROW_W'(pos >> 2);
-        bank_data[pos[1:0]] = i_wr[j];
+        bank_wr[bank]   = 1'b1;
+        bank_row[bank]  = wr_row_r[bank];
+        bank_data[bank] = i_wr[j];
       end
     end
   end
@@ -109,18 +109,19 @@ module kus_ing_rq
   // Advance the pointers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_pos_r <= '0;
+      wr_bank_r <= '0;
+      wr_row_r <= '0;
       rd_pos_r <= '0;
       ram_count_r <= '0;
       inflight_r <= 1'b0;
       inflight_bank_r <= '0;
     end else begin
-      logic [POS_W:0] next_wr;
-      next_wr = (POS_W + 1)'(wr_pos_r) + (POS_W + 1)'(total - bypassed);
-      if (next_wr >= (POS_W + 1)'(DEPTH)) begin
-        next_wr = next_wr - (POS_W + 1)'(DEPTH);
+      wr_bank_r <= wr_bank_r + 2'(total - bypassed);
+      for (int b = 0; b < 4; b++) begin
+        if (bank_wr[b]) begin
+          wr_row_r[b] <= (wr_row_r[b] == ROW_W'(ROWS - 1)) ? '0 : wr_row_r[b] + 1'b1;
+        end
       end
-      wr_pos_r <= POS_W'(next_wr);
       if (read) begin
         rd_pos_r <= (rd_pos_r == POS_W'(DEPTH - 1)) ? '0 : rd_pos_r + 1'b1;
       end
@@ -161,6 +162,10 @@ module kus_ing_rq
   assign o_rq = pf_r[0];
 
   // Assertions
+  if (DEPTH % 4 != 0) begin : g_depth_check
+    $error("kus_ing_rq: DEPTH must be a multiple of 4");
+  end
+
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rq_valid && !i_rq_ready |=> o_rq_valid && $stable(
