@@ -289,7 +289,8 @@ it fits the credits and the data link layer did not discard it. A malformed
 TLP is received and gives its credits back when it is released, or at once
 when it was not accepted. A TLP that overflows is reported and dropped, and is
 not counted as received. A TLP that continues past its first beat is counted
-at its start and taken off ``o_fc_rcvd`` again if it ends with ``nullify``.
+at its start and taken off ``o_fc_rcvd`` again if it ends with ``nullify``,
+from cycle 5 after the beat that holds its end.
 
 The difference ``o_fc_alloc[s] - o_fc_rcvd[s]`` is always the credits that
 the partner of slot *s* may still use. ``o_fc_rcvd`` keeps counting across a
@@ -521,6 +522,9 @@ Known limits
   bounded.
 * If a header bank has no free entry when a TLP is accepted, the header entry
   taken is not valid. Only an assertion reports it.
+* The tracker offers four free entries a cycle from a register, and leaves the
+  four entries of the current offer out of the next one. It therefore needs
+  eight free entries of its 32, and only an assertion checks that it has them.
 * ``NUM_SLOTS`` = 1 is linted but not simulated by the unit testbench.
 * The block has not been through synthesis or timing. The deepest stage is
   cycle 3, which holds the overflow compare, acceptance, the header entry

@@ -117,6 +117,7 @@ module kus_ing
   cell_cnt_t [ING_LANES-1:0] end_cells;
   ing_cr_t [ING_LANES-1:0] cr_return;
   ing_cr_t [ING_LANES-1:0] cr_uncount;
+  ing_cr_t [ING_LANES-1:0] cr_uncount_r;
   ing_cr_t cr_release;
   logic [STACK_SLOTS-1:0] ev_overflow;
   logic [STACK_SLOTS-1:0] ev_malformed;
@@ -165,7 +166,7 @@ module kus_ing
       .i_tlp       (tlp),
       .o_overflow  (overflow),
       .i_return    (cr_return),
-      .i_uncount   (cr_uncount),
+      .i_uncount   (cr_uncount_r),
       .i_release   (cr_release),
       .i_min_cells (min_cells),
       .i_min_hdrs  (min_hdrs_r),
@@ -390,6 +391,16 @@ module kus_ing
 
   always_ff @(posedge i_clk) begin
     rq_wr_r <= rq_wr;
+  end
+
+  // Register the credits taken back from discarded TLPs, which resolve late in the cycle, before
+  // the counters add them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cr_uncount_r <= '0;
+    end else begin
+      cr_uncount_r <= cr_uncount;
+    end
   end
 
   assign o_tl_ev = tl_ev_r;

@@ -80,6 +80,8 @@ module kus_ing_track
   logic [TC_ENTRIES-1:0][TC_ENTRIES-1:0] older_r;
   logic [3:0][TC_ENTRIES-1:0] bank_valid;
   logic [TC_ENTRIES-1:0] oldest;
+  tc_t [ING_LANES-1:0] offer_r;
+  logic [TC_ENTRIES-1:0] offered;
   entry_t [3:0] leaving_entry;
   logic [TC_ENTRIES-1:0] retiring;
   logic [TC_ENTRIES-1:0] allocating;
@@ -122,29 +124,45 @@ module kus_ing_track
     return (mask & need) == need;
   endfunction
 
-  // List the lowest free entries
+  // Count the free entries
   always_comb begin
-    logic [FREE_W-1:0] seen;
-    o_free_tc = '0;
-    seen = '0;
-    for (int i = TC_ENTRIES - 1; i >= 0; i--) begin
-      if (!tc_r[i].valid) begin
-        seen = seen + 1'b1;
-      end
-    end
-    o_free_count = seen;
-    seen = '0;
+    o_free_count = '0;
     for (int i = 0; i < TC_ENTRIES; i++) begin
-      if (!tc_r[i].valid) begin
-        for (int n = 0; n < ING_LANES; n++) begin
-          if (seen == FREE_W'(n)) begin
-            o_free_tc[n] = tc_t'(i);
+      o_free_count = o_free_count + FREE_W'(!tc_r[i].valid);
+    end
+  end
+
+  // Offer the lowest free entries from a register, a cycle ahead. The entries offered in this
+  // cycle are left out of the next offer, because any of them may be taken now.
+  always_comb begin
+    offered = '0;
+    for (int n = 0; n < ING_LANES; n++) begin
+      offered[offer_r[n]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 0; n < ING_LANES; n++) begin
+        offer_r[n] <= tc_t'(n);
+      end
+    end else begin
+      logic [FREE_W-1:0] seen;
+      seen = '0;
+      for (int i = 0; i < TC_ENTRIES; i++) begin
+        if (!tc_r[i].valid && !offered[i]) begin
+          for (int n = 0; n < ING_LANES; n++) begin
+            if (seen == FREE_W'(n)) begin
+              offer_r[n] <= tc_t'(i);
+            end
           end
+          seen = seen + 1'b1;
         end
-        seen = seen + 1'b1;
       end
     end
   end
+
+  assign o_free_tc = offer_r;
 
   // Find entries ready to leave: ended, every cell written, and first of their slot
   always_comb begin
@@ -556,8 +574,13 @@ module kus_ing_track
   end
 
   // Assertions
-  a_tracker_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_count >= FREE_W'(ING_LANES));
+  for (genvar n = 0; n < ING_LANES; n++) begin : g_offer_checks
+    a_offer_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !tc_r[offer_r[n]].valid);
+  end
+
+  a_offer_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(offered) == ING_LANES);
 
   a_bad_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_count_r <= BAD_W'(BAD_DEPTH));
