@@ -526,6 +526,9 @@ Known limits
   four entries of the current offer out of the next one. It therefore needs
   eight free entries of its 32, and only an assertion checks that it has them.
 * ``NUM_SLOTS`` = 1 is linted but not simulated by the unit testbench.
-* The block has not been through synthesis or timing. The deepest stage is
-  cycle 3, which holds the overflow compare, acceptance, the header entry
-  pop and the first-bank choice of four starts.
+* The block misses 600 MHz at the slow corner. Synthesized on its own by
+  ``make synth`` (unit ``kus_ing``), its worst setup slack is -579.6 ps, with
+  12,710 failing endpoints. The worst path runs from a tracker entry through
+  the choice of the oldest ready entry of a bank to the mux that reads the
+  leaving entry. The acceptance of a start and its cell pushes into the bank
+  queues miss by up to 270 ps, and the route queue write by up to 253 ps.
