@@ -179,9 +179,12 @@ complete two cells in its last segment). A cell takes its cell number when it
 is written, not when it is queued. A TLP's entry in the tracker collects its
 cell numbers and its digest. When the TLP has ended and all its cells are
 written, the tracker writes the complete header entry and a release record,
-and frees the tracker entry. While a TLP is in the tracker, a header read of
-its entry is answered from the tracker, so ``o_hdr_rd_data`` is never older
-than the TLP.
+and frees the tracker entry. Each header bank writes one entry a cycle. When
+several TLPs of one bank are ready, the oldest goes first, so a TLP waits at
+most for the older TLPs of its bank. A TLP that continues past its first beat
+is ready only once every older such TLP of its slot has left. While a TLP is
+in the tracker, a header read of its entry is answered from the tracker, so
+``o_hdr_rd_data`` is never older than the TLP.
 
 The tracker entries and the cell queues are registers, not RAMs. Every entry
 is written by its own decode of the entry number, because four starts, four
@@ -286,7 +289,8 @@ it fits the credits and the data link layer did not discard it. A malformed
 TLP is received and gives its credits back when it is released, or at once
 when it was not accepted. A TLP that overflows is reported and dropped, and is
 not counted as received. A TLP that continues past its first beat is counted
-at its start and taken off ``o_fc_rcvd`` again if it ends with ``nullify``.
+at its start and taken off ``o_fc_rcvd`` again if it ends with ``nullify``,
+from cycle 5 after the beat that holds its end.
 
 The difference ``o_fc_alloc[s] - o_fc_rcvd[s]`` is always the credits that
 the partner of slot *s* may still use. ``o_fc_rcvd`` keeps counting across a
@@ -518,7 +522,13 @@ Known limits
   bounded.
 * If a header bank has no free entry when a TLP is accepted, the header entry
   taken is not valid. Only an assertion reports it.
+* The tracker offers four free entries a cycle from a register, and leaves the
+  four entries of the current offer out of the next one. It therefore needs
+  eight free entries of its 32, and only an assertion checks that it has them.
 * ``NUM_SLOTS`` = 1 is linted but not simulated by the unit testbench.
-* The block has not been through synthesis or timing. The deepest stage is
-  cycle 3, which holds the overflow compare, acceptance, the header entry
-  pop and the first-bank choice of four starts.
+* The block misses 600 MHz at the slow corner. Synthesized on its own by
+  ``make synth`` (unit ``kus_ing``), its worst setup slack is -579.6 ps, with
+  12,710 failing endpoints. The worst path runs from a tracker entry through
+  the choice of the oldest ready entry of a bank to the mux that reads the
+  leaving entry. The acceptance of a start and its cell pushes into the bank
+  queues miss by up to 270 ps, and the route queue write by up to 253 ps.
