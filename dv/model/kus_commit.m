@@ -58,7 +58,6 @@ type
     status: status_t;
     next: ref_t;
     moving: boolean;
-    stale: boolean;
     -- NP and Cpl
     relaxed: boolean;
     ido: boolean;
@@ -101,6 +100,8 @@ type
     queues: array [port_t] of array [class_t] of queue_t;
     paths: array [port_t] of path_t;
     route: ref_t;
+    -- the routed TLP is still in the route pipeline
+    route_held: boolean;
     request: array [port_t] of ref_t;
     -- transfers in accept order, oldest first
     flight: array [slot_t] of transfer_t;
@@ -276,12 +277,12 @@ begin
   endswitch;
 end;
 
-function FencesPassed(path: path_t; c: class_t; stamp: stamp_t): boolean;
+function FencesPassed(var path: path_t; c: class_t; stamp: stamp_t): boolean;
 begin
   return (path.fences_cleared[c] + STAMP_MOD - stamp) % STAMP_MOD < STAMP_MOD / 2;
 end;
 
-function IdMatch(path: path_t; rid: rid_t): boolean;
+function IdMatch(var path: path_t; rid: rid_t): boolean;
 begin
   if path.unrecorded > 0 then
     return true;
@@ -296,7 +297,7 @@ begin
   return false;
 end;
 
-function OrderingAllows(state: source_state_t; h: header_t): boolean;
+function OrderingAllows(var state: source_state_t; h: header_t): boolean;
 var e: entry_t;
 begin
   e := state.entries[h];
@@ -313,13 +314,13 @@ begin
 end;
 
 -- Credits and FIFO space left for one more TLP, less what is consumed and reserved
-function Room(port: port_state_t; p: port_t; c: class_t): boolean;
+function Room(var port: port_state_t; p: port_t; c: class_t): boolean;
 begin
   return port.consumed[c] + port.reserved[c] < Advertised(p, c) &
          port.fifo + port.fifo_reserved < FifoDepth(p);
 end;
 
-function GrantedTo(port: port_state_t; s: source_t; h: header_t): boolean;
+function GrantedTo(var port: port_state_t; s: source_t; h: header_t): boolean;
 begin
   if !port.grant.valid then
     return false;
@@ -328,7 +329,7 @@ begin
 end;
 
 -- Requested, granted or in transfer
-function Issued(state: source_state_t; ports: ports_t;
+function Issued(var state: source_state_t; var ports: ports_t;
                 s: source_t; h: header_t): boolean;
 var p: port_t;
 begin
@@ -337,7 +338,7 @@ begin
 end;
 
 -- The first entry of a queue that is not yet issued
-function LaunchHead(state: source_state_t; ports: ports_t;
+function LaunchHead(var state: source_state_t; var ports: ports_t;
                     s: source_t; p: port_t; c: class_t): ref_t;
 var r: ref_t; steps: 0..NUM_HEADERS+1;
 begin
@@ -354,7 +355,7 @@ begin
 end;
 
 -- Every entry ahead of h in its queue is in transfer, or also granted when granted is set
-function AheadLaunched(state: source_state_t; port: port_state_t; s: source_t;
+function AheadLaunched(var state: source_state_t; var port: port_state_t; s: source_t;
                        h: header_t; granted: boolean): boolean;
 var r: ref_t; steps: 0..NUM_HEADERS+1;
 begin
@@ -374,7 +375,7 @@ begin
 end;
 
 -- What another accept, a flush or an error can take away before a TLP is launched
-function Launchable(state: source_state_t; port: port_state_t; p: port_t;
+function Launchable(var state: source_state_t; var port: port_state_t; p: port_t;
                     h: header_t): boolean;
 var e: entry_t;
 begin
@@ -404,7 +405,7 @@ function StaleRoute(): boolean;
 begin
   for s: source_t do
     if src[s].route.valid then
-      if src[s].entries[src[s].route.h].stale then
+      if src[s].entries[src[s].route.h].pre_down then
         return true;
       endif;
     endif;
@@ -537,7 +538,6 @@ begin
   src[s].queues[p][c].tail := Ref(h);
   src[s].entries[h].next := NoRef();
   src[s].entries[h].linked := true;
-  undefine src[s].entries[h].stale;
 end;
 
 -- Remove the head of its queue
@@ -706,7 +706,7 @@ begin
   endif;
 
   -- enqueue the routed TLP
-  if !done & src[s].route.valid then
+  if !done & src[s].route.valid & !src[s].route_held then
     r := src[s].route.h;
     if src[s].entries[r].status = ST_BAD then
       Free(s, r);
@@ -721,7 +721,7 @@ begin
 end;
 
 -- A registered request that the port can admit now
-function Admissible(state: source_state_t; port: port_state_t; s: source_t;
+function Admissible(var state: source_state_t; var port: port_state_t; s: source_t;
                     p: port_t): boolean;
 var r: ref_t;
 begin
@@ -736,7 +736,7 @@ end;
 -- Deficit round robin at port 0, one source at port 1. The deficit of a grant
 -- not yet accepted counts as spent, and the turn passes only when no grant is
 -- outstanding.
-function Arbitrate(states: array [source_t] of source_state_t; port: port_state_t;
+function Arbitrate(var states: array [source_t] of source_state_t; var port: port_state_t;
                    p: port_t): grant_t;
 var holder: source_t; spent: 0..1;
 begin
@@ -857,7 +857,11 @@ begin
       src[s].request[p] := NoRef();
       c := CLS_P;
       for i: 0..2 do
-        r := LaunchHead(old_src[s], old_egress, s, p, c);
+        if Reaches(s, p, c) then
+          r := LaunchHead(old_src[s], old_egress, s, p, c);
+        else
+          r := NoRef();
+        endif;
         if !src[s].request[p].valid & r.valid then
           if Launchable(old_src[s], old_egress[p], p, r.h) &
              Room(old_egress[p], p, c) & OrderingAllows(old_src[s], r.h) then
@@ -1110,6 +1114,7 @@ begin
       src[s].request[p] := NoRef();
     endfor;
     src[s].route := NoRef();
+    src[s].route_held := false;
     undefine src[s].flight;
     src[s].in_flight := 0;
   endfor;
@@ -1141,11 +1146,14 @@ begin
 end;
 
 -- A slot's next TLP is routed only after the previous one has ended. Header
--- entries are symmetric, so the TLP takes the first free one.
+-- entries are symmetric, so the TLP takes the first free one. A TLP routed
+-- with held set stays in the route pipeline until it is passed on, as a
+-- decision does while the stage ahead of the queues is busy.
 ruleset s: source_t; p: port_t; c: class_t; rid: rid_t;
-        relaxed: boolean; ido: boolean; pending: boolean do
+        relaxed: boolean; ido: boolean; pending: boolean; held: boolean do
   rule "cycle, ingress routes a TLP"
     Reaches(s, p, c) &
+    (held -> s = 1 & p = 0 & c = CLS_P & rid = 0 & !pending & TotalHeld() = 0) &
     (s = 0 -> rid = 0 & (pending -> p = 1)) &
     (c = CLS_P -> !relaxed & !ido & (pending -> rid = 0)) &
     (c = CLS_NP -> !relaxed & !ido & rid = 0 & !pending) &
@@ -1169,7 +1177,6 @@ ruleset s: source_t; p: port_t; c: class_t; rid: rid_t;
     src[s].entries[h].cls := c;
     src[s].entries[h].rid := rid;
     src[s].entries[h].moving := false;
-    src[s].entries[h].stale := false;
     src[s].entries[h].pre_down := false;
     if c != CLS_P then
       src[s].entries[h].relaxed := relaxed;
@@ -1181,6 +1188,17 @@ ruleset s: source_t; p: port_t; c: class_t; rid: rid_t;
       src[s].entries[h].status := ST_GOOD;
     endif;
     src[s].route := Ref(h);
+    src[s].route_held := held;
+    Clock();
+  end;
+end;
+
+ruleset s: source_t do
+  rule "cycle, route pipeline passes on a held TLP"
+    src[s].route_held
+  ==>
+  begin
+    src[s].route_held := false;
     Clock();
   end;
 end;
@@ -1266,11 +1284,6 @@ begin
         endif;
       endif;
     endfor;
-    if src[s].route.valid then
-      if src[s].entries[src[s].route.h].port = 0 then
-        src[s].entries[src[s].route.h].stale := true;
-      endif;
-    endif;
   endfor;
   Clock();
 end;
@@ -1308,6 +1321,7 @@ begin
       egress[0].fifo := egress[0].fifo - 1;
     endif;
     for s: source_t do
+      src[s].route_held := false;
       r := PendingEntry(s);
       if r.valid then
         src[s].entries[r.h].status := ST_GOOD;
