@@ -176,7 +176,92 @@ is when the banks are almost balanced. The same identity gives
 *W* <= sum *S* - 16 at all times, so a bank is never claimed beyond its cells
 while each bank's space stays within four cells of the mean. An invariant
 that bounds that spread under a stale or tied least free bank is what the
-proof still needs. It was not found, and no k-induction run was made.
+proof still needs.
+
+Reachable states
+~~~~~~~~~~~~~~~~
+
+``dv/formal/bank_reach.c`` enumerates every state of the harness that its
+assumptions allow from reset, with the same registers, tie rule, guard and
+limits, and counts the states in which a bank space is negative. It is an
+independent program, not part of ``make formal``. Build and run it with, for
+example, ``cc -O2 -DBANK_CELLS=6 -o bank_reach dv/formal/bank_reach.c`` and
+``./bank_reach``. ``-DROTATE_FROM_LEAST`` (the rotation starts at the least
+free bank) and ``-DNO_GUARD_CHECK`` (the guard advertises at every decision)
+are deliberate test faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Build
+     - States
+     - Result
+   * - 5 cells a bank
+     - 8,812
+     - No negative space. The least space ever reached is 3.
+   * - 5 cells, ``NO_GUARD_CHECK``
+     - 17,010
+     - No negative space
+   * - 6 cells a bank
+     - 364,725
+     - No negative space. The least space is 2.
+   * - 6 cells, ``ROTATE_FROM_LEAST``
+     - 395,424
+     - 228 states with a negative space
+   * - 6 cells, ``NO_GUARD_CHECK``
+     - 756,786
+     - No negative space
+   * - 7 cells a bank
+     - 4,170,061
+     - No negative space
+   * - 7 cells, ``NO_GUARD_CHECK``
+     - 8,988,439
+     - 18,532 states with a negative space
+   * - 8 cells a bank
+     - more than 25,000,000
+     - Not finished. The run ended after 25 million states without a
+       result line.
+
+At 5 cells a bank the property does not depend on the placement or the
+guard. The other three banks hold at most 15 cells, so *W* <= sum *S* - 16
+is at most *S*\ :sub:`b` - 1 for every bank, and any placement of a beat
+of at most *W* cells fits. The rotation rule first matters at 6 cells a
+bank, and the guard's check at 7. A proof at 5 cells therefore shows
+nothing about either rule, and the smallest size that keeps both is 7.
+
+Induction
+~~~~~~~~~
+
+k-induction (``smtbmc yices``) was tried on a copy of the harness under
+``build/`` with these auxiliary assertions, each true in every state that
+``bank_reach`` found at 5 and 6 cells:
+
+* ``returns_r`` is even, ``hold_r`` is non-zero exactly in the hold phase,
+  and no bank space exceeds ``BANK_CELLS``,
+* the credits outstanding lie between 0 and 2 x (``TOTAL`` - ``SLACK``)
+  units,
+* in the sum and decide phases ``snap_r`` <= ``returns_r``, the outstanding
+  units plus ``snap_r`` are at most ``total_r``, and ``total_r`` is at most
+  2 x (``TOTAL`` - ``SLACK``),
+* a margin 8 *S*\ :sub:`b` - outstanding units >= *M* for every bank.
+
+At 5 cells, with *M* such that every bank covers the outstanding cells
+(2 *S*\ :sub:`b` >= outstanding units + 2), the proof passes at depth 4 in
+a few seconds, but for the reason above it proves only the slack. At 6
+cells the reachable minimum of the margin is 16 (the least free bank, when
+the registered one is up to date), 22 for the bank after it, and 16, 24, 28
+and 32 for the banks in order of space. Induction failed at depths 4, 8 and
+12 with *M* = 16, with *M* by whether the bank is the registered least free
+one, with bounds on the sums of two and three banks' margins, and with a
+bound of 3 cells plus the returns on the difference of two spaces. Each
+counterexample starts in an unreachable state that every one of these
+assertions allows, for example spaces 6, 3, 4 and 6 with nothing waiting
+to return, which is reached only with at least 2 cells waiting. ``abc pdr``
+with the auxiliary assertions, at 5 and 6 cells, had not converged after
+600 s each (frame 10 at 6 cells) on the shared machine at a load average
+near 100. The harness and ``ing_banks.sby`` are unchanged, and the proof
+stays undecided and listed.
 
 Showing that the proofs can fail
 ================================
