@@ -47,10 +47,10 @@ its processor time.
      - Processor time
    * - ``kus_commit``
      - No error, every cover hit
-     - 131,818
-     - 723,182
-     - 535 s, over the limit
-     - 195 s
+     - 132,834
+     - 730,034
+     - 201 s
+     - 115 s
    * - ``kus_acknak``
      - No error, liveness proved
      - 2,287,528
@@ -59,18 +59,20 @@ its processor time.
      - 99 s
 
 The figures were taken on the project's 8-core machine while other jobs kept
-its load average between 105 and 115, so each search thread got little more
-than a tenth of a core and the wall times are several times what an idle
-machine gives. The fault copies and ``kus_acknak`` ran under
-``MODEL_REUSE=1 make model`` with ``MODEL_ONLY`` naming every run except
-``kus_commit``, reusing the verifiers of an earlier ``make model`` run that
-was stopped before it built ``kus_commit``. That run failed, on
-``kus_commit_flush_early`` (see Planted faults). ``kus_commit`` was built
-with the same commands and run on its own at the same time without the time
-limit, so that its full figures are known, and under the 300 s limit it
-would have failed too. No run was made on an idle machine, so whether each
-model fits in five minutes there is not measured. Processor time is the sum
-over both search threads.
+its load average between 70 and 80 (``kus_commit``) and between 105 and 115
+(``kus_acknak``), so each search thread got a fraction of a core and the
+wall times are several times what an idle machine gives. ``kus_commit``,
+``kus_commit_flush_early`` and the two short Ack/Nak fault copies ran under
+``MODEL_REUSE=1 make model`` with ``MODEL_ONLY`` naming them, and passed.
+The ``kus_acknak`` figures and the other fault results are those of an
+earlier ``make model`` run on the Ack/Nak model, which is unchanged, and on
+the commit model before the route pipeline could hold a TLP. A full
+``make model`` run of the present models has not been made, so its total
+time is not measured. Processor time is the sum over both search threads.
+
+Before its functions took state by reference, ``kus_commit`` explored
+131,818 states in 535 s of wall time and 195 s of processor time at a load
+near 110, over the limit.
 
 Ack/Nak model
 -------------
@@ -241,7 +243,15 @@ of which read the state as it was at the start of the cycle:
      - Each source registers one launch head per port, P before NP before
        Cpl, that ordering allows and that credits and FIFO space cover.
 
-The outside events are: a TLP is routed; a cut-through TLP ends good or bad;
+A routed TLP is normally taken by the queue write of its own cycle. Source 1
+can also route a posted write to port 0 that stays in the route pipeline
+until a later cycle passes it on, as a decision does in the RTL while the
+stages ahead of the queues hold it. The queue write then handles it as it
+would a new decision: discarded while port 0 is in flush mode, queued
+otherwise.
+
+The outside events are: a TLP is routed; a held TLP leaves the route
+pipeline; a cut-through TLP ends good or bad;
 the ingress stream falls behind a transfer of a cut-through TLP (that
 transfer and every later one of its source are retried, and their entries
 stay queued); port 0's FIFO drains; a partner returns a credit; port 0 goes
@@ -314,8 +324,8 @@ These properties are checked:
 - A queue head with no earlier posted write still held is not held back by
   its stamp.
 - From every state the switch returns to idle within 40 cycles once new
-  traffic stops, port 0 comes up, partners return every credit, FIFOs drain
-  and cut-through TLPs end good. This drain check rules out deadlock.
+  traffic stops, port 0 comes up, partners return every credit, FIFOs drain,
+  held TLPs leave the route pipeline and cut-through TLPs end good. This drain check rules out deadlock.
 
 The drain check is a rule that runs those cycles from the current state,
 asserts that the switch is idle at the end, and restores the state. Like a
@@ -345,7 +355,14 @@ So that a run fits the time limit, both sources together hold at most two
 TLPs, and source 1 holds a third only while source 0 holds none. A
 cut-through TLP is routed only while at most one other TLP is held, and port
 0 goes down only while at most two are held. An abort, a retry or a flush is
-therefore checked with at most two TLPs held.
+therefore checked with at most two TLPs held. A TLP is held in the route
+pipeline only while no other TLP is held, so a held decision meets DL_Down,
+the flush and the return of port 0, and never queued TLPs of its own
+source.
+
+The functions take the state of a source or port by reference (``var``
+parameters). Passed by value, every call copied a whole source, and the
+copies took about 40% of the processor time.
 
 The model leaves out the bytes of a TLP and its data credits, the packing of
 several TLPs into one beat and the staging buffer with its bank schedule
@@ -362,8 +379,10 @@ Planted faults
 
 The faults below are deliberate test bugs. ``make model`` plants each in a
 copy of a model under ``build/model/``, never in the committed model, and
-passes only if the copy stops with the expected message. The results are
-those of the ``make model`` run in the table above.
+passes only if the copy stops with the expected message. The Ack/Nak rows
+and ``kus_commit_flush_early`` are from the run of the present models in the
+table above. The other commit rows are from the earlier run, on the commit
+model before the route pipeline could hold a TLP.
 
 .. list-table::
    :header-rows: 1
@@ -427,19 +446,30 @@ those of the ``make model`` run in the table above.
      - 1 s
    * - ``kus_commit_flush_early``
      - Flush mode ends while a TLP routed before DL_Down is still in the
-       route stage
-     - Not found: the limit stopped the search (FAIL)
-     - none
-     - over 70,000
-     - 300 s, stopped
+       route pipeline
+     - TLP routed before its port went down is sent after it came back
+     - 4
+     - 492
+     - below 1 s
 
 Every fault copy except ``kus_acknak_dup_no_ack`` searched on one thread, so
-its counterexample is a shortest one. ``kus_commit_flush_early`` fails
-``make model``: its search had not reached the case when the limit stopped
-it, and whether the case can be reached at all while port 0 goes down only
-with at most two TLPs held is not known. No cover of the correct model
-checks for a TLP left in the route stage when port 0 goes down. The counterexamples are the cases of
+its counterexample is a shortest one. The counterexamples are the cases of
 ``doc/model_tests.rst``.
+
+``kus_commit_flush_early`` was not caught by the earlier model, because the
+case could not be reached in it. That model took a routed TLP into its queue
+in the same cycle unless the source's one queue write went to a flush step.
+To keep a TLP routed to port 0 in the route stage through the cycle of
+DL_Down and the cycle in which port 0 comes up, the flush walk had to pop an
+entry of the same source in both cycles, so that source had to hold two
+queued TLPs for port 0 beside the routed one, three in all, while port 0
+went down only with at most two held. Run without a time limit on one
+thread, the fault copy explored 131,818 states, exactly the states of the
+correct model, and found no error. The held decision of the route pipeline
+(see above) reaches the case in four steps: a posted write to port 0 is held
+in the route pipeline, port 0 goes down and comes back up, the faulty flush
+mode ends at once, and the drain check passes the write on, which is queued
+and sent to the port that came back.
 
 Rules for the RTL
 -----------------

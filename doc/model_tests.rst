@@ -326,8 +326,8 @@ Tests from the protocol models
 The protocol models of ``doc/model.rst`` stop with a counterexample, a
 shortest sequence of steps to a failed check, whenever they find an error.
 Each counterexample is a directed test for the testbench. The DR-2, DR-15,
-stamp-wrap, ID table and nullified TLP cases come from the planted faults
-that ``make model`` runs; the
+stamp-wrap, ID table, nullified TLP and flush cases come from the planted
+faults that ``make model`` runs; the
 two DR-15 variants after the first were found by running the DR-15 copy of the
 single-transfer model once more with port 0's DL_Down event removed, and then
 with cut-through TLPs removed as well. The R3-2 case comes from the
@@ -424,6 +424,17 @@ makes the case happen, and checks the expected result. The tests are in
        nullified frame advances the expected sequence number (a deliberate
        test bug), it failed with 280 errors, among them writes delivered out
        of order
+   * - Flush mode ended early (4 steps)
+     - Route a posted write to port 0 and hold it in the route pipeline.
+       Take port 0 down and bring it back up, then let the write reach the
+       queues.
+     - Flush mode lasts until the write has left the route pipeline, and the
+       write is discarded. Nothing routed before DL_Down is sent to the port
+       after it came back.
+     - Not written: at the top level a link takes thousands of cycles to
+       train again after DL_Down, far more than the 32 cycles of
+       ``o_dec_ready`` that ``kus_voq_flush`` waits for the route pipeline,
+       so a test cannot hold a decision across the return of the port
    * - Duplicate without an Ack (54 steps, liveness)
      - Deliver three TLPs, lose every Ack for them, and let REPLAY_TIMER
        expire.
