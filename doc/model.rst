@@ -379,10 +379,11 @@ Planted faults
 
 The faults below are deliberate test bugs. ``make model`` plants each in a
 copy of a model under ``build/model/``, never in the committed model, and
-passes only if the copy stops with the expected message. The Ack/Nak rows
-and ``kus_commit_flush_early`` are from the run of the present models in the
-table above. The other commit rows are from the earlier run, on the commit
-model before the route pipeline could hold a TLP.
+passes only if the copy stops with the expected message. The rows of
+``kus_acknak_dr2``, ``kus_acknak_null_advance`` and
+``kus_commit_flush_early`` are from the run of the present models in the
+table above. The others are from the earlier run, the commit rows on the
+commit model before the route pipeline could hold a TLP.
 
 .. list-table::
    :header-rows: 1
