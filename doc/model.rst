@@ -380,9 +380,9 @@ Planted faults
 The faults below are deliberate test bugs. ``make model`` plants each in a
 copy of a model under ``build/model/``, never in the committed model, and
 passes only if the copy stops with the expected message. The rows of
-``kus_acknak_dr2``, ``kus_acknak_null_advance`` and
-``kus_commit_flush_early`` are from the run of the present models in the
-table above. The others are from the earlier run, the commit rows on the
+``kus_acknak_dr2``, ``kus_acknak_null_advance``, ``kus_commit_dr15``,
+``kus_commit_r3_2`` and ``kus_commit_flush_early`` are from runs of the
+present models under ``MODEL_REUSE=1 make model`` with ``MODEL_ONLY``. The others are from the earlier run, the commit rows on the
 commit model before the route pipeline could hold a TLP.
 
 .. list-table::
@@ -418,15 +418,15 @@ commit model before the route pipeline could hold a TLP.
      - Credits are taken at the grant instead of the accept (DR-15)
      - Credits consumed equal TLPs in transfer plus those the partner holds
      - 4
-     - 401
-     - 1 s
+     - 417
+     - below 1 s
    * - ``kus_commit_r3_2``
      - Admissions check credits and FIFO space against what is consumed,
        without the reservations (R3-2)
      - Credits never above advertised
      - 5
-     - 800
-     - 3 s
+     - 830
+     - below 1 s
    * - ``kus_commit_posted_count``
      - Stamps count every posted entry of the path, as the plan did
      - Stamps hold back nothing the ordering rules allow
