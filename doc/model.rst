@@ -61,11 +61,12 @@ its processor time.
 The figures were taken on the project's 8-core machine while other jobs kept
 its load average between 70 and 80 (``kus_commit``) and between 105 and 115
 (``kus_acknak``), so each search thread got a fraction of a core and the
-wall times are several times what an idle machine gives. ``kus_commit``,
-``kus_commit_flush_early`` and the two short Ack/Nak fault copies ran under
-``MODEL_REUSE=1 make model`` with ``MODEL_ONLY`` naming them, and passed.
-The ``kus_acknak`` figures and the other fault results are those of an
-earlier ``make model`` run on the Ack/Nak model, which is unchanged, and on
+wall times are several times what an idle machine gives. ``kus_commit`` and
+every fault copy except ``kus_acknak_dup_no_ack`` and
+``kus_commit_id_overflow`` ran on the present models under
+``MODEL_REUSE=1 make model`` with ``MODEL_ONLY`` naming them, in three runs
+that all passed. The ``kus_acknak`` figures and those two fault results are
+from an earlier ``make model`` run, on the unchanged Ack/Nak model and on
 the commit model before the route pipeline could hold a TLP. A full
 ``make model`` run of the present models has not been made, so its total
 time is not measured. Processor time is the sum over both search threads.
@@ -380,10 +381,10 @@ Planted faults
 The faults below are deliberate test bugs. ``make model`` plants each in a
 copy of a model under ``build/model/``, never in the committed model, and
 passes only if the copy stops with the expected message. The rows of
-``kus_acknak_dr2``, ``kus_acknak_null_advance``, ``kus_commit_dr15``,
-``kus_commit_r3_2`` and ``kus_commit_flush_early`` are from runs of the
-present models under ``MODEL_REUSE=1 make model`` with ``MODEL_ONLY``. The others are from the earlier run, the commit rows on the
-commit model before the route pipeline could hold a TLP.
+``kus_acknak_dup_no_ack`` and ``kus_commit_id_overflow`` are from the
+earlier run, the latter on the commit model before the route pipeline could
+hold a TLP. Every other row is from runs of the present models under
+``MODEL_REUSE=1 make model`` with ``MODEL_ONLY``.
 
 .. list-table::
    :header-rows: 1
@@ -431,14 +432,14 @@ commit model before the route pipeline could hold a TLP.
      - Stamps count every posted entry of the path, as the plan did
      - Stamps hold back nothing the ordering rules allow
      - 9
-     - 15,259
-     - 62 s
+     - 15,514
+     - 8 s
    * - ``kus_commit_stamp_narrow``
      - ``STAMP_BITS`` is 1
      - Stamps hold back nothing the ordering rules allow
      - 8
-     - 8,027
-     - 36 s
+     - 8,200
+     - 4 s
    * - ``kus_commit_id_overflow``
      - The ID match ignores posted writes that the full table left out
      - Non-posted request or completion passes an earlier posted write
