@@ -320,3 +320,40 @@ class kus_tb_scn_faults extends kus_tb_scenario;
     super.new(name);
   endfunction
 endclass
+
+// Slot event of the slot event test and the gate in front of its MSI
+typedef enum int {
+  SLOT_EV_BUTTON,
+  SLOT_EV_FAULT,
+  SLOT_EV_COMMAND,
+  SLOT_EV_LINK,
+  SLOT_EV_PRESENCE
+} kus_tb_slot_event_e;
+
+typedef enum int {
+  SLOT_GATE_OPEN,
+  SLOT_GATE_EVENT,
+  SLOT_GATE_HPIE,
+  SLOT_GATE_MSI,
+  SLOT_GATE_BME,
+  SLOT_GATE_BME0
+} kus_tb_slot_gate_e;
+
+// One case: the event, the one gate closed for it, how long its pin is held and the idle time
+// before it
+class kus_tb_slot_case;
+  rand kus_tb_slot_event_e kind;
+  rand kus_tb_slot_gate_e gate;
+  rand int unsigned pulse;
+  rand int unsigned gap;
+
+  constraint c_timing {
+    pulse inside {[1 : 12]};
+    gap inside {[0 : 64]};
+  }
+
+  function string describe();
+    return $sformatf("%s with %s, pin held %0d cycles after %0d idle", kind.name(), gate.name(),
+                     pulse, gap);
+  endfunction
+endclass

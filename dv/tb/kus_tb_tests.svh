@@ -11,6 +11,7 @@
 `include "kus_tb_tests_perf.svh"
 `include "kus_tb_tests_errors.svh"
 `include "kus_tb_tests_audit.svh"
+`include "kus_tb_tests_spec.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -62,6 +63,8 @@ task automatic run_test(string name);
     "hot_reset_mid": test_hot_reset_mid();
     "sbr_mid": test_sbr_mid();
     "perf_size", "perf_p2p_x4", "perf_x8_acks", "perf_one_credit": run_test_perf(name);
+    "spec_slot_gates", "spec_acs_rewrite", "spec_reset_rx", "spec_retrain_exact":
+        run_test_spec(name);
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask
