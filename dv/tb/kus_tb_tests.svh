@@ -63,8 +63,9 @@ task automatic run_test(string name);
     "hot_reset_mid": test_hot_reset_mid();
     "sbr_mid": test_sbr_mid();
     "perf_size", "perf_p2p_x4", "perf_x8_acks", "perf_one_credit": run_test_perf(name);
-    "spec_slot_gates", "spec_acs_rewrite", "spec_reset_rx", "spec_retrain_exact":
-        run_test_spec(name);
+    "spec_slot_gates", "spec_acs_rewrite", "spec_reset_rx", "spec_retrain_exact",
+        "spec_reset_stack":
+    run_test_spec(name);
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask

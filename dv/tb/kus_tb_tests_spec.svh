@@ -587,12 +587,176 @@ task automatic test_spec_retrain_exact();
   check_credits_idle();
 endtask
 
+// Stack reset alone in mid-traffic in the modes of +modes: stack +stack takes its own mode again
+// while the other stack and the host carry traffic. While it is in reset no transmit segment of
+// its ports is valid and a frame on each of their receive streams is not taken. An APB read and
+// a host read to one of its ports fall in the first cycle after the reset, and no port of the
+// other stack leaves DL_Active.
+task automatic test_spec_reset_stack();
+  localparam int RESET_CYCLES = 16;
+  int stack;
+  int mine[$];
+  int others[$];
+  int victim;
+  int low_cycles = 0;
+  int other_down = 0;
+  int first_id = -1;
+  bif_e mode;
+  logic [15:0] ctrl;
+  logic [31:0] data;
+  longint apply_cycle;
+  longint end_cycle;
+  kus_dl_pkt junk[NUM_PORTS];
+  kus_tb_request first_read;
+  int watched[$];
+  if (!$value$plusargs("stack=%d", stack)) stack = 1;
+  ctrl = (stack == 1) ? 16'h0120 : 16'h0140;
+  bring_up_modes();
+  stack_ports(stack, mine);
+  stack_ports(3 - stack, others);
+  victim = mine[$urandom_range(mine.size() - 1)];
+  apb.read(ctrl + 16'h4, data);
+  mode = bif_e'(data[5:4]);
+  kus_tb_log::info($sformatf("stack %0d (%s, ports %p) reset with traffic on ports %p", stack,
+                             mode.name(), mine, others));
+  foreach (mine[i]) junk[mine[i]] = spec_junk_frame(mine[i], node[0].slice_base(mine[i], 0) + 64'h9000);
+  watched = others;
+  watched.push_front(0);
+
+  // Traffic between the host and every port of both stacks
+  start_traffic(0, {mine, others}, 40, 32, 0, 80);
+  foreach (mine[i]) start_traffic(mine[i], '{0}, 40, 32, 0, 40);
+  foreach (others[i]) start_traffic(others[i], '{0}, 40, 32, 0, 40);
+  wait_cycles($urandom_range(1500, 3000));
+
+  // Apply the stack's mode again. Traffic to and from its ports may now vanish or end in UR.
+  node[0].gen_targets = others;
+  foreach (mine[i]) node[mine[i]].gen_enable = 0;
+  release_expectations(mine);
+  measure_start(watched);
+  apb.write(ctrl, 32'(mode));
+  apply_cycle = cycle;
+  apb.write(ctrl, 32'h0000_0100 | 32'(mode));
+  sb.bif_event(stack, int'(mode));
+  while (phy[mine[0]].vif.phy_rst_n !== 1'b0) begin
+    wait_cycles(1);
+    if (!all_active(watched)) other_down++;
+    if (cycle - apply_cycle > 20000) begin
+      kus_tb_log::error($sformatf("stack %0d never entered reset after the apply", stack));
+      return;
+    end
+  end
+  kus_tb_log::info($sformatf("stack %0d in reset %0d cycles after the apply", stack,
+                             cycle - apply_cycle));
+
+  // Every cycle of the reset: nothing sent, a frame offered on every receive stream
+  node[0].gen_enable = 0;
+  while (phy[mine[0]].vif.phy_rst_n === 1'b0) begin
+    low_cycles++;
+    foreach (mine[i]) begin
+      seg_t segs[$];
+      for (int j = 0; j < phy[mine[i]].vif.slot_segs; j++) begin
+        if (phy[mine[i]].vif.tx[j].valid !== 1'b0) begin
+          kus_tb_log::error($sformatf("port %0d: transmit segment %0d valid in the stack reset", mine[i], j));
+        end
+      end
+      pkt_to_segs(junk[mine[i]], segs);
+      for (int j = 0; j < 4; j++) phy[mine[i]].vif.rx[j] = (j < segs.size()) ? segs[j] : '0;
+    end
+
+    // Set up an APB read and a host read so that both meet the first cycle after the reset
+    if (low_cycles == RESET_CYCLES) begin
+      apb_vif.psel = 1'b1;
+      apb_vif.penable = 1'b0;
+      apb_vif.pwrite = 1'b0;
+      apb_vif.paddr = 16'h0000;
+      first_read = node[0].read_mem(node[victim].slice_base(0, 0), 1, victim, 1);
+      if (first_read != null) first_id = agent[0].next_id - 1;
+    end
+    wait_cycles(1);
+    if (!all_active(watched)) other_down++;
+    if (low_cycles > 4 * RESET_CYCLES) begin
+      kus_tb_log::error($sformatf("stack %0d still in reset after %0d cycles", stack, low_cycles));
+      break;
+    end
+  end
+  end_cycle = cycle;
+
+  // First cycle after the reset: the APB access phase, and the host read on port 0's stream
+  apb_vif.penable = 1'b1;
+  #0.1;
+  if (apb_vif.psel !== 1'b1 || apb_vif.pready !== 1'b1 || apb_vif.prdata !== 32'h4B55_0100) begin
+    kus_tb_log::error($sformatf("APB read in the first cycle after the stack reset: PSEL %b PREADY %b, ID %08h",
+                                apb_vif.psel, apb_vif.pready, apb_vif.prdata));
+  end
+  wait_cycles(1);
+  apb_vif.psel = 1'b0;
+  apb_vif.penable = 1'b0;
+  if (first_read == null || !agent[0].start_cycle.exists(first_id) ||
+      agent[0].start_cycle[first_id] != end_cycle) begin
+    kus_tb_log::error($sformatf("the host read to port %0d did not start in cycle %0d, the first after the reset",
+                                victim, end_cycle));
+  end
+  kus_tb_log::info($sformatf("stack %0d held in reset for %0d cycles", stack, low_cycles));
+  if (low_cycles != RESET_CYCLES) begin
+    kus_tb_log::error($sformatf("stack %0d held in reset for %0d cycles, the specification gives %0d",
+                                stack, low_cycles, RESET_CYCLES));
+  end
+
+  // The other stack and the host kept their links and their traffic
+  node[0].gen_enable = 1;
+  wait_cycles(200);
+  void'(measure_stop(watched));
+  foreach (watched[i]) begin
+    kus_tb_log::info($sformatf("port %0d: %0d bytes sent from the apply to 200 cycles after the reset",
+                               watched[i], phy[watched[i]].tx_bytes));
+    if (phy[watched[i]].tx_bytes == 0) begin
+      kus_tb_log::error($sformatf("port %0d carried no traffic during the stack %0d reset",
+                                  watched[i], stack));
+    end
+  end
+  if (other_down != 0) begin
+    kus_tb_log::error($sformatf("port 0 or a port of the other stack left DL_Active in %0d cycles of the stack %0d reset",
+                                other_down, stack));
+  end
+
+  // The stack trains again, its bridges from reset values, and takes traffic
+  apb_wait_bit(ctrl + 16'h4, 0, 1'b0, 20000, $sformatf("stack %0d BUSY", stack));
+  wait_active(mine);
+  stop_traffic();
+  foreach (mine[i]) begin
+    program_bridge(mine[i]);
+    for (int c = 0; c < NUM_CLS; c++) begin
+      share_hdr[mine[i]][c] = init_hdr[mine[i]][c];
+      share_data[mine[i]][c] = init_data[mine[i]][c];
+    end
+  end
+  wait_idle(80000);
+
+  // Writes of the stack's cards and to them may or may not have landed, so their memories and
+  // their slices of the host's memory start afresh
+  foreach (mine[i]) begin
+    logic [63:0] stale[$];
+    logic [63:0] base = node[0].slice_base(mine[i], 0);
+    forget_card(mine[i]);
+    foreach (node[0].mem[addr]) if (addr >= base && addr < base + MEM_SPAN) stale.push_back(addr);
+    foreach (stale[k]) node[0].mem.delete(stale[k]);
+  end
+  foreach (mine[i]) host_write_read(mine[i], 16, 4);
+  start_traffic(0, {mine, others}, 40, 32, 150);
+  start_traffic(victim, '{0, others[0]}, 40, 32, 150);
+  wait_generated(200000);
+  wait_idle(80000);
+  check_credits_shares();
+endtask
+
 task automatic run_test_spec(string name);
   case (name)
     "spec_slot_gates": test_spec_slot_gates();
     "spec_acs_rewrite": test_spec_acs_rewrite();
     "spec_reset_rx": test_spec_reset_rx();
     "spec_retrain_exact": test_spec_retrain_exact();
+    "spec_reset_stack": test_spec_reset_stack();
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask
