@@ -12,6 +12,7 @@
 `include "kus_tb_tests_errors.svh"
 `include "kus_tb_tests_audit.svh"
 `include "kus_tb_tests_storm.svh"
+`include "kus_tb_tests_spec.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -64,6 +65,9 @@ task automatic run_test(string name);
     "sbr_mid": test_sbr_mid();
     "perf_size", "perf_p2p_x4", "perf_x8_acks", "perf_one_credit": run_test_perf(name);
     "rx_storm": test_rx_storm();
+    "spec_slot_gates", "spec_acs_rewrite", "spec_reset_rx", "spec_retrain_exact",
+        "spec_reset_stack":
+    run_test_spec(name);
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask
