@@ -297,7 +297,7 @@ run_batch() {
   done
 }
 
-# Group the simulator runs by image, seed and random start, since Poppy compiles once for a batch
+# Group the simulator runs by image, seed and random start, since the simulator compiles once for a batch
 # of runs that share those, and let the Verilator and script runs stand alone. A task's cost is the
 # sum of its runs' timeouts, which stands in for their run times.
 declare -A group_runs batch_runs batch_width batch_timeout
