@@ -218,6 +218,7 @@ module tb_kus_top;
   // Test
   initial begin
     kus_tb_env_pkg::kus_tb_env env;
+    int seed;
     apb_if.rst_n = 1'b0;
     apb_if.psel = 1'b0;
     apb_if.penable = 1'b0;
@@ -226,6 +227,11 @@ module tb_kus_top;
     apb_if.pwdata = '0;
     apb_if.pstrb = '0;
     #0.1;
+
+    // Seed this thread before the environment is built, because every object and thread of the
+    // environment draws its own generator from it
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
     env = new(apb_if, link_vif, EN_ACS, EN_ASPM_L1, EN_CUT_THROUGH);
     env.run();
     $finish;
