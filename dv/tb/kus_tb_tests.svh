@@ -597,7 +597,11 @@ task automatic test_reset_stack_mid();
   end
   kus_tb_log::info($sformatf("stack %0d in reset %0d cycles after the apply", stack,
                              cycle - apply_cycle));
+
+  // Stop the host's requests and hold its completions for the other stack's reads, so that the
+  // read below is alone in the host's transmit queue when the reset ends
   node[0].gen_enable = 0;
+  node[0].hold_cpl = 1;
   while (phy[first_port].vif.phy_rst_n === 1'b0) begin
     low_cycles++;
     for (int p = 1; p < NUM_PORTS; p++) begin
@@ -619,6 +623,8 @@ task automatic test_reset_stack_mid();
       apb_vif.penable = 1'b0;
       apb_vif.pwrite = 1'b0;
       apb_vif.paddr = 16'h0000;
+      kus_tb_log::info($sformatf("host read queued behind %0d TLPs, host link %s",
+                                 agent[0].dl.tx_queue.size(), agent[0].dl.state.name()));
       first_read = node[0].read_mem(node[first_port].slice_base(0, 0), 1, first_port, 1);
       if (first_read != null) first_id = agent[0].next_id - 1;
     end
@@ -645,12 +651,15 @@ task automatic test_reset_stack_mid();
   if (first_read == null) begin
     kus_tb_log::error("no tag free for the read after the stack reset");
   end else if (!agent[0].start_cycle.exists(first_id) || agent[0].start_cycle[first_id] != end_cycle) begin
-    kus_tb_log::error($sformatf("the host read to port %0d did not start in cycle %0d, the first after the reset",
-                                first_port, end_cycle));
+    kus_tb_log::error($sformatf("the host read to port %0d did not start in cycle %0d, the first after the reset (started in %0d)",
+                                first_port, end_cycle,
+                                agent[0].start_cycle.exists(first_id) ? agent[0].start_cycle[first_id] : -1));
   end else begin
     kus_tb_log::info($sformatf("host read to port %0d started in cycle %0d, the first after the reset",
                                first_port, end_cycle));
   end
+  node[0].hold_cpl = 0;
+  node[0].release_held();
   kus_tb_log::info($sformatf("stack %0d held in reset for %0d cycles", stack, low_cycles));
   if (low_cycles != RESET_CYCLES) begin
     kus_tb_log::error($sformatf("stack %0d held in reset for %0d cycles, the specification gives %0d",
