@@ -100,7 +100,9 @@ task automatic bring_up_modes();
   record_shares();
 endtask
 
-// Forget what the testbench knows about a port's card: its memory and every shadow of it
+// Forget what the testbench knows about a port's card: its memory and every shadow of it, and
+// what it wrote into the slices of other memories. Those writes landed before the card was
+// forgotten, or were lost with its link, so the slices return to the pattern on both sides.
 function void forget_card(int port);
   node[port].mem.delete();
   node[port].shadow.delete();
@@ -109,7 +111,23 @@ function void forget_card(int port);
     logic [63:0] stale[$];
     foreach (node[q].shadow[addr]) if (node[port].owns(addr)) stale.push_back(addr);
     foreach (stale[i]) node[q].shadow.delete(stale[i]);
+    if (q != port) begin
+      forget_slice(q, node[q].slice_base(port, 0));
+      forget_slice(q, node[q].slice_base(port, 1));
+    end
   end
+endfunction
+
+// Clear the bytes written into one requester's slice of a node's memory
+function void forget_slice(int q, logic [63:0] base);
+  logic [63:0] addr = base;
+  logic [63:0] written[$];
+  if (!node[q].mem.exists(addr) && node[q].mem.next(addr) == 0) return;
+  while (addr < base + SLICE) begin
+    written.push_back(addr);
+    if (node[q].mem.next(addr) == 0) break;
+  end
+  foreach (written[i]) node[q].mem.delete(written[i]);
 endfunction
 
 // Requests and writes toward or from a set of ports may be lost or answered with UR
