@@ -683,9 +683,15 @@ Resets
      - Resets every unit except the register block, which keeps all its
        values (the configuration space has no sticky bits). Every downstream
        link is sent hot reset while the internal reset lasts: while
-       ``i_pl_hot_reset[0]`` is high and for at least 16 cycles. Every TLP
-       in the switch is discarded without UR, every containment is released,
-       and the stacks keep their accepted modes.
+       ``i_pl_hot_reset[0]`` is high and for at least 16 cycles, with
+       ``o_pl_hot_reset`` high. ``o_phy_rst_n``, slot power and
+       ``o_hp_perst_n`` stay high, because the PHYs send the hot reset and
+       the cards take it in band. Every TLP in the switch is discarded
+       without UR, every containment is released, and the stacks keep their
+       accepted modes. A stack whose mode register differs from the mode in
+       force (a change that the reset cut short) takes the new mode and
+       holds ``o_phy_rst_n`` low from the second cycle of the reset to its
+       end.
    * - DL_Down of a downstream port
      - Purges the port's data link state (sequence numbers, replay buffer,
        NAK_SCHEDULED, timers) and resets its credits. Queued posted TLPs and

@@ -94,7 +94,10 @@ index port-1.
    * - ``o_pl_hot_reset``
      - out
      - ``logic [8:0]``
-     - Send hot reset on the link.
+     - Send hot reset on the link. High on every downstream port while the
+       switch is reset by an upstream hot reset or DL_Down, and on a port
+       while Secondary Bus Reset of its bridge or of bridge 0 is set. Bit 0
+       is always low.
    * - ``o_phy_bif_mode``
      - out
      - ``bif_e [1:0]``
@@ -102,7 +105,9 @@ index port-1.
    * - ``o_phy_rst_n``
      - out
      - ``logic [1:0]``
-     - PHY reset of stacks 1 and 2, low while the stack changes mode.
+     - PHY reset of stacks 1 and 2, low during the global reset and while
+       the stack changes mode. It stays high through an upstream hot reset,
+       so that the PHY can send the hot reset on its links.
    * - ``i_hp_present``
      - in
      - ``logic [7:0]``

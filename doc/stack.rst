@@ -253,9 +253,14 @@ down. The crossbar must not write to the stack while ``o_stack_rst_n`` is low.
 Resets
 ------
 
-``o_stack_rst_n`` and ``o_phy_rst_n`` are registered. Both are low in every
-cycle that follows a cycle with ``i_rst_n`` low, and during the reset step of
-the sequence. The slots' data link units and FIFOs are reset with them, and a
+``o_stack_rst_n`` and ``o_phy_rst_n`` are registered. ``o_stack_rst_n`` is
+low in every cycle that follows a cycle with ``i_rst_n`` low, and both are low
+during the reset step of the sequence. ``o_phy_rst_n`` follows the global
+reset (``i_chip_rst_n``) and not the switch reset, because the PHY must send
+hot reset on its links while the switch reset lasts. A switch reset lowers it
+only when the stack changes mode in that reset, from its second cycle to its
+end, or keeps it low when the reset step was already running. It is never low
+while ``o_stack_rst_n`` is high. The slots' data link units and FIFOs are reset with them, and a
 slot without a port in the mode in force is held in reset. A global reset
 (``i_chip_rst_n`` low) leaves every stack in x16 mode. A switch reset
 (``i_rst_n`` low alone, on an upstream hot reset or DL_Down) puts the stack

@@ -780,7 +780,9 @@ Slots and resets
        written value. Every downstream port must raise ``o_pl_hot_reset``
        before the host's hot reset ends and hold it until then, for at least
        16 cycles, and an APB read in the first cycle after the last one
-       falls must complete at once. Afterwards every link trains again, the three registers keep
+       falls must complete at once. ``o_phy_rst_n`` and PERST# of every
+       downstream port must stay high from the start of the host's hot reset
+       until then. Afterwards every link trains again, the three registers keep
        their values, ``CONTAIN_STATUS`` is 0, both ``STACKn_STATUS`` are
        unchanged, no port has ``SURPRISE_DOWN``, and every bridge has bus
        numbers 0 (bridge 0 also Command 0). The bridges are programmed and

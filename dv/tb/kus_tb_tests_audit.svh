@@ -446,11 +446,18 @@ task automatic test_hot_reset_mid();
   foreach (e2e.expected_port[key]) if (e2e.delivered[key] == 0) e2e.mark_optional(key);
 
   // Hot reset from the host, watching every downstream hot reset request
+  // A PHY in reset cannot send the hot reset, and the cards keep PERST# high
   foreach (ports[i]) begin
     first_high[ports[i]] = -1;
     last_high[ports[i]] = -1;
   end
   watching = 1;
+  foreach (ports[i]) begin
+    automatic int p = ports[i];
+    fork
+      count_slot_resets(p, watching);
+    join_none
+  end
   fork
     while (watching) begin
       foreach (ports[i]) begin
@@ -498,6 +505,7 @@ task automatic test_hot_reset_mid();
       kus_tb_log::error($sformatf("port %0d: hot reset for %0d cycles to %0d, host's to %0d",
                                   p, length, last_high[p], start + hold - 1));
     end
+    check_slot_resets(p, "the upstream hot reset");
   end
 
   // Links back; registers kept, containment released, bridges at reset values, modes kept
@@ -567,6 +575,32 @@ task automatic count_hot_reset(int port, ref bit watching, ref int high_cycles);
     wait_cycles(1);
   end
 endtask
+
+// Cycles in which a port's PERST# or PHY reset is low, counted every cycle while watching
+int perst_low_cycles[NUM_PORTS];
+int phy_reset_low_cycles[NUM_PORTS];
+
+task automatic count_slot_resets(int port, ref bit watching);
+  perst_low_cycles[port] = 0;
+  phy_reset_low_cycles[port] = 0;
+  while (watching) begin
+    if (phy[port].vif.perst_n !== 1'b1) perst_low_cycles[port]++;
+    if (phy[port].vif.phy_rst_n !== 1'b1) phy_reset_low_cycles[port]++;
+    wait_cycles(1);
+  end
+endtask
+
+// A hot reset leaves the card's PERST# high and the PHY out of reset
+function void check_slot_resets(int port, string what);
+  if (perst_low_cycles[port] != 0) begin
+    kus_tb_log::error($sformatf("port %0d: PERST# low for %0d cycles of %s", port,
+                                perst_low_cycles[port], what));
+  end
+  if (phy_reset_low_cycles[port] != 0) begin
+    kus_tb_log::error($sformatf("port %0d: PHY reset low for %0d cycles of %s", port,
+                                phy_reset_low_cycles[port], what));
+  end
+endfunction
 
 // Secondary Bus Reset of one downstream bridge in mid-traffic, then of bridge 0. The port below
 // a downstream bridge goes through DL_Down while the other ports keep their traffic; on bridge

@@ -333,7 +333,7 @@ module kus_stack
                      (i_eg_beat[3].valid -> i_eg_beat[2].valid));
 
   a_phy_rst_with_stack :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phy_rst_n == stack_rst_n);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_phy_rst_n |-> !stack_rst_n);
 
   a_ur_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -60,6 +60,7 @@ module kus_stack_bif
   logic                         stack_rst_n_r;
   logic                         phy_rst_n_r;
   logic       [STACK_SLOTS-1:0] slot_rst_n_r;
+  bif_e                         switch_mode;
 
   // Drain timer
   unit_cnt_t                    unit_cnt_r;
@@ -91,6 +92,9 @@ module kus_stack_bif
     end
     return lanes;
   endfunction
+
+  // Mode taken in a switch reset
+  assign switch_mode = (STACK == 0) ? BIF_X16 : i_bif_mode;
 
   // Sample the stack's quiet conditions
   // Once the drain timer has expired only the crossbar is waited for, because a transfer that
@@ -193,7 +197,6 @@ module kus_stack_bif
       busy_r        <= 1'b0;
       disable_r     <= 1'b0;
       stack_rst_n_r <= 1'b0;
-      phy_rst_n_r   <= 1'b0;
       slot_rst_n_r  <= '0;
     end else begin
       state_r       <= state_nxt;
@@ -202,11 +205,24 @@ module kus_stack_bif
       busy_r        <= (state_nxt != S_IDLE);
       disable_r     <= (state_nxt != S_IDLE);
       stack_rst_n_r <= (state_nxt != S_RESET);
-      phy_rst_n_r   <= (state_nxt != S_RESET);
       slot_rst_n_r  <= (state_nxt != S_RESET) ? present_of(mode_nxt) : '0;
       if ((state_r == S_IDLE) && (state_nxt == S_QUIESCE)) begin
         target_r <= i_bif_mode;
       end
+    end
+  end
+
+  // Keep the PHY out of reset through a switch reset
+  // The ports send hot reset on their links while the switch reset lasts, which a PHY in reset
+  // cannot do. The PHY is reset only when the mode changes, so a switch reset that takes a new
+  // mode, or that cuts short a sequence with the PHY already in reset, holds it until the end.
+  always_ff @(posedge i_clk) begin
+    if (!i_chip_rst_n) begin
+      phy_rst_n_r <= 1'b0;
+    end else if (!i_rst_n) begin
+      phy_rst_n_r <= phy_rst_n_r && (mode_r == switch_mode);
+    end else begin
+      phy_rst_n_r <= (state_nxt != S_RESET);
     end
   end
 
@@ -218,7 +234,7 @@ module kus_stack_bif
     if (!i_chip_rst_n) begin
       mode_r <= BIF_X16;
     end else if (!i_rst_n) begin
-      mode_r <= (STACK == 0) ? BIF_X16 : i_bif_mode;
+      mode_r <= switch_mode;
     end else begin
       mode_r <= mode_nxt;
     end
@@ -232,7 +248,7 @@ module kus_stack_bif
   // The registered resets start from random values, so the global reset is
   // added back in to hold the stack's logic from the first clock edge.
   assign o_stack_rst_n  = i_rst_n && stack_rst_n_r;
-  assign o_phy_rst_n    = i_rst_n && phy_rst_n_r;
+  assign o_phy_rst_n    = i_chip_rst_n && phy_rst_n_r;
   assign o_slot_rst_n   = {STACK_SLOTS{i_rst_n}} & slot_rst_n_r;
   assign o_present      = present_of(mode_r);
   assign o_lanes        = lanes_of(mode_r);
@@ -262,6 +278,18 @@ module kus_stack_bif
   a_busy_covers_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == S_RESET) |-> o_busy && !o_stack_rst_n && !o_phy_rst_n);
+
+  a_phy_reset_in_stack_reset :
+  assert property (@(posedge i_clk) !o_phy_rst_n |-> !o_stack_rst_n);
+
+  a_mode_changes_with_phy_reset :
+  assert property (@(posedge i_clk) disable iff (!i_chip_rst_n) (mode_r != $past(
+      mode_r
+  )) |-> !phy_rst_n_r);
+
+  a_phy_kept_in_switch_reset :
+  assert property (@(posedge i_clk) disable iff (!i_chip_rst_n)
+      !i_rst_n && phy_rst_n_r && (mode_r == switch_mode) |=> phy_rst_n_r);
 
   a_links_disabled_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> o_link_disable);
