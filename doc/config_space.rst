@@ -385,7 +385,8 @@ The windows, as routing uses them, are:
 A window whose base is above its limit is closed.
 
 Secondary Bus Reset of a downstream bridge sends hot reset on its link while
-the bit is set. The port goes through DL_Down as described under Resets,
+the bit is set. Slot power and PERST# do not change, so only the secondary
+link is reset. The port goes through DL_Down as described under Resets,
 without a surprise down, and the link counts as in hot reset until it is
 DL_Active again. On bridge 0 the bit returns every downstream bridge to its
 reset values and sends hot reset on every downstream link while it is set.

@@ -708,8 +708,9 @@ Resets
        discarded.
 
 Secondary Bus Reset of a bridge acts as hot reset of the links below it (see
-Configuration space). No port accepts a transfer while the logic behind it is
-in reset.
+Configuration space). It leaves slot power, ``o_hp_perst_n`` and
+``o_phy_rst_n`` as they are, so the card gets a hot reset and no fundamental
+reset. No port accepts a transfer while the logic behind it is in reset.
 
 Hot-plug and containment
 ========================

@@ -796,14 +796,16 @@ Slots and resets
      - Secondary Bus Reset of the bridge of the first present port while the
        host, that port and a peer exchange random traffic. The port must
        raise ``o_pl_hot_reset`` and its link must stay down while the bit is
-       set, an APB read in the first cycle after ``o_pl_hot_reset`` falls
+       set, its PERST# and ``o_phy_rst_n`` must stay high, an APB read in
+       the first cycle after ``o_pl_hot_reset`` falls
        must complete at once, every read open toward the port must end in UR
        within 4,096 cycles of DL_Down or complete from the card, the peer
        must keep receiving, ``SURPRISE_DOWN`` must stay clear, and the card
        must receive nothing sent before the reset. The bridge keeps its bus
        numbers and the card then takes fresh traffic. Secondary Bus Reset of
        bridge 0 follows under traffic from every port: every downstream port
-       must raise ``o_pl_hot_reset``, a downstream bridge must read bus
+       must raise ``o_pl_hot_reset`` with PERST# and ``o_phy_rst_n`` high
+       until every link is back, a downstream bridge must read bus
        numbers 0 while the bit is set, port 0 must stay in DL_Active, every
        downstream link must go down and return, and the writes toward the
        host that the switch had accepted must still arrive. Rows

@@ -646,6 +646,7 @@ task automatic test_sbr_mid();
   watching = 1;
   fork
     count_hot_reset(victim, watching, high_cycles);
+    count_slot_resets(victim, watching);
   join_none
   set_sbr(victim, 1);
   while (agent[victim].dl.state == REF_ACTIVE) wait_cycles(1);
@@ -670,6 +671,7 @@ task automatic test_sbr_mid();
   apb_read_now(16'h0000, 32'h4B55_0100, "ID in the first cycle after the Secondary Bus Reset");
   watching = 0;
   kus_tb_log::info($sformatf("port %0d: hot reset sent for %0d cycles", victim, high_cycles));
+  check_slot_resets(victim, "its Secondary Bus Reset");
   while (cycle < down_cycle + 4096) wait_cycles(1);
   void'(check_flushed(0, victim, taken, down_cycle, "secondary bus reset"));
   if (node[peer].writes_seen + node[peer].reads_done == peer_before) begin
@@ -705,6 +707,13 @@ task automatic test_sbr_mid();
   stop_traffic();
   wait_cycles(200);
   release_expectations(ports);
+  watching = 1;
+  foreach (ports[i]) begin
+    automatic int p = ports[i];
+    fork
+      count_slot_resets(p, watching);
+    join_none
+  end
   set_sbr(0, 1);
   wait_cycles(300);
   foreach (ports[i]) begin
@@ -723,6 +732,11 @@ task automatic test_sbr_mid();
     int active[$] = ports;
     active.push_front(0);
     wait_active(active);
+  end
+  watching = 0;
+  wait_cycles(1);
+  foreach (ports[i]) begin
+    check_slot_resets(ports[i], "the Secondary Bus Reset of bridge 0");
   end
   wait_idle(60000);
   forget_all_cards();

@@ -219,7 +219,7 @@ module kus_hpc_slot
   assign o_pwr_en = pwr_en_r;
   assign o_attn_ind = attn_ind_r;
   assign o_pwr_ind = pwr_ind_r;
-  assign o_perst_n = perst_n_r && !i_sec_bus_reset;
+  assign o_perst_n = perst_n_r;
 
   assign o_slot_sts.attn_pressed = i_attn_btn && !attn_btn_r;
   assign o_slot_sts.pwr_fault = i_pwr_fault && !pwr_fault_r;
