@@ -1024,8 +1024,11 @@ pins.
      - ``o_hp_pwr_en`` is the inverse of Power Controller Control.
        ``o_hp_perst_n`` is low while power is off and rises 64 cycles after
        ``o_hp_pwr_en`` rises. A board that needs a longer power-to-PERST#
-       time delays the release outside the switch. Slot power and PERST# are kept through an upstream hot
-       reset, and only the global reset turns slot power off.
+       time delays the release outside the switch. The release does not
+       wait for presence detect, so an empty slot with power on has PERST#
+       high. Slot power and PERST# are kept through an upstream hot reset
+       and a Secondary Bus Reset, and only the global reset turns slot power
+       off.
    * - Data link state
      - Data Link Layer State Changed is set when Data Link Layer Link Active
        changes in either direction.

@@ -812,13 +812,6 @@ Slots and resets
        ``top_sbr_mid`` (4x4, 2x8) and ``top_min_sbr_mid``.
      - Resets, Secondary Bus Reset
 
-The three ``empty_slot`` rows fail and are listed in
-``dv/known_failures.txt``. The PERST# of an empty slot stays low while slot
-power is on and rises 64 cycles after the card is inserted, where the slot
-behaviour under Configuration space has it rise 64 cycles after
-``o_hp_pwr_en`` rises. The insertion itself, the link-up, Slot Status and the
-traffic pass.
-
 In the ``sbr_mid`` rows the testbench records every request that port's data
 link layer takes from its egress FIFO, because a request that reached the
 card before the hot reset counts as sent and needs no UR.

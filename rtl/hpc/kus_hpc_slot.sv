@@ -109,7 +109,7 @@ module kus_hpc_slot
   always_comb begin
     perst_count_nxt = perst_count_r;
     perst_n_nxt = perst_n_r;
-    if (!pwr_en_r || !i_present) begin
+    if (!pwr_en_r) begin
       perst_count_nxt = '0;
       perst_n_nxt = 1'b0;
     end else if (!perst_n_r) begin
@@ -247,6 +247,12 @@ module kus_hpc_slot
     @(posedge i_clk) disable iff (!i_chip_rst_n) !pwr_en_r |=> !perst_n_r;
   endproperty
   assert property (p_perst_with_power);
+
+  // PERST# rises PERST_CYCLES after slot power, whatever presence detect shows
+  property p_perst_after_power;
+    @(posedge i_clk) disable iff (!i_chip_rst_n) pwr_en_r [* PERST_CYCLES + 1] |-> perst_n_r;
+  endproperty
+  assert property (p_perst_after_power);
 
   // A link in hot reset never reports surprise down
   property p_no_surprise_in_hot_reset;
