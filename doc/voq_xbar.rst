@@ -118,8 +118,11 @@ The ports are those of the previous release, with these rules:
   consecutive cells of one TLP. A cell is read only once it has arrived.
 * ``i_rx_busy``, ``i_rx_hid``, ``i_rx_cells``, ``i_rx_cellmap``, ``i_rx_end``
   and ``i_rx_end_bad`` describe the TLP arriving on each slot, as before.
-  ``i_rx_hid``, ``i_rx_cells`` and ``i_rx_cellmap`` must still name the TLP
-  and all its cells in the cycle of ``i_rx_end``.
+  ``i_rx_end`` belongs to the TLP that ``i_rx_hid`` named in the cycle
+  before, because in the cycle of the end the slot may already show its next
+  TLP. A source therefore matches the end against the previous cycle's
+  ``i_rx_hid``, and takes ``i_rx_cells`` and ``i_rx_cellmap`` for an open TLP
+  only in cycles in which ``i_rx_hid`` names it.
 * Egress beats (``o_eg_valid``, ``o_eg_slot``, ``o_eg_beat`` and
   ``o_loc_valid``, ``o_loc_beat``) are packed: a beat can carry the last
   segments of one frame followed by the first segments of the next frame to

@@ -162,6 +162,7 @@ module kus_xbar_src
 
   // Payload cells of the header entry arriving this cycle
   logic [4:0] cells_in;
+  hid_t [3:0] rx_hid_r;
   assign cells_in = LOCAL_SRC ? 5'd0 : 5'((9'(i_hdr_rd_data.pay_dw) + 9'd7) >> 3);
 
   function automatic port_t src_port_of(slot_t slot);
@@ -554,6 +555,15 @@ module kus_xbar_src
     return f;
   endfunction
 
+  // Delay the shown TLP of each slot to match its end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_hid_r <= '0;
+    end else begin
+      rx_hid_r <= i_rx_hid;
+    end
+  end
+
   // Keep the open TLPs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -600,11 +610,16 @@ module kus_xbar_src
       end
 
       // Follow the TLPs still arriving, and drop everything while the source is in reset
+      // The ingress reports an end one cycle after the TLP was last shown, when its slot may
+      // already show the next TLP. The end is therefore matched against last cycle's TLP, and
+      // the cell count and map are taken only while this TLP is the one shown.
       for (int e = 0; e < D; e++) begin
         if (!LOCAL_SRC && d_ctl[e]) begin
-          d_map[e] <= i_rx_cellmap[d_adm[e].slot];
-          d_arr[e] <= i_rx_cells[d_adm[e].slot];
-          if (i_rx_end[d_adm[e].slot] && (i_rx_hid[d_adm[e].slot] == d_adm[e].hid)) begin
+          if (i_rx_hid[d_adm[e].slot] == d_adm[e].hid) begin
+            d_map[e] <= i_rx_cellmap[d_adm[e].slot];
+            d_arr[e] <= i_rx_cells[d_adm[e].slot];
+          end
+          if (i_rx_end[d_adm[e].slot] && (rx_hid_r[d_adm[e].slot] == d_adm[e].hid)) begin
             d_ctl[e] <= 1'b0;
             if (i_rx_end_bad[d_adm[e].slot]) d_drop[e] <= 1'b1;
           end
