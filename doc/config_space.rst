@@ -385,7 +385,8 @@ The windows, as routing uses them, are:
 A window whose base is above its limit is closed.
 
 Secondary Bus Reset of a downstream bridge sends hot reset on its link while
-the bit is set. The port goes through DL_Down as described under Resets,
+the bit is set. Slot power and PERST# do not change, so only the secondary
+link is reset. The port goes through DL_Down as described under Resets,
 without a surprise down, and the link counts as in hot reset until it is
 DL_Active again. On bridge 0 the bit returns every downstream bridge to its
 reset values and sends hot reset on every downstream link while it is set.
@@ -1023,8 +1024,11 @@ pins.
      - ``o_hp_pwr_en`` is the inverse of Power Controller Control.
        ``o_hp_perst_n`` is low while power is off and rises 64 cycles after
        ``o_hp_pwr_en`` rises. A board that needs a longer power-to-PERST#
-       time delays the release outside the switch. Slot power and PERST# are kept through an upstream hot
-       reset, and only the global reset turns slot power off.
+       time delays the release outside the switch. The release does not
+       wait for presence detect, so an empty slot with power on has PERST#
+       high. Slot power and PERST# are kept through an upstream hot reset
+       and a Secondary Bus Reset, and only the global reset turns slot power
+       off.
    * - Data link state
      - Data Link Layer State Changed is set when Data Link Layer Link Active
        changes in either direction.

@@ -814,7 +814,9 @@ Slots and resets
        written value. Every downstream port must raise ``o_pl_hot_reset``
        before the host's hot reset ends and hold it until then, for at least
        16 cycles, and an APB read in the first cycle after the last one
-       falls must complete at once. Afterwards every link trains again, the three registers keep
+       falls must complete at once. ``o_phy_rst_n`` and PERST# of every
+       downstream port must stay high from the start of the host's hot reset
+       until then. Afterwards every link trains again, the three registers keep
        their values, ``CONTAIN_STATUS`` is 0, both ``STACKn_STATUS`` are
        unchanged, no port has ``SURPRISE_DOWN``, and every bridge has bus
        numbers 0 (bridge 0 also Command 0). The bridges are programmed and
@@ -828,26 +830,21 @@ Slots and resets
      - Secondary Bus Reset of the bridge of the first present port while the
        host, that port and a peer exchange random traffic. The port must
        raise ``o_pl_hot_reset`` and its link must stay down while the bit is
-       set, an APB read in the first cycle after ``o_pl_hot_reset`` falls
+       set, its PERST# and ``o_phy_rst_n`` must stay high, an APB read in
+       the first cycle after ``o_pl_hot_reset`` falls
        must complete at once, every read open toward the port must end in UR
        within 4,096 cycles of DL_Down or complete from the card, the peer
        must keep receiving, ``SURPRISE_DOWN`` must stay clear, and the card
        must receive nothing sent before the reset. The bridge keeps its bus
        numbers and the card then takes fresh traffic. Secondary Bus Reset of
        bridge 0 follows under traffic from every port: every downstream port
-       must raise ``o_pl_hot_reset``, a downstream bridge must read bus
+       must raise ``o_pl_hot_reset`` with PERST# and ``o_phy_rst_n`` high
+       until every link is back, a downstream bridge must read bus
        numbers 0 while the bit is set, port 0 must stay in DL_Active, every
        downstream link must go down and return, and the writes toward the
        host that the switch had accepted must still arrive. Rows
        ``top_sbr_mid`` (4x4, 2x8) and ``top_min_sbr_mid``.
      - Resets, Secondary Bus Reset
-
-The three ``empty_slot`` rows fail and are listed in
-``dv/known_failures.txt``. The PERST# of an empty slot stays low while slot
-power is on and rises 64 cycles after the card is inserted, where the slot
-behaviour under Configuration space has it rise 64 cycles after
-``o_hp_pwr_en`` rises. The insertion itself, the link-up, Slot Status and the
-traffic pass.
 
 In the ``sbr_mid`` rows the testbench records every request that port's data
 link layer takes from its egress FIFO, because a request that reached the

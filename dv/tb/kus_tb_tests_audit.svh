@@ -446,11 +446,18 @@ task automatic test_hot_reset_mid();
   foreach (e2e.expected_port[key]) if (e2e.delivered[key] == 0) e2e.mark_optional(key);
 
   // Hot reset from the host, watching every downstream hot reset request
+  // A PHY in reset cannot send the hot reset, and the cards keep PERST# high
   foreach (ports[i]) begin
     first_high[ports[i]] = -1;
     last_high[ports[i]] = -1;
   end
   watching = 1;
+  foreach (ports[i]) begin
+    automatic int p = ports[i];
+    fork
+      count_slot_resets(p, watching);
+    join_none
+  end
   fork
     while (watching) begin
       foreach (ports[i]) begin
@@ -498,6 +505,7 @@ task automatic test_hot_reset_mid();
       kus_tb_log::error($sformatf("port %0d: hot reset for %0d cycles to %0d, host's to %0d",
                                   p, length, last_high[p], start + hold - 1));
     end
+    check_slot_resets(p, "the upstream hot reset");
   end
 
   // Links back; registers kept, containment released, bridges at reset values, modes kept
@@ -568,6 +576,32 @@ task automatic count_hot_reset(int port, ref bit watching, ref int high_cycles);
   end
 endtask
 
+// Cycles in which a port's PERST# or PHY reset is low, counted every cycle while watching
+int perst_low_cycles[NUM_PORTS];
+int phy_reset_low_cycles[NUM_PORTS];
+
+task automatic count_slot_resets(int port, ref bit watching);
+  perst_low_cycles[port] = 0;
+  phy_reset_low_cycles[port] = 0;
+  while (watching) begin
+    if (phy[port].vif.perst_n !== 1'b1) perst_low_cycles[port]++;
+    if (phy[port].vif.phy_rst_n !== 1'b1) phy_reset_low_cycles[port]++;
+    wait_cycles(1);
+  end
+endtask
+
+// A hot reset leaves the card's PERST# high and the PHY out of reset
+function void check_slot_resets(int port, string what);
+  if (perst_low_cycles[port] != 0) begin
+    kus_tb_log::error($sformatf("port %0d: PERST# low for %0d cycles of %s", port,
+                                perst_low_cycles[port], what));
+  end
+  if (phy_reset_low_cycles[port] != 0) begin
+    kus_tb_log::error($sformatf("port %0d: PHY reset low for %0d cycles of %s", port,
+                                phy_reset_low_cycles[port], what));
+  end
+endfunction
+
 // Secondary Bus Reset of one downstream bridge in mid-traffic, then of bridge 0. The port below
 // a downstream bridge goes through DL_Down while the other ports keep their traffic; on bridge
 // 0 every downstream bridge returns to reset values and port 0 stays up.
@@ -612,6 +646,7 @@ task automatic test_sbr_mid();
   watching = 1;
   fork
     count_hot_reset(victim, watching, high_cycles);
+    count_slot_resets(victim, watching);
   join_none
   set_sbr(victim, 1);
   while (agent[victim].dl.state == REF_ACTIVE) wait_cycles(1);
@@ -636,6 +671,7 @@ task automatic test_sbr_mid();
   apb_read_now(16'h0000, 32'h4B55_0100, "ID in the first cycle after the Secondary Bus Reset");
   watching = 0;
   kus_tb_log::info($sformatf("port %0d: hot reset sent for %0d cycles", victim, high_cycles));
+  check_slot_resets(victim, "its Secondary Bus Reset");
   while (cycle < down_cycle + 4096) wait_cycles(1);
   void'(check_flushed(0, victim, taken, down_cycle, "secondary bus reset"));
   if (node[peer].writes_seen + node[peer].reads_done == peer_before) begin
@@ -671,6 +707,13 @@ task automatic test_sbr_mid();
   stop_traffic();
   wait_cycles(200);
   release_expectations(ports);
+  watching = 1;
+  foreach (ports[i]) begin
+    automatic int p = ports[i];
+    fork
+      count_slot_resets(p, watching);
+    join_none
+  end
   set_sbr(0, 1);
   wait_cycles(300);
   foreach (ports[i]) begin
@@ -689,6 +732,11 @@ task automatic test_sbr_mid();
     int active[$] = ports;
     active.push_front(0);
     wait_active(active);
+  end
+  watching = 0;
+  wait_cycles(1);
+  foreach (ports[i]) begin
+    check_slot_resets(ports[i], "the Secondary Bus Reset of bridge 0");
   end
   wait_idle(60000);
   forget_all_cards();

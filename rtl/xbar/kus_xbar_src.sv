@@ -151,6 +151,7 @@ module kus_xbar_src
   logic     [                   3:0]               rx_end_r;
   logic     [                   3:0]               rx_end_bad_r;
   hid_t     [                   3:0]               rx_end_hid_r;
+  hid_t     [                   3:0]               rx_end_hid2_r;
 
   // Payload cells of the header entry arriving this cycle
   logic     [                   4:0]               cells_in;
@@ -172,23 +173,26 @@ module kus_xbar_src
   // Keep the end reports of the last cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rx_end_r     <= '0;
-      rx_end_bad_r <= '0;
-      rx_end_hid_r <= '0;
+      rx_end_r      <= '0;
+      rx_end_bad_r  <= '0;
+      rx_end_hid_r  <= '0;
+      rx_end_hid2_r <= '0;
     end else begin
-      rx_end_r     <= i_rx_end;
-      rx_end_bad_r <= i_rx_end_bad;
-      rx_end_hid_r <= i_rx_hid;
+      rx_end_r      <= i_rx_end;
+      rx_end_bad_r  <= i_rx_end_bad;
+      rx_end_hid_r  <= i_rx_hid;
+      rx_end_hid2_r <= rx_end_hid_r;
     end
   end
 
   // The scheduler can admit a TLP in the cycle its last cell arrives, without looking at the late
   // end reports. The TLP is written into the table as fully arrived, and dropped if it ended bad.
-  // A TLP named on its slot in the cycle after its end is treated the same way.
+  // An end belongs to the TLP shown on its slot a cycle earlier, so an end of this cycle is
+  // matched against last cycle's TLP and an end of last cycle against the TLP before that.
   assign push_end_now = !LOCAL_SRC && i_rx_end[push_adm.slot] &&
-      (i_rx_hid[push_adm.slot] == push_adm.hid);
-  assign push_end_before = !LOCAL_SRC && rx_end_r[push_adm.slot] &&
       (rx_end_hid_r[push_adm.slot] == push_adm.hid);
+  assign push_end_before = !LOCAL_SRC && rx_end_r[push_adm.slot] &&
+      (rx_end_hid2_r[push_adm.slot] == push_adm.hid);
   assign push_ct = push_adm.ct && !push_end_before;
   assign push_bad = (push_end_now && i_rx_end_bad[push_adm.slot]) ||
       (push_end_before && rx_end_bad_r[push_adm.slot]);
@@ -578,11 +582,16 @@ module kus_xbar_src
       end
 
       // Follow the TLPs still arriving, and drop everything while the source is in reset
+      // The ingress reports an end one cycle after the TLP was last shown, when its slot may
+      // already show the next TLP. The end is therefore matched against last cycle's TLP, and
+      // the cell count and map are taken only while this TLP is the one shown.
       for (int e = 0; e < D; e++) begin
         if (!LOCAL_SRC && d_ctl[e]) begin
-          d_map[e] <= i_rx_cellmap[d_adm[e].slot];
-          d_arr[e] <= i_rx_cells[d_adm[e].slot];
-          if (i_rx_end[d_adm[e].slot] && (i_rx_hid[d_adm[e].slot] == d_adm[e].hid)) begin
+          if (i_rx_hid[d_adm[e].slot] == d_adm[e].hid) begin
+            d_map[e] <= i_rx_cellmap[d_adm[e].slot];
+            d_arr[e] <= i_rx_cells[d_adm[e].slot];
+          end
+          if (i_rx_end[d_adm[e].slot] && (rx_end_hid_r[d_adm[e].slot] == d_adm[e].hid)) begin
             d_ctl[e] <= 1'b0;
             if (i_rx_end_bad[d_adm[e].slot]) d_drop[e] <= 1'b1;
           end
