@@ -37,6 +37,7 @@ module kus_xbar_guard
   localparam int GUARD_CYCLES = 31;
 
   logic [2:0][3:0][GUARD_ENTRIES-1:0][4:0] guard_timer_r;
+  hid_t [2:0][3:0] rx_hid_r;
 
   // Judge the cut-through start rule for the TLP arriving on each slot
   always_comb begin
@@ -82,8 +83,10 @@ module kus_xbar_guard
       guard_timer_r <= '0;
       o_retried     <= '0;
       o_retried_hid <= '0;
+      rx_hid_r      <= '0;
     end else begin
-      o_ct_ok <= o_ct_ok_nxt;
+      o_ct_ok  <= o_ct_ok_nxt;
+      rx_hid_r <= i_rx_hid;
 
       // Send a TLP that fell behind again only once it has fully arrived
       for (int s = 0; s < 3; s++) begin
@@ -98,7 +101,8 @@ module kus_xbar_guard
         end
       end
 
-      // Hold back a TLP that ended bad until its queue has unlinked it
+      // Hold back a TLP that ended bad until its queue has unlinked it. Its end comes a cycle
+      // after it was last shown, so the guard takes last cycle's TLP of the slot.
       for (int s = 0; s < 3; s++) begin
         for (int k = 0; k < 4; k++) begin
           for (int g = 0; g < GUARD_ENTRIES; g++) begin
@@ -115,7 +119,7 @@ module kus_xbar_guard
               guard_timer_r[s][k][g] <= guard_timer_r[s][k][g-1];
             end
             o_guard_valid[s][k][0] <= 1'b1;
-            o_guard_hid[s][k][0]   <= i_rx_hid[s][k];
+            o_guard_hid[s][k][0]   <= rx_hid_r[s][k];
             guard_timer_r[s][k][0] <= 5'(GUARD_CYCLES);
           end
         end

@@ -437,9 +437,12 @@ module tb_kus_xbar;
           end else if (end_wait[s][k] > 0) begin
             end_wait[s][k]--;
           end else begin
+            // End a cycle after the TLP was last shown, as the ingress does, while the slot
+            // already shows another TLP
             rx_end[s][k]     = 1'b1;
             rx_end_bad[s][k] = t_bad[n];
             rx_busy[s][k]    = 1'b0;
+            rx_hid[s][k]     = hid_t'(t_hid[n] + 1 + $urandom_range(0, 3));
             arrive_tlp[s][k] = -1;
             if (t_bad[n]) begin
               unlink_tlp.push_back(n);
