@@ -182,7 +182,7 @@ module kus_hpc_slot
       perst_n_r <= 1'b0;
       pwr_en_r <= 1'b0;
     end else begin
-      pwr_en_r <= !i_slot_ctl.pwr_off && !i_pwr_fault;
+      pwr_en_r <= !i_slot_ctl.pwr_off;
       perst_count_r <= perst_count_nxt;
       perst_n_r <= perst_n_nxt;
     end
