@@ -149,6 +149,7 @@ module tb_kus_xbar;
   int                        arrive_rate    [        3] [      4];
   int                        arrive_stall   [        3] [      4];
   int                        end_wait       [        3] [      4];
+  bit                        was_shown      [        3] [      4];
 
   // Egress side
   int                        fifo_fill      [NUM_DESTS];
@@ -436,6 +437,8 @@ module tb_kus_xbar;
                                 int'(rx_cells[s][k]) + arrive_rate[s][k]);
           end else if (end_wait[s][k] > 0) begin
             end_wait[s][k]--;
+          end else if (!was_shown[s][k]) begin
+            // Show the TLP for a cycle first, because the ingress ends only a TLP it has shown
           end else begin
             // End a cycle after the TLP was last shown, as the ingress does, while the slot
             // already shows another TLP
@@ -453,6 +456,7 @@ module tb_kus_xbar;
           rx_busy[s][k]  = 1'b0;
           rx_cells[s][k] = '0;
         end
+        was_shown[s][k] = arrive_tlp[s][k] >= 0;
       end
     end
   endfunction
@@ -890,6 +894,7 @@ module tb_kus_xbar;
         arrive_tlp[s][k]   = -1;
         arrive_stall[s][k] = 0;
         end_wait[s][k]     = 0;
+        was_shown[s][k]    = 1'b0;
       end
     end
     // Stack 0 at x16, stack 1 as two x8, stack 2 as four x4
