@@ -221,9 +221,12 @@ module kus_dll_rx_fifo
 
   // Append to the staging rows and write each full row. A beat without new DWs writes the
   // partial row, padded with invalid DWs, so the tail of a frame never waits for the next one.
+  // While the bypass is ready, a beat that leaves no frame open writes its partial row at once.
   // Staging DWs at and above the fill are always invalid.
   rx_fifo_dw_t [  WIN-1:0] stage_add;
   logic        [POS_W+1:0] fill_sum;
+  logic                    frame_open;
+  logic                    bypass_ready;
   logic                    row_write;
   row_t                    row_data;
   rx_fifo_dw_t [  WIN-1:0] stage_nxt;
@@ -238,15 +241,17 @@ module kus_dll_rx_fifo
         stage_add[slot] = pack_r[(index+int'(skip))%DWS];
       end
     end
-    fill_sum  = (POS_W + 2)'(fill_base) + (POS_W + 2)'(add_count);
-    row_write = 1'b0;
-    row_data  = stage_add[DWS-1:0];
-    stage_nxt = stage_add;
-    fill_nxt  = fill_sum[POS_W-1:0];
+    fill_sum   = (POS_W + 2)'(fill_base) + (POS_W + 2)'(add_count);
+    frame_open = open_start2_r || (open_r && !carry_end2_r);
+    row_write  = 1'b0;
+    row_data   = stage_add[DWS-1:0];
+    stage_nxt  = stage_add;
+    fill_nxt   = fill_sum[POS_W-1:0];
     if (fill_sum >= (POS_W + 2)'(DWS)) begin
       row_write = 1'b1;
       stage_nxt = {{DWS{rx_fifo_dw_t'('0)}}, stage_add[WIN-1:DWS]};
-    end else if (add_count == '0 && fill_base != '0 && !takeback) begin
+    end else if (fill_sum != '0 && !takeback &&
+                 (add_count == '0 || (bypass_ready && !frame_open))) begin
       row_write = 1'b1;
       stage_nxt = '0;
       fill_nxt  = '0;
@@ -304,6 +309,7 @@ module kus_dll_rx_fifo
   logic              wr_en;
   logic              rd_en;
   logic              overflow;
+  logic              bypass;
   row_t              rd_row;
 
   always_comb begin
@@ -315,8 +321,11 @@ module kus_dll_rx_fifo
     end
   end
 
-  assign overflow = row_write && int'(rows_base) == WORDS;
-  assign wr_en = row_write && !overflow;
+  // Bypass the RAM while it holds no row and no read is in flight, so the row joins the
+  // held rows behind every older one. The window must have room before the drain moves.
+  assign bypass = row_write && bypass_ready;
+  assign overflow = row_write && !bypass && int'(rows_base) == WORDS;
+  assign wr_en = row_write && !bypass && !overflow;
 
   for (genvar bank = 0; bank < WIDTH; bank++) begin : g_bank
     kus_ram_1r1w #(
@@ -339,7 +348,9 @@ module kus_dll_rx_fifo
   logic        [      2:0]          held_r;
   logic        [      1:0]          inflight_r;
   logic        [POS_W-1:0]          ptr_r;
+  logic                             rd_valid_r;
 
+  assign bypass_ready = rows_base == '0 && !rd_valid_r && int'(held_r) < SLOTS;
   assign rd_en = rows_r != '0 && (int'(held_r) + int'(inflight_r)) < SLOTS;
 
   // Find the segment starts from the pointer on
@@ -441,10 +452,13 @@ module kus_dll_rx_fifo
     end
   end
 
-  // Load the rows: drop or shift, then take the row from the RAM into the first free slot
+  // Load the rows: drop or shift, then take the row from the RAM or the bypass into the first
+  // free slot
   logic        [      2:0]          held_nxt;
   rx_fifo_dw_t [SLOTS-1:0][DWS-1:0] slot_nxt;
-  logic                             rd_valid_r;
+  row_t                             load_row;
+
+  assign load_row = rd_valid_r ? rd_row : row_data;
 
   always_comb begin
     logic [2:0] held;
@@ -458,8 +472,8 @@ module kus_dll_rx_fifo
       slot_nxt = {{DWS{rx_fifo_dw_t'('0)}}, slot_r[3], slot_r[2], slot_r[1]};
       held = held_r - 1'b1;
     end
-    if (rd_valid_r && int'(held) < SLOTS) begin
-      slot_nxt[held] = rd_row;
+    if ((rd_valid_r || bypass) && int'(held) < SLOTS) begin
+      slot_nxt[held] = load_row;
       held = held + 1'b1;
     end
     held_nxt = held;
@@ -561,6 +575,21 @@ module kus_dll_rx_fifo
   a_window_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       int'(held_r) + int'(inflight_r) <= SLOTS);
+
+  a_bypass_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      bypass |-> rows_r == '0 && inflight_r == '0 && !rd_en);
+
+  a_bypass_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      bypass |-> !wr_en && !rd_valid_r && int'(held_r) < SLOTS);
+
+  a_bypass_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) bypass |=> held_r != '0);
+
+  a_partial_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      row_write && fill_sum < (POS_W + 2)'(DWS) && add_count != '0 |-> bypass && !frame_open);
 
   a_output_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
