@@ -102,8 +102,8 @@ and NAK_SCHEDULED is already set, so they schedule nothing.
        segments to a prefix, register ``o_tlp``.
 
 A TLP frame takes 6 cycles from the FIFO output to ``o_tlp``. The filter
-takes 5 cycles and the FIFO at least 6, so an unloaded TLP leaves on
-``o_tlp`` 17 cycles after its first DW is on ``i_phy_rx``. The combined DLLP
+takes 4 cycles and the empty FIFO 4, so an unloaded TLP leaves on ``o_tlp``
+14 cycles after its first DW is on ``i_phy_rx``. The combined DLLP
 result of a beat appears ``LEVELS + 5`` cycles after the beat.
 
 The sequence stage holds the speculative NEXT_RCV_SEQ. A start whose sequence
@@ -350,19 +350,47 @@ dropped once no mark is left in it. Up to two RAM reads are in flight. In the
 storm tests the drain moved 3.98 segments per cycle at x16 (``make test``,
 ``dll_front_storm_w4``) while the FIFO held more than two beats.
 
+The RAM is bypassed while it is empty. A row leaves the staging rows straight
+into the held rows when the RAM holds no row, no read is in flight and fewer
+than four rows are held. Every older row is then already held, so the row
+joins the window behind them. Otherwise the row is written to the RAM, and the
+later rows follow it there until the RAM has drained, so a TLP never overtakes
+one still in the RAM. While the bypass is open, a beat that leaves no frame
+open writes its partial row at once, and the end of an unloaded TLP does not
+wait for the next beat. Padded rows of this kind only reach the held rows,
+never the RAM. The first segment of an unloaded TLP leaves the FIFO 8 cycles
+after its first DW entered the filter (``dll_front_random_w4``), against 11
+through the RAM.
+
+.. list-table:: Bypass assertions
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_bypass_empty``
+     - A bypassed row finds no row in the RAM and no read in flight or
+       starting.
+   * - ``a_bypass_single``
+     - A bypassed row is not written to the RAM, does not arrive beside a row
+       read from the RAM, and finds a free held row.
+   * - ``a_bypass_taken``
+     - A bypassed row is held in the next cycle.
+   * - ``a_partial_closed``
+     - A partial row is written in a beat with new DWs only through the bypass
+       and with no frame left open.
+
 A TLP that starts and ends nullified in one beat is dropped on the way in. A
 TLP that ends nullified in a later beat is taken back while its first row is
 still in the staging rows or unread in the RAM: the staging rows return to the
 copy taken at its start and the rows written since are dropped. Once the
-drain has read its first row, the TLP leaves with ``nullify`` set.
+drain has read its first row, or the row has taken the bypass, the TLP leaves
+with ``nullify`` set.
 
 ``o_level`` gives the DWs held, from the gather stage to the drain, and
 ``o_overflow`` is asserted for a cycle when a row finds the RAM full. The row
 is then lost, so an overflow is a design fault, and an assertion checks it.
-The FIFO is not bypassed when empty: the first segment of a TLP leaves 11
-cycles after its first DW entered the filter, at the least.
 
-Not built yet: the bypass, the drop of the FIFO tail behind a TLP whose LCRC
+Not built yet: the drop of the FIFO tail behind a TLP whose LCRC
 fails behind the FIFO, the error counter behind ``o_overflow``, and the
 credit guard below.
 
@@ -381,16 +409,17 @@ Timing of the front end
      - +85.8
      - The ACKD_SEQ loop of the last stage.
    * - ``kus_dll_rx_filter``
-     - +9.9 (+8.0 by the layout estimate)
+     - -13.9 (+4 by the layout estimate)
      - The rank of the TLP starts in the first stage. The sequence loop
        compares every lane with every expected value, runs the lower half of
        the lanes and picks one of the precomputed runs of the upper half.
+       The layout estimate ends on the output stage, which marks the
+       admitted frame starts and passes their DWs in one cycle.
    * - ``kus_dll_rx_fifo``
-     - -2,965
+     - -2,821
      - The drain finds the segment starts, checks each segment and moves
-       the window in one cycle, 102 logic levels from the drain pointer to
-       the level count. It must be split over more stages before
-       the FIFO is connected.
+       the window in one cycle, from the drain pointer to the level count.
+       It must be split over more stages.
 
 Receive FIFO size
 ~~~~~~~~~~~~~~~~~
@@ -453,13 +482,12 @@ its size, and the bound above does not cover a backlog built of padded rows.
 That case needs a beat without TLP DWs between every few TLPs while the FIFO
 holds a backlog, and it has not been analysed.
 
-The bound treats the link and the drain as smooth flows. The PHY fills whole
-beats and the drain moves whole segments, and a storm of 36-byte TLPs at line
-rate against a stalled egress (``dll_front_storm36_w4``, ``_w2``, ``_w1``)
-reaches 8,208, 4,120 and 2,052 bytes at x16, x8 and x4, about two beats above
-the bound. Nothing is lost there, because the staging and drain rows hold
-data beside the RAM, but the bound has to take both effects in before the
-RAM depth is final.
+The bound treats the link and the drain as smooth flows, while the PHY fills
+whole beats and the drain moves whole segments. A storm of 36-byte TLPs at
+line rate against a stalled egress (``make test``, ``dll_front_storm36_w4``,
+``_w2``, ``_w1``) reaches 8,064, 4,032 and 2,016 bytes at x16, x8 and x4,
+within 34 bytes of the bound. The bound has to take both effects in before
+the RAM depth is final.
 
 At the top level a slot is offered fewer header credits than the 704 of the
 table (320 posted and 64 non-posted at x16, half at x8, a quarter at x4). The
