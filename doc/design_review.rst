@@ -179,16 +179,16 @@ crossbar, and M-1 from the protocol models.
        it into segments. The DLLP intake, the sequence filter and the
        receive FIFO (``kus_dll_rx_dllp``, ``kus_dll_rx_filter``,
        ``kus_dll_rx_fifo``) sit in ``kus_dll_rx`` in front of the segment
-       pipeline. The FIFO is not yet bypassed when empty, which costs the
-       latency target (``top_latency``, listed).
+       pipeline. The FIFO's RAM is bypassed while it is empty, and the
+       unloaded 64-byte read takes 48 cycles (``top_latency``).
      - ``top_rx_storm_x16``, ``_x8`` and ``_x4`` send 20, 24, 36 and
        52-byte TLPs back to back at line rate from a x16, x8 and x4 slot
        until every advertised header credit is spent, against a stalled
        egress, then drain: nothing lost or duplicated, credits back at their
        initial values, and the FIFO peak printed against the bound.
        ``dll_front_storm_w4``, ``_w2`` and ``_w1`` run the units alone, and
-       ``dll_front_storm36_*`` find the FIFO peak about two beats above the
-       bound at 704 header credits (listed).
+       ``dll_front_storm36_*`` find the FIFO peak within 34 bytes of the
+       bound at 704 header credits.
    * - R2-2
      - A TLP that ended bad after its header was routed freed its header
        entry and cells while a queue still linked the entry, so a reused
