@@ -494,7 +494,7 @@ table (320 posted and 64 non-posted at x16, half at x8, a quarter at x4). The
 storm tests spend them all against a stalled egress with no idle DW between
 the TLPs (``make test TEST_ARGS="--sim sim -k top_rx_storm dv/suites/top.tsv"``). The
 PHY model banks up to 256 bytes of line budget while the link is quiet, so a
-storm starts above the line rate and the tests print 101% to 127% of it,
+storm starts above the line rate and the tests print 101% to 132% of it,
 measured from the first TLP start to the last.
 
 .. list-table:: Receive FIFO peak in the top-level storms (bytes)
@@ -506,20 +506,20 @@ measured from the first TLP start to the last.
      - 36-byte writes
      - 52-byte writes
    * - x16 (port 1)
-     - 660
-     - 1,080
-     - 3,960
-     - 624
+     - 500
+     - 888
+     - 3,816
+     - 436
    * - x8 (port 1)
-     - 400
-     - 720
-     - 2,088
-     - 520
-   * - x4 (port 1)
-     - 240
-     - 528
-     - 1,172
+     - 320
+     - 616
+     - 2,016
      - 416
+   * - x4 (port 1)
+     - 200
+     - 456
+     - 1,144
+     - 396
 
 Transmitter
 -----------
