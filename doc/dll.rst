@@ -347,7 +347,7 @@ are held in registers and the first two form the drain window. Each cycle the
 drain takes the marked DWs from its pointer on, in order, and sends each as a
 segment once its end or its eighth DW is in the window. The first row is
 dropped once no mark is left in it. Up to two RAM reads are in flight. In the
-storm tests the drain moved 3.98 segments per cycle at x16 (``make test``,
+storm tests the drain moved 4.00 segments per cycle at x16 (``make test``,
 ``dll_front_storm_w4``) while the FIFO held more than two beats.
 
 The RAM is bypassed while it is empty. A row leaves the staging rows straight
