@@ -377,20 +377,29 @@ module kus_dll_rx_filter
     beat3_r       <= beat2_r;
   end
 
-  // Find the distance of each rejected TLP. Its Ack or Nak is scheduled one cycle after the DWs
-  // of its beat leave.
-  logic [LANES-1:0] reject4_r;
-  logic [LANES-1:0] lane4_ends_r;
-  logic [LANES-1:0] lane4_null_r;
-  seq_t [LANES-1:0] lane4_dist_r;
-  logic             carry_end4_r;
-  logic             carry_null4_r;
+  // Mark each frame start with its verdict, and find the distance of each rejected TLP
+  logic   [  DWS-1:0] keep_start4_r;
+  logic   [  DWS-1:0] frame4_r;
+  logic   [LANES-1:0] reject4_r;
+  logic   [LANES-1:0] lane4_ends_r;
+  logic   [LANES-1:0] lane4_null_r;
+  seq_t   [LANES-1:0] lane4_dist_r;
+  logic               carry_end4_r;
+  logic               carry_null4_r;
+  rx_dw_t [  DWS-1:0] beat4_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_rewind) begin
-      reject4_r    <= '0;
-      carry_end4_r <= 1'b0;
+      keep_start4_r <= '0;
+      frame4_r      <= '0;
+      reject4_r     <= '0;
+      carry_end4_r  <= 1'b0;
     end else begin
+      for (int pos = 0; pos < DWS; pos++) begin
+        keep_start4_r[pos] <= start3_r[pos] && int'(rank3_r[pos]) < LANES &&
+                              admit3_r[int'(rank3_r[pos])%LANES];
+      end
+      frame4_r     <= frame3_r;
       reject4_r    <= lane3_valid_r & ~admit3_r;
       carry_end4_r <= carry_end3_r;
     end
@@ -403,24 +412,22 @@ module kus_dll_rx_filter
     lane4_ends_r  <= lane3_ends_r;
     lane4_null_r  <= lane3_null_r;
     carry_null4_r <= carry_null3_r;
+    beat4_r       <= beat3_r;
   end
 
-  // Mark each frame start with its verdict and pass the DWs of admitted TLPs. Each DW belongs to
-  // the last frame start at or below it, or to the frame open from the beat before.
+  // Pass the DWs of admitted TLPs. Each DW belongs to the last frame start at or below it, or
+  // to the frame open from the beat before.
   logic           keep_carry_r;
-  logic [DWS-1:0] keep_start;
   logic [DWS-1:0] keep_dw;
   logic           keep_last;
 
   always_comb begin
     keep_last = keep_carry_r;
     for (int pos = 0; pos < DWS; pos++) begin
-      keep_start[pos] = start3_r[pos] && int'(rank3_r[pos]) < LANES &&
-          admit3_r[int'(rank3_r[pos])%LANES];
-      if (frame3_r[pos]) begin
-        keep_last = keep_start[pos];
+      if (frame4_r[pos]) begin
+        keep_last = keep_start4_r[pos];
       end
-      keep_dw[pos] = keep_last && beat3_r[pos].valid;
+      keep_dw[pos] = keep_last && beat4_r[pos].valid;
     end
   end
 
@@ -492,7 +499,7 @@ module kus_dll_rx_filter
   end
 
   always_ff @(posedge i_clk) begin
-    out_r <= beat3_r;
+    out_r <= beat4_r;
   end
 
   always_comb begin
