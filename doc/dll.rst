@@ -102,8 +102,8 @@ and NAK_SCHEDULED is already set, so they schedule nothing.
        segments to a prefix, register ``o_tlp``.
 
 A TLP frame takes 6 cycles from the FIFO output to ``o_tlp``. The filter
-takes 4 cycles and the empty FIFO 4, so an unloaded TLP leaves on ``o_tlp``
-14 cycles after its first DW is on ``i_phy_rx``. The combined DLLP
+takes 5 cycles and the empty FIFO 4, so an unloaded TLP leaves on ``o_tlp``
+15 cycles after its first DW is on ``i_phy_rx``. The combined DLLP
 result of a beat appears ``LEVELS + 5`` cycles after the beat.
 
 The sequence stage holds the speculative NEXT_RCV_SEQ. A start whose sequence
@@ -358,8 +358,8 @@ later rows follow it there until the RAM has drained, so a TLP never overtakes
 one still in the RAM. While the bypass is open, a beat that leaves no frame
 open writes its partial row at once, and the end of an unloaded TLP does not
 wait for the next beat. Padded rows of this kind only reach the held rows,
-never the RAM. The first segment of an unloaded TLP leaves the FIFO 8 cycles
-after its first DW entered the filter (``dll_front_random_w4``), against 11
+never the RAM. The first segment of an unloaded TLP leaves the FIFO 9 cycles
+after its first DW entered the filter (``dll_front_random_w4``), against 12
 through the RAM.
 
 .. list-table:: Bypass assertions
@@ -409,12 +409,10 @@ Timing of the front end
      - +85.8
      - The ACKD_SEQ loop of the last stage.
    * - ``kus_dll_rx_filter``
-     - -13.9 (+4 by the layout estimate)
+     - +9.9 (+8.0 by the layout estimate)
      - The rank of the TLP starts in the first stage. The sequence loop
        compares every lane with every expected value, runs the lower half of
        the lanes and picks one of the precomputed runs of the upper half.
-       The layout estimate ends on the output stage, which marks the
-       admitted frame starts and passes their DWs in one cycle.
    * - ``kus_dll_rx_fifo``
      - -2,821
      - The drain finds the segment starts, checks each segment and moves
