@@ -140,6 +140,9 @@ snapshot.
    * - Vendor_Defined Type 0 message
      - Discarded, and counted as an unsupported request of the source
        bridge.
+   * - ID-routed message from port 0 for a missing function, device or
+       bridge
+     - Discarded, and counted as an unsupported request of bridge 0.
    * - PM_Active_State_Nak (Local) from port *p*
      - Pulses ``o_as_nak_rcvd[p]``, which ends a pending ASPM L1 request of
        that port. Only port 0 ever makes such a request.

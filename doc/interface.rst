@@ -207,6 +207,11 @@ The local port acts on these messages and discards the rest:
   stopped being able to send.
 * Vendor_Defined Type 0 messages for the switch are unsupported. Type 1 ones
   are discarded silently.
+* An ID-routed message from port 0 whose target is a function that does not
+  exist (see Configuration requests: an absent bridge, devices 8 to 31 of the
+  internal bus, any function other than 0) is unsupported, whatever its
+  code. It is discarded and logged as an Unsupported Request in B\ :sub:`0`,
+  and no completion is made.
 
 ERR_COR, ERR_NONFATAL and ERR_FATAL received on downstream port i are sent to
 port 0 only when SERR# Enable of Bridge Control is set in B\ :sub:`i` and in

@@ -413,6 +413,15 @@ Tests
        sent after SERR# Enable of bridge 1 is cleared must be discarded. Both
        builds.
      - Errors, ordering
+   * - ``id_msg_absent``
+     - The host sends Vendor_Defined Type 1 messages with ID routing to
+       bridge 1, to bridge 0, to devices 9 and 31 of the internal bus, to
+       function 2 of bridge 1, to device 2 (no bridge in x16) and to function
+       5 of bridge 0. Unsupported Request Detected of bridge 0 must be set
+       after each message for a missing function and stay clear after the
+       others, no downstream port may receive any of them and the host may
+       receive no completion.
+     - Messages, errors
    * - ``link_malformed``
      - With Fatal Error Reporting Enable set in bridge 1 and SERR# Enable
        in bridge 0, port 1 sends a write that crosses a 4 KB boundary amid

@@ -464,9 +464,70 @@ task automatic test_err_msg_order();
   check_credits_idle();
 endtask
 
+// ID-routed message from the host with a target ID on the upstream or internal bus
+function void send_id_message(int bus, int dev, int fn, logic [7:0] code);
+  kus_tlp tlp = node[0].new_tlp();
+  tlp.fmt = FMT_4DW;
+  tlp.tlp_type = {TYPE_MSG_HI, MSG_RT_ID};
+  tlp.message_code = code;
+  tlp.address = {8'(bus), 5'(dev), 3'(fn), 48'h0};
+  node[0].send(tlp);
+endfunction
+
+// ID-routed messages from the host for functions the switch does not have are unsupported:
+// discarded, logged as UR in bridge 0 and never completed
+task automatic test_id_msg_absent();
+  localparam logic [7:0] MSG_VENDOR_1 = 8'h7F;
+  typedef struct {
+    int bus;
+    int dev;
+    int fn;
+    bit absent;
+    string what;
+  } target_t;
+  target_t targets[$];
+  int      count;
+  bring_up();
+  wait_idle();
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    node[p].log_order = 1;
+    node[p].order_log.delete();
+  end
+  targets = '{
+      '{INT_BUS, 0, 0, 0, "bridge 1"},
+      '{B0_BUS, 0, 0, 0, "bridge 0"},
+      '{INT_BUS, 9, 0, 1, "internal bus device 9"},
+      '{INT_BUS, 31, 0, 1, "internal bus device 31"},
+      '{INT_BUS, 0, 2, 1, "bridge 1 function 2"},
+      '{INT_BUS, 2, 0, 1, "device 2, no bridge in x16"},
+      '{B0_BUS, 0, 5, 1, "bridge 0 function 5"}
+  };
+  cfg_write(B0_BUS, 0, 12'h068, 32'h000F_0000, 4'hC);
+  foreach (targets[i]) begin
+    target_t t = targets[i];
+    send_id_message(t.bus, t.dev, t.fn, MSG_VENDOR_1);
+    wait_idle();
+    cfg_expect(B0_BUS, 0, 12'h068, {12'h0, t.absent, 19'h0}, 32'h0008_0000,
+               $sformatf("Unsupported Request Detected of bridge 0 after a message for %s",
+                         t.what));
+    cfg_write(B0_BUS, 0, 12'h068, 32'h000F_0000, 4'hC);
+    kus_tb_log::info($sformatf("Vendor_Defined Type 1 message for %0d:%0d.%0d (%s) sent", t.bus,
+                               t.dev, t.fn, t.what));
+  end
+
+  // None of them left the switch
+  count = 0;
+  for (int p = 1; p < NUM_PORTS; p++) count += msg_total(p, MSG_VENDOR_1);
+  if (count != 0) kus_tb_log::error($sformatf("%0d messages reached a downstream port", count));
+  host_write_read(1, 16, 4);
+  wait_idle();
+  check_credits_idle();
+endtask
+
 task automatic run_test_ctrl(string name);
   case (name)
     "bif_timeout": test_bif_timeout();
+    "id_msg_absent": test_id_msg_absent();
     "absent_device": test_absent_device();
     "retrain_done": test_retrain_done();
     "flush_at_linkup": test_flush_at_linkup();

@@ -114,6 +114,7 @@ module kus_cfg_exec
   logic   [     1:0] job_type_hi;
   port_t             job_src;
   build_t            build_nxt;
+  logic              target_absent;
   logic              build_valid_r;
   build_t            build_r;
   logic              out_valid_r;
@@ -269,6 +270,7 @@ module kus_cfg_exec
         || ((bus == i_snapshot[0].sec_bus) && (i_snapshot[0].sec_bus != 8'd0));
     target = internal ? port_t'({1'b0, dev[2:0]} + 4'd1) : port_t'(0);
     exists = (func == '0) && (!internal || ((dev < 5'd8) && present_pad[target]));
+    target_absent = !exists;
 
     // Route a drained request's completion back by its Requester bus
     req_bus = hdr_byte(job_r.hdr, 4);
@@ -374,6 +376,11 @@ module kus_cfg_exec
       end
       if (message && (code == MSG_VENDOR_0)) begin
         o_local_ur[job_src] <= 1'b1;
+      end
+
+      // Log an ID-routed message for a function the switch does not have as UR
+      if (message && from_up && (job_r.hdr[2:0] == MSG_RT_ID) && target_absent) begin
+        o_local_ur[0] <= 1'b1;
       end
       o_as_nak_rcvd <= '0;
       if (message && (job_r.hdr[2:0] == MSG_RT_LOCAL) && (code == MSG_PM_AS_NAK)) begin
