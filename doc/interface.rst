@@ -376,6 +376,11 @@ Where requests meet
        completion discarded, non-posted completed with UR.
    * - DL_Down while a TLP is being transmitted on the port.
      - The TLP counts as sent. Its requester sees a completion timeout.
+   * - The re-bifurcation drain timer expires while TLPs wait in the stack's
+       egress FIFOs or in queues toward its ports.
+     - The stack's ports are taken down at the expiry and treated as at
+       DL_Down: posted and completion discarded, non-posted completed with
+       UR, a TLP already being transmitted counts as sent.
    * - DL_Down of a source port while its TLP is being forwarded by cut
        through.
      - The egress copy is nullified and filled to its declared length. The

@@ -227,21 +227,35 @@ its slot out of DL_Inactive. A drain timer therefore runs from the first
 quiesce cycle, in units of 1,024 cycles, and expires when it reaches
 ``i_bif_drain_limit`` (``BIF_DRAIN_LIMIT``). A limit of 0 expires at once.
 
-From the expiry on, the quiesce step waits only for ``i_xbar_idle``, because
-a crossbar transfer from or to the stack had its egress credits and FIFO
-space reserved when it was admitted and ends within one TLP. The 8 quiet
-cycles still apply, and the sequence then goes on as above. The reset
-discards what the stack still holds, and nothing is left half-sent:
+From the expiry on, the stack takes every slot's link down by holding its
+``kus_dlcm`` PL_LinkUp input low, so a link partner that never answered the
+link disable no longer holds its slot up. Each slot goes to DL_Inactive and
+its egress FIFO drains as described in Drain at DL_Down. The quiesce step then
+waits only for ``i_xbar_idle`` and for the egress FIFOs, crossbar write
+register and UR channel to be empty. A crossbar transfer from or to the
+stack had its egress credits and FIFO space reserved when it was admitted
+and ends within one TLP, and the drain reads every FIFO at its slot's built
+width. The 8 quiet cycles still apply, and the sequence then goes on as
+above. The reset discards what the stack still holds, and nothing is left
+half-sent:
 
 * TLPs in the stack's ingress buffer and queues are discarded without an
   answer. They came from the stack's own ports, whose links are being
   disabled, so their requesters are gone with the link. A completion among
   them leaves its requester to its completion timeout, as at any link loss.
-* Frames in the stack's egress FIFOs and replay buffers count as sent, as at
-  DL_Down. A non-posted request among them gets no UR.
+* Non-posted requests in the stack's egress FIFOs that ``kus_dll_tx`` had
+  not started are answered with UR by the local port, as at DL_Down. Frames
+  that ``kus_dll_tx`` had started and frames in the replay buffers count as
+  sent, and a non-posted request among them gets no UR.
 * TLPs that other stacks and the local port hold for the stack's ports are
   flushed by the rules of DL_Down (UR for non-posted requests), because those
-  ports stay down through the reset and until they link up in the new mode.
+  ports are down from the expiry, through the reset and until they link up
+  in the new mode.
+
+The UR channel must still be emptied before the reset. The local port takes
+a UR job only while it has a free local buffer entry, and its completions
+need credits of the requester's port, so a stack whose egress FIFOs held
+requests can stay in the quiesce step while that port returns no credits.
 
 ``o_bif_timeout`` is set at the expiry and stays set until the next sequence
 starts. The register block shows it as ``STACKn_STATUS.TIMEOUT``.

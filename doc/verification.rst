@@ -413,6 +413,16 @@ Tests
        sent after SERR# Enable of bridge 1 is cleared must be discarded. Both
        builds.
      - Errors, ordering
+   * - ``bif_timeout_ur``
+     - ``BIF_DRAIN_LIMIT`` is set to 3 units. Port 5 stops taking transmit
+       beats and keeps its link up through a link disable, and the host sends
+       48 reads to it. Stack 2 is then applied in x16. ``STACK2_STATUS.TIMEOUT``
+       must be set and port 5 must not go down before the limit. Within 4,096
+       cycles of the port going down, every read that port 5's data link layer
+       had not taken must end in UR, none may reach the card unseen by the
+       handover probe, and at least one must end in UR. Port 5 then takes host
+       traffic both ways, with credits back at idle.
+     - Re-bifurcation, flush
    * - ``id_msg_absent``
      - The host sends Vendor_Defined Type 1 messages with ID routing to
        bridge 1, to bridge 0, to devices 9 and 31 of the internal bus, to

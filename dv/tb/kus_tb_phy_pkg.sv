@@ -78,6 +78,7 @@ package kus_tb_phy_pkg;
     int l1_exit_cycles;
     int ready_pct;  // share of cycles with transmit ready, for backpressure
     bit card_enable;  // the partner is powered and trains
+    bit ignore_disable;  // the link stays up through a link disable
     bit retrain_drop;  // a retrain drops PL_LinkUp
     int next_lanes;  // width after the next retrain, 0 to keep
     int next_speed;  // speed after the next retrain, 0 to toggle
@@ -131,6 +132,7 @@ package kus_tb_phy_pkg;
       l1_exit_cycles = 32;
       ready_pct = 100;
       card_enable = 1;
+      ignore_disable = 0;
       retrain_drop = 0;
       next_lanes = 0;
       next_speed = 0;
@@ -195,7 +197,10 @@ package kus_tb_phy_pkg;
     function bit allowed();
       if (!card_enable || vif.phy_rst_n !== 1'b1 || vif.slot_present !== 1'b1) return 0;
       if (vif.chip_rst_n !== 1'b1 && !keep_through_reset) return 0;
-      if (vif.link_disable === 1'b1 || vif.hot_reset_send === 1'b1 || host_hot_reset) return 0;
+      if ((vif.link_disable === 1'b1 && !ignore_disable) || vif.hot_reset_send === 1'b1 ||
+          host_hot_reset) begin
+        return 0;
+      end
       if (port != 0 && !(vif.card_present && vif.pwr_en === 1'b1 && vif.perst_n === 1'b1)) begin
         return 0;
       end

@@ -464,6 +464,81 @@ task automatic test_err_msg_order();
   check_credits_idle();
 endtask
 
+// Re-bifurcation drain timeout with requests stuck toward a stack port: port 5 stalls its
+// transmit side and keeps its link through the link disable, so host reads wait in its egress
+// FIFO and in the queues past the limit. Every read that its data link layer did not take must
+// end in UR from the local port.
+task automatic test_bif_timeout_ur();
+  localparam int READS = 48;
+  localparam int LIMIT_UNITS = 3;
+  kus_tb_request taken[$];
+  logic   [31:0] data;
+  int            change;
+  int            ur_count;
+  int            sent;
+  longint        start;
+  longint        down_cycle;
+  bring_up();
+  wait_idle();
+  watch_handover(5);
+  node[5].log_order = 1;
+  node[5].order_log.delete();
+  apb.write(16'h0034, LIMIT_UNITS);
+
+  // Stall port 5 and queue host reads to it
+  phy[5].ready_pct = 0;
+  phy[5].ignore_disable = 1;
+  for (int i = 0; i < READS; i++) begin
+    while (!agent[0].queue_room()) wait_cycles(1);
+    void'(node[0].read_mem(node[5].slice_base(0, 0) + 64'(512 * i), 8, 5));
+  end
+  while (agent[0].dl.tx_queue.size() > 0) wait_cycles(16);
+  wait_cycles(500);
+  take_open_requests(0, 5, taken);
+  forget_from_port(0, 5);
+  kus_tb_log::info($sformatf("%0d host reads open toward stalled port 5", taken.size()));
+  if (taken.size() == 0) kus_tb_log::error("no host read stayed open toward port 5");
+
+  // Apply with the stall held past the limit, and release the partner once the stack is reset
+  start = cycle;
+  down_cycle = -1;
+  fork
+    begin
+      while (phy[5].vif.route_up === 1'b1) wait_cycles(1);
+      down_cycle = cycle;
+      while (phy[5].vif.phy_rst_n === 1'b1) wait_cycles(1);
+      phy[5].ready_pct = 100;
+      phy[5].ignore_disable = 0;
+    end
+  join_none
+  apply_stack2(BIF_X16, change);
+  apb.read(16'h0144, data);
+  kus_tb_log::info($sformatf("apply with port 5 stalled: %0d cycles, port 5 down at cycle %0d of the apply, STACK2_STATUS %08h",
+                             cycle - start, down_cycle - start, data));
+  if (!data[2]) kus_tb_log::error("TIMEOUT clear after the drain limit expired");
+  if (down_cycle - start < LIMIT_UNITS * 1024) begin
+    kus_tb_log::error($sformatf("port 5 went down %0d cycles after the apply, before the limit of %0d",
+                                down_cycle - start, LIMIT_UNITS * 1024));
+  end
+
+  // Every read not taken by the data link layer ends in UR
+  while (cycle < down_cycle + 4096) wait_cycles(16);
+  ur_count = check_flushed(0, 5, taken, down_cycle, "drain timeout");
+  sent = 0;
+  foreach (taken[i]) if (taken[i].may_be_lost) sent++;
+  kus_tb_log::info($sformatf("drain timeout: %0d reads UR, %0d left open as sent", ur_count,
+                             sent));
+  if (ur_count == 0) kus_tb_log::error("no read toward port 5 was answered UR");
+
+  // The stack carries traffic after the forced reset
+  apb.write(16'h0034, 18750);
+  program_bridge(5);
+  host_write_read(5, 16, 8);
+  send_writes_to_host(5, 16, 8);
+  wait_idle();
+  check_credits_idle();
+endtask
+
 // ID-routed message from the host with a target ID on the upstream or internal bus
 function void send_id_message(int bus, int dev, int fn, logic [7:0] code);
   kus_tlp tlp = node[0].new_tlp();
@@ -527,6 +602,7 @@ endtask
 task automatic run_test_ctrl(string name);
   case (name)
     "bif_timeout": test_bif_timeout();
+    "bif_timeout_ur": test_bif_timeout_ur();
     "id_msg_absent": test_id_msg_absent();
     "absent_device": test_absent_device();
     "retrain_done": test_retrain_done();

@@ -78,6 +78,7 @@ module kus_stack
   bif_e                                                     mode;
   logic                                                     stack_rst_n;
   logic                                                     bif_disable;
+  logic                                                     bif_link_down;
   logic      [STACK_SLOTS-1:0]                              slot_rst_n;
   logic      [STACK_SLOTS-1:0]                              present;
   logic      [STACK_SLOTS-1:0][         2:0]                lanes;
@@ -128,6 +129,7 @@ module kus_stack
       .o_busy        (o_bif_busy),
       .o_timeout     (o_bif_timeout),
       .o_link_disable(bif_disable),
+      .o_link_down   (bif_link_down),
       .o_stack_rst_n (stack_rst_n),
       .o_phy_rst_n   (o_phy_rst_n),
       .o_slot_rst_n  (slot_rst_n),
@@ -214,7 +216,7 @@ module kus_stack
           .i_phy_rx        (slot_rx[k][W*SEG_DWS-1:0]),
           .o_phy_tx        (slot_tx[k][W-1:0]),
           .i_phy_tx_ready  (i_phy_tx_ready[k]),
-          .i_pl_linkup     (i_pl_linkup[k]),
+          .i_pl_linkup     (i_pl_linkup[k] && !bif_link_down),
           .i_pl_l1         (i_pl_l1[k]),
           .i_pl_recovered  (i_pl_recovered[k]),
           .o_pl_retrain    (o_pl_retrain[k]),

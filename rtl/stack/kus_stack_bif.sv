@@ -22,6 +22,7 @@ module kus_stack_bif
     output logic                               o_busy,
     output logic                               o_timeout,
     output logic                               o_link_disable,
+    output logic                               o_link_down,
     output logic                               o_stack_rst_n,
     output logic                               o_phy_rst_n,
     output logic      [  STACK_SLOTS-1:0]      o_slot_rst_n,
@@ -97,9 +98,10 @@ module kus_stack_bif
   assign switch_mode = (STACK == 0) ? BIF_X16 : i_bif_mode;
 
   // Sample the stack's quiet conditions
-  // Once the drain timer has expired only the crossbar is waited for, because a transfer that
-  // touches the stack ends within one TLP, while queues and the ingress buffer can wait on a
-  // stalled port elsewhere for as long as that port stalls.
+  // Once the drain timer has expired the links are taken down, and only the crossbar and the
+  // egress drain are waited for. A crossbar transfer that touches the stack ends within one TLP,
+  // and the drain answers every request left in the egress FIFOs with UR, while queues and the
+  // ingress buffer can wait on a stalled port elsewhere for as long as that port stalls.
   always_comb begin
     quiet = (&i_port_drained) && i_ing_empty && i_xbar_idle && i_eg_idle;
     for (int k = 0; k < STACK_SLOTS; k++) begin
@@ -108,7 +110,7 @@ module kus_stack_bif
       end
     end
     if (forced_r) begin
-      quiet = i_xbar_idle;
+      quiet = i_xbar_idle && i_eg_idle;
     end
   end
 
@@ -244,6 +246,7 @@ module kus_stack_bif
   assign o_busy         = busy_r;
   assign o_timeout      = timeout_r;
   assign o_link_disable = disable_r;
+  assign o_link_down    = forced_r;
   // Assert the stack resets with the global reset in its first cycle
   // The registered resets start from random values, so the global reset is
   // added back in to hold the stack's logic from the first clock edge.
@@ -271,6 +274,10 @@ module kus_stack_bif
   ) && $past(
       state_r == S_QUIESCE
   ));
+
+  a_link_down_in_quiesce :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_link_down |-> (state_r == S_QUIESCE) || (state_r == S_RESET));
 
   a_timeout_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) forced_r |-> timeout_r);
