@@ -207,6 +207,11 @@ The local port acts on these messages and discards the rest:
   stopped being able to send.
 * Vendor_Defined Type 0 messages for the switch are unsupported. Type 1 ones
   are discarded silently.
+* An ID-routed message from port 0 whose target is a function that does not
+  exist (see Configuration requests: an absent bridge, devices 8 to 31 of the
+  internal bus, any function other than 0) is unsupported, whatever its
+  code. It is discarded and logged as an Unsupported Request in B\ :sub:`0`,
+  and no completion is made.
 
 ERR_COR, ERR_NONFATAL and ERR_FATAL received on downstream port i are sent to
 port 0 only when SERR# Enable of Bridge Control is set in B\ :sub:`i` and in
@@ -371,6 +376,11 @@ Where requests meet
        completion discarded, non-posted completed with UR.
    * - DL_Down while a TLP is being transmitted on the port.
      - The TLP counts as sent. Its requester sees a completion timeout.
+   * - The re-bifurcation drain timer expires while TLPs wait in the stack's
+       egress FIFOs or in queues toward its ports.
+     - The stack's ports are taken down at the expiry and treated as at
+       DL_Down: posted and completion discarded, non-posted completed with
+       UR, a TLP already being transmitted counts as sent.
    * - DL_Down of a source port while its TLP is being forwarded by cut
        through.
      - The egress copy is nullified and filled to its declared length. The
