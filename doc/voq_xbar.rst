@@ -397,15 +397,17 @@ The request, grant and accept round runs over registered stages:
 
 1. *Request.* For every egress port, ingress port and class a request is
    registered when the head is valid, its source is not in reset, the egress
-   port is present, ``dl_up``, not contained and not ``l1_block``, the FIFO
-   space and the partner's credits less what is consumed and reserved cover
-   the frame, and the TLP is complete or may start under the cut-through
-   rule.
+   port is present, ``dl_up``, not contained and not ``l1_block``, and the
+   TLP is complete or may start under the cut-through rule. Two more bits are
+   registered with it: whether the partner's credits less what is consumed
+   and reserved cover the frame, and whether the FIFO space does as well.
 2. *Grant.* One deficit round-robin arbiter per egress port
    (``kus_drr_arb``, weights ``i_weight`` in segments) keeps an owner among
-   the ingress ports. An egress stack whose burst is not admitting and whose
-   order queue has room offers one of its ports, in round robin, to the
-   source of that port's owner.
+   the ingress ports that request it, whatever the room at the port. An
+   egress stack whose burst is not admitting, or whose burst ends in this
+   cycle because its port's arbiter moved on, and whose order queue has room
+   offers one of its ports, in round robin, to the source of that port's
+   owner, once the owner's head fits in the credits and the FIFO space.
 3. *Accept.* A source whose burst is not admitting takes one offer, in round
    robin among the egress stacks, and binds a burst (source, ingress slot,
    egress port) in a register. The sink records the source in its order
@@ -425,6 +427,16 @@ The request, grant and accept round runs over registered stages:
    A marker then goes down the source's pipeline behind the burst's last
    TLP.
 
+Because the arbiters see every ingress port that has a TLP for the port, a
+port shared by two ingress ports is served by the deficit and the weights
+even when it has room for one of them only. The owner keeps the port while
+its head waits for FIFO space, which comes back whatever the other ingress
+ports do, and a burst that ended after seven blocked cycles keeps the turn
+when a head of its path has the credits. An owner none of whose heads has
+the partner's credits passes its turn on after seven cycles in which
+another ingress port could go, so that a class out of credits does not hold
+the port against the other classes.
+
 Three rules keep the sinks busy. A burst admits at most 24 segments while
 an earlier burst of its sink still holds the sink, enough to fill its
 pipeline for the handover, so that it does not hold the sink's FIFO space
@@ -433,6 +445,9 @@ another burst passes its turn on (the arbiter ends that owner's turn) when
 another ingress port requests the port, so a free sink is offered to that
 port instead of waiting. A source
 admits while fewer than ``XFER_OPEN_MAX`` TLPs are open toward its queues.
+When a port's arbiter moves on from a bound burst, the next burst of the
+sink binds in the cycle the previous one pushes its marker, so a sink loses
+one admission cycle at each change of source.
 
 A TLP can be admitted in the cycle its end arrives on the slot. The source
 checks the end reports of that cycle and of the cycle before as it writes the
@@ -601,9 +616,14 @@ and run by ``dv/run_tests.sh``.
        middle of a burst, flush of a burst's queue, a broadcast-like copy
        behind a burst, backpressure from every egress FIFO, an ingress stack
        reset mid-burst, R3-2 (credits and FIFO space at exactly one maximum
-       TLP while two sources and back-to-back TLPs of one queue compete) and
+       TLP while two sources and back-to-back TLPs of one queue compete),
        R3-5 (back-to-back 128-byte writes, segments per cycle measured and
-       printed), and the credit counters and FIFO space at idle.
+       printed), a shared sink (ports 1 and 5 each keep 300 four-segment
+       writes queued toward port 0, which drains one stream, with equal
+       weights, weights of 2 to 1, and the partner's credits as the limit:
+       each port's share of the segments delivered in a 350-cycle window
+       must lie within 0.08 of its weight's share), and the credit counters
+       and FIFO space at idle.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -612,12 +632,16 @@ Measured figures
 toward the x16 sink: 480 segments in 120 cycles, 4.00 segments per cycle
 (R3-5), and 3.45 to 3.62 segments per cycle for 200 back-to-back TLPs of 1 to 17
 segments of every class from one slot, whose short TLPs are bound by one start
-per cycle. 33 one-segment reads of one queue start in 33 consecutive cycles
+per cycle. In the shared sink of ``xbar_unit`` each port gets 0.45 to 0.52 of
+the segments at equal weights and 0.68 to 0.69 at 2 to 1 (seeds 1 to 3), and
+port 0 takes 3.20 segments per cycle from four-segment writes with equal
+weights of 16 segments, one admission cycle being lost at each change of
+source. 33 one-segment reads of one queue start in 33 consecutive cycles
 in ``xbar_unit``, and eight pops of one queue take eight consecutive cycles in
 ``voq_unit``. ``top_utilization`` (writes of 0 to 128 bytes, all stacks x16)
-gives 84.1% egress utilization on the worst port (84.1%, 84.8%, 85.4%)
-against the 90% target, while the link partners send 94% to 95% of their line
-rate and hold new TLPs for switch credits in 1,771 to 1,981 of 20,000
+gives 85.3% egress utilization on the worst port (85.3%, 85.9%, 86.4%)
+against the 90% target, while the link partners send 93.6% to 94.6% of their
+line rate and hold new TLPs for switch credits in 1,731 to 2,047 of 20,000
 cycles. A register between the admission and the source's table, tried for
 timing, gave 78.2% in the same run and was removed. ``top_latency`` and
 ``top_min_latency`` give 39 cycles against the 48-cycle limit.

@@ -83,7 +83,11 @@ module kus_xbar_sched
     return 4 * stack - 3 + slot;
   endfunction
 
-  // Requests, registered
+  // Requests, registered: wanted, with credits, with credits and FIFO space
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] want_r;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] want_nxt;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] paid_r;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] paid_nxt;
   logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] cand_r;
   logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] cand_nxt;
   logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0]                    drr_req;
@@ -112,9 +116,12 @@ module kus_xbar_sched
   logic      [NUM_SOURCES-1:0][           NUM_SINKS-1:0]                    src_grant;
   logic      [NUM_SOURCES-1:0][                     1:0]                    src_grant_idx;
   logic      [NUM_SOURCES-1:0]                                              src_advance;
+  logic      [  NUM_DESTS-1:0]                                              owner_stuck;
+  logic      [  NUM_DESTS-1:0][                     2:0]                    stuck_r;
 
   // Bursts: a source bound to one sink, ingress slot and egress port while it admits
   logic      [  NUM_SINKS-1:0]                                              sink_bound_r;
+  logic      [  NUM_SINKS-1:0]                                              sink_handover;
   logic      [NUM_SOURCES-1:0]                                              bound_r;
   logic      [NUM_SOURCES-1:0][                     1:0]                    bsink_r;
   slot_t     [NUM_SOURCES-1:0]                                              bslot_r;
@@ -124,6 +131,8 @@ module kus_xbar_sched
   logic      [NUM_SOURCES-1:0][                     1:0]                    bind_sink;
   port_t     [NUM_SOURCES-1:0]                                              bind_port;
   logic      [NUM_SOURCES-1:0]                                              burst_end;
+  logic      [NUM_SOURCES-1:0]                                              burst_quit;
+  logic      [NUM_SOURCES-1:0]                                              path_paid;
   logic      [NUM_SOURCES-1:0]                                              owner_now;
   logic      [NUM_SOURCES-1:0][                     2:0]                    wait_r;
   logic      [NUM_SOURCES-1:0][                     5:0]                    ahead_r;
@@ -146,12 +155,12 @@ module kus_xbar_sched
 
   assign ct_allowed = KUS_EN_CUT_THROUGH && i_ct_enable;
 
-  // Credit and FIFO checks of one head against the registered room
-  function automatic logic room_for(int port, cls_e cls, segs_t segs, logic [7:0] data_cr);
+  // Credit check of one head against the registered remainders
+  function automatic logic credit_for(int port, cls_e cls, logic [7:0] data_cr);
     logic ok;
-    ok = i_port_ok[port] && (i_fifo_avail[port] >= 7'(segs));
+    ok = 1'b1;
     if (port != LOCAL_PORT) begin
-      ok = ok && i_hdr_ok[port][cls] && (i_data_avail[port][cls] >= data_cr);
+      ok = i_hdr_ok[port][cls] && (i_data_avail[port][cls] >= data_cr);
     end
     return ok;
   endfunction
@@ -176,8 +185,12 @@ module kus_xbar_sched
   endfunction
 
   // Register the requests of every ingress port to every egress port, and judge every head for
-  // the admission stage in parallel, so that an admission only selects the bits of its path
+  // the admission stage in parallel, so that an admission only selects the bits of its path.
+  // The arbiters see every head that may leave, whatever the room at its port, so that a port
+  // whose room another ingress port keeps taking still gets its turn.
   always_comb begin
+    want_nxt = '0;
+    paid_nxt = '0;
     cand_nxt = '0;
     adm_ok   = '0;
     for (int p = 0; p < NUM_DESTS; p++) begin
@@ -185,14 +198,20 @@ module kus_xbar_sched
         for (int c = 0; c < NUM_CLS; c++) begin
           int   s;
           int   k;
+          logic head_ok;
+          logic credit;
           logic room;
           s = source_of(i);
           k = slot_of(i);
-          room = i_head_valid[s][k][p][c] &&
-              room_for(p, cls_e'(c), i_head[s][k][p][c].segs, i_head[s][k][p][c].data_cr);
-          cand_nxt[p][i][c] = room && i_src_up[s] &&
+          head_ok = i_head_valid[s][k][p][c] && i_port_ok[p];
+          credit = credit_for(p, cls_e'(c), i_head[s][k][p][c].data_cr);
+          room = credit && (i_fifo_avail[p] >= 7'(i_head[s][k][p][c].segs));
+          want_nxt[p][i][c] = head_ok && i_src_up[s] &&
               ready_to_send(s, k, i_head[s][k][p][c].hid, in_progress_ok_nxt);
-          adm_ok[p][i][c] = room && ready_to_send(s, k, i_head[s][k][p][c].hid, in_progress_ok_r);
+          paid_nxt[p][i][c] = want_nxt[p][i][c] && credit;
+          cand_nxt[p][i][c] = want_nxt[p][i][c] && room;
+          adm_ok[p][i][c] = head_ok && room &&
+              ready_to_send(s, k, i_head[s][k][p][c].hid, in_progress_ok_r);
         end
       end
     end
@@ -225,8 +244,12 @@ module kus_xbar_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      want_r <= '0;
+      paid_r <= '0;
       cand_r <= '0;
     end else begin
+      want_r <= want_nxt;
+      paid_r <= paid_nxt;
       cand_r <= cand_nxt;
     end
   end
@@ -236,7 +259,7 @@ module kus_xbar_sched
   always_comb begin
     for (int p = 0; p < NUM_DESTS; p++) begin
       for (int i = 0; i < NUM_DESTS; i++) begin
-        drr_req[p][i] = |cand_r[p][i];
+        drr_req[p][i] = |want_r[p][i];
       end
     end
     for (int s = 0; s < NUM_SOURCES; s++) begin
@@ -263,8 +286,19 @@ module kus_xbar_sched
     );
   end
 
-  // A sink that admits no burst and has room in its order queue offers one of its ports to the
-  // source of that port's owner
+  // A sink that admits no burst, or whose burst ends this cycle because its port's arbiter moved
+  // on, and that has room in its order queue offers one of its ports to the source of that
+  // port's owner. The handover binds the next burst in the cycle the previous one pushes its
+  // marker, so that the sink loses one admission cycle between bursts.
+  always_comb begin
+    sink_handover = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (bound_r[s] && !owner_now[s] && i_src_room[s]) begin
+        sink_handover[bsink_r[s]] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     sink_req = '0;
     for (int e = 0; e < NUM_SINKS; e++) begin
@@ -274,9 +308,9 @@ module kus_xbar_sched
         p = port_at(e, k);
         i = int'(drr_owner[p]);
         if (((e != 0) && (e != LOCAL_SINK)) || (k == 0)) begin
-          sink_req[e][k] = !sink_bound_r[e] && (turn_cnt_r[e] < 3'(TURN_DEPTH)) && drr_valid[p] &&
-              !bound_r[source_of(i)] && i_src_room[source_of(i)] && !i_src_hold[source_of(i)] &&
-              (|cand_r[p][i]);
+          sink_req[e][k] = (!sink_bound_r[e] || sink_handover[e]) &&
+              (turn_cnt_r[e] < 3'(TURN_DEPTH)) && drr_valid[p] && !bound_r[source_of(i)] &&
+              i_src_room[source_of(i)] && !i_src_hold[source_of(i)] && (|cand_r[p][i]);
         end
       end
     end
@@ -337,6 +371,14 @@ module kus_xbar_sched
     end
   end
 
+  // Tell each bound source whether it still owns its port
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      owner_now[s] = drr_valid[bport_r[s]] &&
+          (int'(drr_owner[bport_r[s]]) == port_at(s, int'(bslot_r[s])));
+    end
+  end
+
   // Admit one TLP per bound source, the first class of its path from the rotating pointer
   always_comb begin
     admit      = '0;
@@ -353,8 +395,8 @@ module kus_xbar_sched
       p = int'(bport_r[s]);
       k = int'(bslot_r[s]);
       i = port_at(s, k);
-      owner = drr_valid[p] && (int'(drr_owner[p]) == i);
-      owner_now[s] = owner;
+      owner = owner_now[s];
+      path_paid[s] = |paid_r[p][i];
       // The quantum ends the burst only when the source has TLPs for another port waiting
       spent[s] = (spent_r[s] >= 9'(i_weight[i])) && other_work_r[s];
       ahead_ok[s] = ((turn_cnt_r[bsink_r[s]] != '0) && (turn_q_r[bsink_r[s]][0] == 2'(s))) ||
@@ -383,9 +425,10 @@ module kus_xbar_sched
       // End the burst when the arbiter moved on, the path has no head, or its heads have not
       // been able to go for a few cycles (FIFO space, credits, a TLP ending on the slot) while
       // the pipeline has room for the marker
+      burst_quit[s] = !owner || !i_src_up[s] || i_src_hold[s] || spent[s] ||
+          !(|i_head_valid[s][k][p]);
       burst_end[s] = bound_r[s] && !admit[s] && (i_src_room[s] || spent[s]) &&
-          (!owner || !i_src_up[s] || i_src_hold[s] || spent[s] ||
-           !(|i_head_valid[s][k][p]) || (!(|path_ok[s]) && (wait_r[s] == WAIT_MAX)));
+          (burst_quit[s] || (!(|path_ok[s]) && (wait_r[s] == WAIT_MAX)));
     end
   end
 
@@ -409,7 +452,9 @@ module kus_xbar_sched
         drr_accept[bport_r[s]]           = 1'b1;
         drr_cost[bport_r[s]]             = 8'(admit_head[s].segs);
       end
-      if (burst_end[s] && owner_now[s]) begin
+      // A burst that only waited for FIFO space keeps its port's turn, because the space comes
+      // back whatever the other ingress ports do; it is offered the sink again once it fits
+      if (burst_end[s] && owner_now[s] && (burst_quit[s] || !path_paid[s])) begin
         drr_end[bport_r[s]] = 1'b1;
       end
     end
@@ -427,6 +472,21 @@ module kus_xbar_sched
             )] && ((drr_req[p] & ~(NUM_DESTS'(1) << i)) != '0)) begin
           drr_end[p] = 1'b1;
         end
+      end
+    end
+    // An owner with no head that its partner's credits cover passes its turn on after a few
+    // cycles when another ingress port could go, so that a class out of credits never holds
+    // the port against the other classes
+    for (int p = 0; p < NUM_DESTS; p++) begin
+      int i;
+      logic [NUM_DESTS-1:0] others;
+      i = int'(drr_owner[p]);
+      for (int j = 0; j < NUM_DESTS; j++) begin
+        others[j] = (j != i) && (|cand_r[p][j]);
+      end
+      owner_stuck[p] = drr_valid[p] && !bound_r[source_of(i)] && !(|paid_r[p][i]) && (|others);
+      if (owner_stuck[p] && (stuck_r[p] == WAIT_MAX)) begin
+        drr_end[p] = 1'b1;
       end
     end
   end
@@ -467,7 +527,23 @@ module kus_xbar_sched
       ahead_r      <= '0;
       spent_r      <= '0;
       other_work_r <= '0;
+      stuck_r      <= '0;
     end else begin
+      // Count the cycles in which each port's owner could not go while another could
+      for (int p = 0; p < NUM_DESTS; p++) begin
+        if (!owner_stuck[p] || drr_end[p]) begin
+          stuck_r[p] <= '0;
+        end else if (stuck_r[p] != WAIT_MAX) begin
+          stuck_r[p] <= stuck_r[p] + 1'b1;
+        end
+      end
+      // Release ending bursts before binding new ones, since a handover does both on one sink
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if (!bind_now[s] && burst_end[s]) begin
+          bound_r[s]               <= 1'b0;
+          sink_bound_r[bsink_r[s]] <= 1'b0;
+        end
+      end
       for (int s = 0; s < NUM_SOURCES; s++) begin
         if (bind_now[s]) begin
           bound_r[s]                 <= 1'b1;
@@ -475,9 +551,6 @@ module kus_xbar_sched
           bport_r[s]                 <= bind_port[s];
           bslot_r[s]                 <= slot_t'(slot_of(int'(drr_owner[bind_port[s]])));
           sink_bound_r[bind_sink[s]] <= 1'b1;
-        end else if (burst_end[s]) begin
-          bound_r[s]               <= 1'b0;
-          sink_bound_r[bsink_r[s]] <= 1'b0;
         end
         if (admit[s]) begin
           cls_ptr_r[s] <= (admit_cls[s] == CLS_CPL) ? 2'd0 : 2'(admit_cls[s]) + 2'd1;
@@ -558,6 +631,10 @@ module kus_xbar_sched
 
     a_one_offer_taken :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(src_grant[s]));
+
+    a_handover_ends_burst :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (bound_r[s] && !owner_now[s] && i_src_room[s]) |-> burst_end[s]);
 
     a_admit_when_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
