@@ -115,85 +115,86 @@ module tb_kus_xbar;
   endfunction
 
   // TLPs of the test, indexed by number
-  int                        t_source       [ MAX_TLPS];
-  int                        t_slot         [ MAX_TLPS];
-  int                        t_dest         [ MAX_TLPS];
-  cls_e                      t_cls          [ MAX_TLPS];
-  int                        t_hid          [ MAX_TLPS];
-  int                        t_pay          [ MAX_TLPS];
-  int                        t_len          [ MAX_TLPS];
-  int                        t_segs         [ MAX_TLPS];
-  int                        t_cr           [ MAX_TLPS];
-  bit                        t_bad          [ MAX_TLPS];
-  bit                        t_good         [ MAX_TLPS];
-  int                        t_nullified    [ MAX_TLPS];
-  logic       [        31:0] t_dw           [ MAX_TLPS] [      $];
-  int                        tlps;
+  int                         t_source       [ MAX_TLPS];
+  int                         t_slot         [ MAX_TLPS];
+  int                         t_dest         [ MAX_TLPS];
+  cls_e                       t_cls          [ MAX_TLPS];
+  int                         t_hid          [ MAX_TLPS];
+  int                         t_pay          [ MAX_TLPS];
+  int                         t_len          [ MAX_TLPS];
+  int                         t_segs         [ MAX_TLPS];
+  int                         t_cr           [ MAX_TLPS];
+  bit                         t_bad          [ MAX_TLPS];
+  bit                         t_good         [ MAX_TLPS];
+  int                         t_nullified    [ MAX_TLPS];
+  logic       [         31:0] t_dw           [ MAX_TLPS] [        $];
+  int                         tlps;
 
   // Ingress buffer model
-  hdr_entry_t                hdr_store      [        3] [   HIDS];
-  hdr_entry_t                lhdr_store     [     HIDS];
-  logic       [SEG_BITS-1:0] cell_mem       [        3] [  CELLS];
-  int                        hid_tlp        [        4] [   HIDS];
-  int                        next_hid       [        4];
-  int                        next_cell      [        3];
+  hdr_entry_t                 hdr_store      [        3] [     HIDS];
+  hdr_entry_t                 lhdr_store     [     HIDS];
+  logic       [ SEG_BITS-1:0] cell_mem       [        3] [    CELLS];
+  int                         hid_tlp        [        4] [     HIDS];
+  int                         next_hid       [        4];
+  int                         next_cell      [        3];
 
   // Queue model: TLP numbers per source, slot, egress port and class
-  int                        queue          [        4] [      4] [NUM_DESTS][NUM_CLS][$];
-  int                        open_list      [        4] [      $];
-  bit                        t_unlinked     [ MAX_TLPS];
-  int                        max_open       [        4];
+  int                         queue          [        4] [        4] [NUM_DESTS][NUM_CLS][$];
+  int                         open_list      [        4] [        $];
+  bit                         t_unlinked     [ MAX_TLPS];
+  int                         max_open       [        4];
 
   // Arriving TLPs per slot
-  int                        arrive_tlp     [        3] [      4];
-  int                        arrive_rate    [        3] [      4];
-  int                        arrive_stall   [        3] [      4];
-  int                        end_wait       [        3] [      4];
+  int                         arrive_tlp     [        3] [        4];
+  int                         arrive_rate    [        3] [        4];
+  int                         arrive_stall   [        3] [        4];
+  int                         end_wait       [        3] [        4];
 
   // Egress side
-  int                        fifo_fill      [NUM_DESTS];
-  int                        fifo_size      [NUM_DESTS];
-  int                        drain_rate     [NUM_DESTS];
-  logic       [        31:0] frame_dw       [NUM_DESTS] [      $];
-  bit                        in_frame       [NUM_DESTS];
-  int                        good_hdr       [NUM_PORTS] [NUM_CLS];
-  int                        good_data      [NUM_PORTS] [NUM_CLS];
-  int                        lim_hdr        [NUM_PORTS] [NUM_CLS];
-  int                        lim_data       [NUM_PORTS] [NUM_CLS];
-  int                        ret_delay      [        $];
-  int                        ret_port       [        $];
-  int                        ret_cls        [        $];
-  int                        ret_cr         [        $];
+  int                         fifo_fill      [NUM_DESTS];
+  int                         fifo_size      [NUM_DESTS];
+  int                         drain_rate     [NUM_DESTS];
+  logic       [         31:0] frame_dw       [NUM_DESTS] [        $];
+  bit                         in_frame       [NUM_DESTS];
+  int                         good_hdr       [NUM_PORTS] [  NUM_CLS];
+  int                         good_data      [NUM_PORTS] [  NUM_CLS];
+  int                         lim_hdr        [NUM_PORTS] [  NUM_CLS];
+  int                         lim_data       [NUM_PORTS] [  NUM_CLS];
+  int                         ret_delay      [        $];
+  int                         ret_port       [        $];
+  int                         ret_cls        [        $];
+  int                         ret_cr         [        $];
 
-  longint                    cycle;
-  int                        errors;
-  int                        frames_good;
-  int                        frames_null;
-  int                        retries;
-  int                        drops;
-  int                        seed;
-  int                        expect_retries;
-  int                        force_pay;
-  bit                        force_pay_zero;
-  bit                        no_stall;
-  bit                        hold_returns;
-  bit                        stall_port     [NUM_DESTS];
-  bit                        t_lost         [ MAX_TLPS];
-  bit                        t_nocredit     [ MAX_TLPS];
-  logic       [NUM_DESTS-1:0] t_bmask       [ MAX_TLPS];
-  bit                        t_is_bcast     [ MAX_TLPS];
-  int                        port_frames    [NUM_DESTS];
-  int                        port_segs      [NUM_DESTS];
-  longint                    port_first     [NUM_DESTS];
-  longint                    port_last      [NUM_DESTS];
-  int                        ct_starts      [        3];
-  int                        ct_fraction    [        3];
-  bit                        inf_port       [NUM_PORTS];
-  bit                        l1_port        [NUM_DESTS];
-  int                        unlink_tlp     [        $];
-  bit                        t_started      [ MAX_TLPS];
-  int                        starts_total;
-  int                        unlink_at      [        $];
+  longint                     cycle;
+  int                         errors;
+  int                         frames_good;
+  int                         frames_null;
+  int                         retries;
+  int                         drops;
+  int                         seed;
+  int                         expect_retries;
+  int                         force_pay;
+  bit                         force_pay_zero;
+  bit                         no_stall;
+  bit                         hold_returns;
+  bit                         stall_port     [NUM_DESTS];
+  bit                         t_lost         [ MAX_TLPS];
+  bit                         t_nocredit     [ MAX_TLPS];
+  logic       [NUM_DESTS-1:0] t_bmask        [ MAX_TLPS];
+  bit                         t_is_bcast     [ MAX_TLPS];
+  int                         port_frames    [NUM_DESTS];
+  int                         port_segs      [NUM_DESTS];
+  int                         pair_segs      [NUM_DESTS] [NUM_DESTS];
+  longint                     port_first     [NUM_DESTS];
+  longint                     port_last      [NUM_DESTS];
+  int                         ct_starts      [        3];
+  int                         ct_fraction    [        3];
+  bit                         inf_port       [NUM_PORTS];
+  bit                         l1_port        [NUM_DESTS];
+  int                         unlink_tlp     [        $];
+  bit                         t_started      [ MAX_TLPS];
+  int                         starts_total;
+  int                         unlink_at      [        $];
 
   function automatic void fail(string what);
     errors++;
@@ -330,7 +331,7 @@ module tb_kus_xbar;
     return n;
   endfunction
 
-  bit                        rollback_busy  [        4];
+  bit rollback_busy[4];
 
   // Present the heads of the queue model
   function automatic void update_heads();
@@ -597,7 +598,8 @@ module tb_kus_xbar;
       return;
     end
     if (t_is_bcast[n]) begin
-      if (!t_bmask[n][port]) fail($sformatf("broadcast TLP %0d arrived twice or at port %0d", n, port));
+      if (!t_bmask[n][port])
+        fail($sformatf("broadcast TLP %0d arrived twice or at port %0d", n, port));
       t_bmask[n][port] = 1'b0;
       t_good[n] = (t_bmask[n] == '0);
     end else begin
@@ -609,6 +611,7 @@ module tb_kus_xbar;
     if (t_bad[n]) fail($sformatf("TLP %0d delivered although it ended bad", n));
     frames_good++;
     port_frames[port]++;
+    pair_segs[port][port_number(t_source[n], t_slot[n])] += t_segs[n];
     if (frame_dw[port].size() != t_dw[n].size()) begin
       fail($sformatf(
            "TLP %0d frame holds %0d DW, expected %0d", n, frame_dw[port].size(), t_dw[n].size()));
@@ -742,6 +745,7 @@ module tb_kus_xbar;
       port_segs[p]   = 0;
       port_first[p]  = -1;
       port_last[p]   = -1;
+      for (int i = 0; i < NUM_DESTS; i++) pair_segs[p][i] = 0;
     end
   endfunction
 
@@ -766,7 +770,7 @@ module tb_kus_xbar;
         for (int c = 0; c < NUM_CLS; c++) begin
           while (queue[s][k][port][c].size() != 0) begin
             int n;
-            n = queue[s][k][port][c].pop_front();
+            n             = queue[s][k][port][c].pop_front();
             t_lost[n]     = 1'b1;
             t_nocredit[n] = 1'b1;
           end
@@ -832,6 +836,75 @@ module tb_kus_xbar;
     int choices[8] = '{0, 1, 3, 5, 6, 7, 8, 9};
     return choices[range(0, 7)];
   endfunction
+
+  // Ports 1 and 5 keep writes queued toward one egress port that drains one source's stream
+  // only; over a window in which both stay backlogged, each must get the share of the segments
+  // that the DRR weights give it
+  task automatic shared_sink(string phase, int sink, int pay_a, int count_a, int pay_b, int count_b,
+                             int weight_a, int weight_b, bit limited_credits, int window,
+                             real min_rate);
+    int  saved_a;
+    int  saved_b;
+    int  base_a;
+    int  base_b;
+    int  segs_a;
+    int  segs_b;
+    int  total_a;
+    int  total_b;
+    real share;
+    real expected;
+    real rate;
+    $display("[%0d] %s", cycle, phase);
+    saved_a = int'(weight[1]);
+    saved_b = int'(weight[5]);
+    weight[1] = 8'(weight_a);
+    weight[5] = 8'(weight_b);
+    inf_port[sink] = !limited_credits;
+    clear_port_counts();
+    total_a = 0;
+    total_b = 0;
+    for (int i = 0; (i < count_a) || (i < count_b); i++) begin
+      int n;
+      if (i < count_a) begin
+        force_pay = pay_a;
+        n = make_tlp(1, 0, sink, CLS_P, 1'b0, 1'b0);
+        total_a += t_segs[n];
+      end
+      if (i < count_b) begin
+        force_pay = pay_b;
+        n = make_tlp(2, 0, sink, CLS_P, 1'b0, 1'b0);
+        total_b += t_segs[n];
+      end
+    end
+    force_pay = 0;
+    run(50);
+    base_a = pair_segs[sink][1];
+    base_b = pair_segs[sink][5];
+    run(window);
+    segs_a = pair_segs[sink][1] - base_a;
+    segs_b = pair_segs[sink][5] - base_b;
+    if ((pair_segs[sink][1] >= total_a) || (pair_segs[sink][5] >= total_b)) begin
+      fail($sformatf("%s: a port ran out of writes inside the window", phase));
+    end
+    expected = real'(weight_a) / real'(weight_a + weight_b);
+    share = (segs_a + segs_b == 0) ? 0.0 : real'(segs_a) / real'(segs_a + segs_b);
+    rate = real'(segs_a + segs_b) / real'(window);
+    $display(
+        "[%0d] %s: port 1 %0d segments, port 5 %0d, share of port 1 %0.3f against %0.3f, %0.2f segments per cycle at port %0d",
+        cycle, phase, segs_a, segs_b, share, expected, rate, sink);
+    if ((share < expected - 0.08) || (share > expected + 0.08)) begin
+      fail($sformatf(
+           "%s: port 1 got %0.3f of the segments, its weights give %0.3f", phase, share, expected));
+    end
+    if (rate < min_rate) begin
+      fail($sformatf(
+           "%s: port %0d took %0.2f segments per cycle, under %0.2f", phase, sink, rate, min_rate));
+    end
+    wait_idle(phase);
+    weight[1]      = 8'(saved_a);
+    weight[5]      = 8'(saved_b);
+    inf_port[sink] = 1'b0;
+  endtask
 
   task automatic random_traffic(int count, int ct_percent);
     for (int i = 0; i < count; i++) begin
@@ -1031,7 +1104,7 @@ module tb_kus_xbar;
     // Back-to-back mixes of 1 to 17 segments from one slot to one port, every class
     $display("[%0d] back-to-back mixes of 1 to 17 segments", cycle);
     begin
-      int  segs_seen[18];
+      int segs_seen[18];
       inf_port[0] = 1'b1;
       no_stall    = 1'b1;
       clear_port_counts();
@@ -1045,8 +1118,8 @@ module tb_kus_xbar;
       for (int i = 1; i <= 17; i++) begin
         if (segs_seen[i] == 0) fail($sformatf("the mix had no TLP of %0d segments", i));
       end
-      $display("[%0d] mix: %0d frames, %0d segments in %0d cycles, %0.2f segments per cycle", cycle,
-               port_frames[0], port_segs[0], port_last[0] - port_first[0] + 1,
+      $display("[%0d] mix: %0d frames, %0d segments in %0d cycles, %0.2f segments per cycle",
+               cycle, port_frames[0], port_segs[0], port_last[0] - port_first[0] + 1,
                real'(port_segs[0]) / real'(port_last[0] - port_first[0] + 1));
       if (port_frames[0] != 200) fail($sformatf("%0d of 200 frames of the mix", port_frames[0]));
     end
@@ -1061,9 +1134,11 @@ module tb_kus_xbar;
       force_pay = 0;
       wait_idle("R3-5 128-byte writes");
       rate = real'(port_segs[0]) / real'(port_last[0] - port_first[0] + 1);
-      $display("R3-5 source throughput: %0d segments of 96 128-byte writes in %0d cycles, %0.2f segments per cycle (4 is the beat)",
-               port_segs[0], port_last[0] - port_first[0] + 1, rate);
-      if (rate < 3.9) fail($sformatf("128-byte writes at %0.2f segments per cycle, under 3.9", rate));
+      $display(
+          "R3-5 source throughput: %0d segments of 96 128-byte writes in %0d cycles, %0.2f segments per cycle (4 is the beat)",
+          port_segs[0], port_last[0] - port_first[0] + 1, rate);
+      if (rate < 3.9)
+        fail($sformatf("128-byte writes at %0.2f segments per cycle, under 3.9", rate));
     end
 
     // One queue pops in consecutive cycles: one-segment reads from one slot to one port
@@ -1076,8 +1151,8 @@ module tb_kus_xbar;
       for (int i = 0; i < 32; i++) void'(make_tlp(1, 0, 0, CLS_NP, 1'b0, 1'b0));
       force_pay_zero = 1'b0;
       first = -1;
-      last  = -1;
-      seen  = 0;
+      last = -1;
+      seen = 0;
       for (int i = 0; i < 200; i++) begin
         run(1);
         if (xfer_start[1] && (xfer_dest[1] == 4'd0) && (xfer_cls[1] == CLS_NP)) begin
@@ -1112,7 +1187,8 @@ module tb_kus_xbar;
       wait_idle("retry with TLPs behind it");
       if (retries == retries_before) fail("the stalled TLP was not retried");
       if (!t_good[n]) fail("the retried TLP was not delivered");
-      foreach (behind[i]) if (!t_good[behind[i]]) fail($sformatf("TLP %0d behind the retry was lost", behind[i]));
+      foreach (behind[i])
+      if (!t_good[behind[i]]) fail($sformatf("TLP %0d behind the retry was lost", behind[i]));
     end
 
     // Abort in the middle of the pipeline: an arriving TLP ends bad after its copy started, with
@@ -1130,7 +1206,8 @@ module tb_kus_xbar;
       for (int i = 0; i < 6; i++) behind.push_back(make_tlp(0, 0, 5, cls_e'(i % 3), 1'b0, 1'b0));
       wait_idle("abort with TLPs behind it");
       if (drops != drops_before + 1) fail("the TLP that ended bad was not dropped");
-      foreach (behind[i]) if (!t_good[behind[i]]) fail($sformatf("TLP %0d behind the abort was lost", behind[i]));
+      foreach (behind[i])
+      if (!t_good[behind[i]]) fail($sformatf("TLP %0d behind the abort was lost", behind[i]));
     end
 
     // A broadcast-like copy set behind a burst of writes to its ports
@@ -1156,7 +1233,8 @@ module tb_kus_xbar;
     // Flush during a burst: port 0 goes down with a burst open toward it
     $display("[%0d] flush during a burst", cycle);
     begin
-      for (int i = 0; i < 40; i++) void'(make_tlp(range(1, 2), 0, 0, cls_e'(range(0, 2)), 1'b0, 1'b0));
+      for (int i = 0; i < 40; i++)
+      void'(make_tlp(range(1, 2), 0, 0, cls_e'(range(0, 2)), 1'b0, 1'b0));
       run(20);
       port_state[0].dl_up = 1'b0;
       fc_limit_valid[0]   = 1'b0;
@@ -1190,7 +1268,7 @@ module tb_kus_xbar;
     $display("[%0d] R3-2: credits for one maximum TLP", cycle);
     begin
       hold_returns = 1'b1;
-      lim_hdr[3][CLS_P]  = good_hdr[3][CLS_P] + 1;
+      lim_hdr[3][CLS_P] = good_hdr[3][CLS_P] + 1;
       lim_data[3][CLS_P] = good_data[3][CLS_P] + 32;
       run(5);
       clear_port_counts();
@@ -1223,7 +1301,8 @@ module tb_kus_xbar;
       void'(make_tlp(1, 0, 0, CLS_P, 1'b0, 1'b0));
       force_pay = 0;
       run(100);
-      if (fifo_fill[0] != 47) fail($sformatf("port 0 FIFO holds %0d segments, expected 47", fifo_fill[0]));
+      if (fifo_fill[0] != 47)
+        fail($sformatf("port 0 FIFO holds %0d segments, expected 47", fifo_fill[0]));
       force_pay = 128;
       void'(make_tlp(1, 0, 0, CLS_P, 1'b0, 1'b0));
       void'(make_tlp(1, 0, 0, CLS_P, 1'b0, 1'b0));
@@ -1231,14 +1310,25 @@ module tb_kus_xbar;
       force_pay = 0;
       run(200);
       if (fifo_fill[0] != 64) begin
-        fail($sformatf("port 0 FIFO holds %0d segments, expected one more maximum TLP (64)", fifo_fill[0]));
+        fail($sformatf(
+             "port 0 FIFO holds %0d segments, expected one more maximum TLP (64)", fifo_fill[0]));
       end else begin
-        $display("[%0d] R3-2 FIFO space: one of three maximum TLPs admitted, FIFO full at 64", cycle);
+        $display("[%0d] R3-2 FIFO space: one of three maximum TLPs admitted, FIFO full at 64",
+                 cycle);
       end
       stall_port[0] = 1'b0;
       wait_idle("R3-2 FIFO space");
       inf_port[0] = 1'b0;
     end
+
+    // Two sources share one sink that drains one stream, by FIFO space and by credits
+    // Four-segment writes at the x16 port 0, large and small writes at the x4 port 6, and
+    // four-segment writes on the partner's credits of port 0
+    shared_sink("shared sink, equal weights", 0, 24, 300, 24, 300, 16, 16, 1'b0, 350, 3.0);
+    shared_sink("shared sink, large and small writes", 6, 56, 150, 9, 300, 16, 16, 1'b0, 350, 0.8);
+    shared_sink("shared sink, large and small writes, weights 2 to 1", 6, 56, 150, 9, 300, 32, 16,
+                1'b0, 350, 0.8);
+    shared_sink("shared sink, partner credits", 0, 24, 300, 24, 300, 16, 16, 1'b1, 1400, 0.0);
 
     // Credits and FIFO space return to their initial values when idle
     for (int p = 0; p < NUM_PORTS; p++) begin
