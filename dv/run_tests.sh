@@ -300,7 +300,7 @@ run_batch() {
 # Group the simulator runs by image, seed and random start, since the simulator compiles once for a batch
 # of runs that share those, and let the Verilator and script runs stand alone. A task's cost is the
 # sum of its runs' timeouts, which stands in for their run times.
-declare -A group_runs batch_runs batch_width batch_timeout
+declare -A group_runs=() batch_runs=() batch_width=() batch_timeout=()
 task_kind=()
 task_id=()
 task_cost=()
@@ -387,7 +387,7 @@ fi
 declare -A running_width=()
 used=$builder_width
 waiting=("${task_order[@]}")
-echo "Scheduling ${#task_order[@]} task(s): $(printf '%s\n' "${batch_runs[@]}" | wc -l) simulator" \
+echo "Scheduling ${#task_order[@]} task(s): ${#batch_runs[@]} simulator" \
   "batch(es) and $((${#task_order[@]} - ${#batch_runs[@]})) single runs"
 while ((${#waiting[@]} > 0 || ${#running_width[@]} > 0)); do
   for pid in "${!running_width[@]}"; do
