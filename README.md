@@ -4,7 +4,8 @@ Kuskokwim is a PCIe 5.0 switch IP in SystemVerilog. It has one x16 upstream
 port and two downstream stacks of 16 lanes, each split x16, 2x8 or 4x4, for up
 to eight downstream ports. Each stack moves one 128-byte beat per cycle at
 600 MHz. The switch carries VC0, forwards cut-through, and runs the full data
-link layer on every port down to a PHY interface of 32-byte segments.
+link layer on every port down to a PHY interface that delivers received
+packets packed by DW and takes transmitted ones in 32-byte segments.
 
 ```
                  upstream PHY (x16)            downstream PHYs (2 x 16 lanes)
@@ -37,6 +38,9 @@ link layer on every port down to a PHY interface of 32-byte segments.
 - One x16 upstream port and eight downstream port slots in two stacks, each
   stack x16, 2x8 or 4x4, changed at run time by a register write while the
   other stacks keep running.
+- DW-packed receive front end per stack: up to sixteen DLLPs and seven TLP
+  starts per x16 beat, DLLPs checked and combined at line rate, a sequence
+  filter in front of a receive FIFO that is bypassed when empty.
 - Data link layer per port: LCRC over several packets per beat, speculative
   receive sequence with rewind, coalesced Acks, Nak scheduling, 32 KB replay
   buffer per x16 in four single-port banks, REPLAY_TIMER and REPLAY_NUM with
@@ -97,24 +101,27 @@ run one unit at a time (see Known issues for what that leaves out).
 
 | Figure | Target | Measured | Make target or test |
 |---|---|---|---|
-| Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 39 cycles, default and minimum build | `top_latency`, `top_min_latency` |
-| Egress beat utilization, writes of 0 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 84.1% (84.1%, 84.8%, 85.4%): missed | `top_utilization` |
+| Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 49 cycles, default and minimum build: missed | `top_latency`, `top_min_latency` |
+| Egress beat utilization, writes of 0 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 85.3% (85.3%, 85.9%, 86.4%): missed | `top_utilization` |
 | Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes), worst port | at least 90% | 57.5%: missed (reported by the test, not asserted); not analysed since the crossbar changes | `top_utilization_mix` |
-| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | 85.5%, every port at its line bound, data checks pass | `top_perf_p2p_x4` |
-| Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, no loss from the Ack delay | port 1 96.8% against 99.9%, port 3 76.2% against 77.0%, no replay | `top_perf_x8_acks` |
-| TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; read requests of 0 to 128 bytes 0.65 to 0.67; writes of 128 to 512 bytes at the line bound | `top_perf_size` |
+| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | 77.1% to 77.5% on ports 6 to 8, 100.0% on port 5, data checks pass (85.5% before the DW-packed receive path and the arbiter change; not analysed) | `top_perf_p2p_x4` |
+| Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, no loss from the Ack delay | port 1 99.7% and 86.3%, port 3 64.6% and 68.1% as the test prints them, no replay; under 90% and not analysed | `top_perf_x8_acks` |
+| TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; read requests of 0 to 128 bytes 0.57 to 0.66; writes of 128 to 512 bytes at the line bound | `top_perf_size` |
 | TLPs sent beyond the partner's credits, one maximum TLP of credit, two sources | none | none | `top_perf_one_credit`, `top_model_r3_2` |
 | Posted writes sent while completions are held, ingress unit, seeds 1 to 50 | 1,000 of 1,000 | 1,000 on every seed | `ing_unit` |
 | UR for queued non-posted requests after a card is pulled | within 4,096 cycles of DL_Down | 46 to 180 cycles for the last UR; requests the data link layer had taken count as sent and get none | `top_surprise_*`, `top_contain`, `top_min_contain` |
-| Throughput kept by the other paths during retrain, link drop, card pull, containment and re-bifurcation, sources at line rate | at least 90% | 100.4% to 194.1% on every path, except 89.7% (port 5 to the host) when the host also writes to the retraining port | `top_disturb_*` |
+| Throughput kept by the other paths during retrain, link drop, card pull, containment and re-bifurcation, sources at line rate | at least 90% | every `top_disturb_*` row passes its 90% check; retrain with host traffic 100.7% and 98.6%, card pull with host traffic 192.7% and 159.9%, card pull 101.0% and 158.5% | `top_disturb_*` |
 | Relink with TLPs still buffered (DR-6) | whole share back at idle | InitFC 112 of 1,636 posted data credits, 320 of 320 headers and 2,048 of 2,048 at idle | `top_dr6` |
 | Re-bifurcation with an egress stalled past `BIF_DRAIN_LIMIT` | no hang | stack back 3,128 cycles after a 3,072-cycle limit | `top_bif_timeout` |
-| Receive front end alone, FIFO peak in a mixed 20 to 52-byte storm at x16/x8/x4 | within the bound of `doc/dll.rst` (8,098/4,049/2,025 bytes) | 4,400/2,216/1,092 bytes; 16 DLLPs and 7 TLP starts per x16 beat at every DW phase | `dll_front_*` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +41.0, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8; missed: `kus_dll_rx_fifo` -2,668, `kus_voq` -1,832, `kus_xbar` -1,108, `kus_dll_tx` -674, `kus_ing` -558, `kus_dlcm` -438, `kus_dll_rx` -141, `kus_cfg` -54.6, `kus_dll_rx_filter` -45.4 | `make synth` |
-| Router after layout, global route | no negative slack | setup +45.4 ps, hold +7.4 ps | `make pnr` |
+| Receive storms at line rate, 20/24/36/52-byte TLPs spending every header credit against a stalled egress, FIFO peak at x16/x8/x4 | no loss, within the bound of `doc/dll.rst` (8,098/4,049/2,025 bytes) | no loss, credits restored; 36-byte peaks 3,816/2,016/1,144 bytes | `top_rx_storm_x16`, `_x8`, `_x4` |
+| Receive front end alone, 36-byte storm and 16 DLLPs and 7 TLP starts per x16 beat at every DW phase | within the bound | 8,064/4,032/2,016 bytes | `dll_front_*` |
+| UR for requests left in a stack at the re-bifurcation drain timeout | within 4,096 cycles | 48 of 48 reads answered, the last 74 cycles after the links went down | `top_bif_timeout_ur` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +41.0, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +9.9; missed: `kus_dll_rx_fifo` -2,821, `kus_xbar` -1,080, `kus_voq` -798, `kus_dll_tx` -674, `kus_ing` -579.6, `kus_dll_rx` -141. Units changed since their figure was taken (`kus_hpc`, `kus_stack`, `kus_stack_bif`, `kus_stack_slot`, `kus_xbar`, `kus_voq`, `kus_dll_rx`) have not been measured again | `make synth` |
+| Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
+| Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded); `ing_banks` undecided | `make formal` |
-| Murphi models | each under 5 minutes | Ack/Nak 2,287,528 states in 229 s; commit pipeline 131,818 states in 535 s wall (195 s processor) at load 110; 8 of 9 planted faults caught | `make model` |
-| CI time on 8 cores | about 10 minutes | 47.7 minutes (test step 2,374 s wall, 13,993 s of runs summed), on this machine shared with other runs: missed | `.ci/run` |
+| Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 62 s; commit pipeline 132,834 states in 55 s; 9 of 9 planted faults caught; 2,081 s in all with the model builds, at load 30 to 50 | `make model` |
+| CI time on 8 cores | about 10 minutes | 2,728 s (45 minutes) on the CI machine for the previous tree; this tree's run is timed below in Known issues: missed | `.ci/run` |
 
 ## Timer reset values
 
@@ -153,10 +160,6 @@ is 500 ns (300 cycles), and the datapath moves one 128-byte beat per cycle.
 - PCIe flow control is per ingress port, so while one port retrains, traffic
   held for it fills its sources' buffer share in about 4 us at an even share of
   a x16, after which other paths from those sources stall.
-- The receive PHY interface starts every packet on a 32-byte segment, so a
-  stack takes at most four segments per cycle. Back-to-back TLPs shorter than
-  about 32 link bytes at the full x16 rate need more than that, and the
-  interface has no backpressure.
 
 ## Known issues
 
@@ -164,25 +167,23 @@ Each line names the issue and its reason. Tests listed in
 `dv/known_failures.txt` are marked with their test name.
 
 Receive path and data link layer
-- The receive PHY stream is still segment-aligned. The DW-packed front end
-  (`kus_dll_rx_dllp`, `kus_dll_rx_filter`, `kus_dll_rx_fifo`) is built and
-  tested on its own, but not yet connected to `kus_dll_rx`, the stack or the
-  top-level ports, so back-to-back TLPs of under about 32 link bytes at the
-  full x16 rate still overrun the interface (review row R2-1 stays open).
-  Connecting it needs new inputs on `kus_dll_tx` and `kus_dlcm` for the
-  combined DLLP results and NEXT_TRANSMIT_SEQ.
-- In the front end, the receive FIFO misses 600 MHz by 2,668 ps because its
-  drain finds, checks and moves segment starts in one cycle, and the filter
-  misses by 45 ps. The FIFO bypass, the tail drop on a rewind and the
-  overflow counter are not built, and a filter rewind drops TLPs inside the
+- The unloaded 64-byte read takes 49 cycles against the 48-cycle limit
+  (`top_latency`, `top_min_latency`): the sequence filter takes 5 cycles and
+  the empty receive FIFO 4 with its RAM bypassed. With one filter stage
+  removed the read took 48 cycles, but `dll_random_w4` seed 1 (an UpdateFC 61
+  cycles late after the final drain) and `dll_b2b_linkdown` (a segment sent
+  without a start 240 cycles after a link drop, and a TLP from before the
+  DL_Down delivered after it) then failed. Those two failures were not
+  analysed and the stage was kept.
+- The receive FIFO drops no FIFO tail behind a TLP whose LCRC fails; those
+  TLPs reach the sequence stage and are discarded there as a gap. Its
+  overflow counter and the credit-release guard that keeps the size bound of
+  `doc/dll.rst` are not built, and a filter rewind drops TLPs inside the
   filter (the unit test rewinds only when idle).
-- The FIFO size bound of `doc/dll.rst` is about two beats short under a
-  storm of 36-byte TLPs, because the PHY fills whole beats and the drain moves
-  whole segments (`dll_front_storm36_w4`, `_w2`, `_w1`; no data lost). The
-  bound also holds only while no credit returns during a busy period of the
-  FIFO, and the guard that would enforce that is not built.
-- The front end counts every out-of-range Ack or Nak but logs only the newest
-  sequence number.
+- The acknowledge and Nak loop tests of review row R3-1 under a 36-byte storm
+  are not written at the top level.
+- The DLLP intake logs the first out-of-range Ack or Nak of a beat, as the log
+  register captures the first, and counts every one.
 - A Nak during a replay schedules one more replay after the one in progress
   (PCIe Daily Q&A, May 2022 archive, entry 2022.05.22). A replay already on
   the link when REPLAY_NUM rolls over runs to its end during the retrain.
@@ -190,23 +191,26 @@ Receive path and data link layer
   keeps its link through the reset must end it with EDB (`doc/interface.rst`).
 - With Scaled FC a partner can be offered up to one scale unit less than its
   share at idle, because a scaled limit is sent rounded down.
+- An UpdateFC carries the allocation of two cycles before it is sent, so a
+  released credit reaches the partner two cycles later than it could.
 - The data link testbench's credit model clears the received count at a link
   drop, while the ingress keeps it across drops, so that testbench does not
   model the ingress at a relink.
 
-Crossbar, queues and cut-through
+Crossbar, queues, ingress and cut-through
 - Egress utilization misses the 90% target: 84.1% on the worst port of the
   write mix (`top_utilization`), with the partners held for switch credits in
-  1,770 to 1,980 of 20,000 cycles. The assembly stage that registers a beat
-  before it is packed cost about two points (86.2% without it). On the tray
-  mix the worst port reaches 57.5% (`top_utilization_mix`), which was last
-  analysed before the crossbar changes, when the partners' sources were idle
-  in 37% to 40% of the cycles, held by their 16 open reads.
+  1,770 to 1,980 of 20,000 cycles; the cause has not been found. On the tray
+  mix the worst port reaches 57.5% (`top_utilization_mix`), last analysed
+  before the crossbar changes.
 - No cut-through copy starts from a x16 source at 32 GT/s: the header of a
   512-byte write reaches the crossbar queue head after its last cell has
   arrived, so the x16 source-drop and bad-LCRC corner cases are not reached
   (`top_ct_drop_x16`, `top_ct_badlcrc_x16`). The start rule would have to
   judge arrival by the negotiated speed and width.
+- A sink loses one admission cycle at each change of source: with two sources
+  at equal weights, x16 port 0 takes 3.20 rather than about 3.6 segments per
+  cycle (`xbar_unit`).
 - The clear prefix that lets a held non-posted request survive a wrap of the
   posted stamps is checked by the queue unit test (3,000 passing writes); the
   top-level test `top_model_stamp_wrap` passes 1,100 writes, below the wrap
@@ -215,94 +219,87 @@ Crossbar, queues and cut-through
 - In 2x8 the second x8 port (port 3) uses about 76% of its transmit segments
   against 96% to 100% at port 1 under the same offered load
   (`top_perf_x8_acks`). Not analysed.
-- A retrain of port 1 leaves port 5 to the host 89.7% of its rate when the
-  host also writes to port 1 (`top_disturb_retrain_host`).
-- Read requests on x16 reach 0.65 to 0.67 TLPs per cycle against one
+- Read requests on x16 reach 0.57 to 0.66 TLPs per cycle against one
   (`top_perf_size`).
-- `kus_voq.sv`, `kus_xbar_src.sv` and `kus_xbar_sched.sv` are longer than the
-  600-line split rule.
-- In the surprise-down tests with containment, the ingress receive-tracking
-  queue of port 0 overflows some hundred cycles after the contained port
-  relinks (`a_show_no_overflow`, then `a_head_is_first`;
-  `top_surprise_down_contain` seed 1, `top_surprise_x8_contain`). The first
-  passes with the removal fixes alone and fails once they are combined with
-  the crossbar, credit and timing changes. Not analysed.
-- When the card of port 1 is pulled and inserted again while the host writes
-  to it at line rate, the PHY reaches L0 but the partner's data link stays in
-  DL_Init1 for 20,000 cycles (`top_disturb_pull_host`). It passed before the
-  removal, crossbar and credit changes were merged. Not analysed.
+- The ingress tracker offers its free entries from a register a cycle ahead,
+  so it needs 8 free entries of 32 where 4 were enough. No bound on its
+  occupancy is proved; only its assertions check it.
+- `kus_voq.sv` (610 lines of logic), `kus_xbar_src.sv` (about 630),
+  `kus_csr.sv` (657) and `kus_route.sv` (656) are slightly over the 600-line
+  split rule.
 
 Configuration, hot-plug and containment
-- PERST# of an empty slot with power on stays low until a card is inserted,
-  where the slot rules time its release from power alone (`top_empty_slot`,
-  `top_empty_slot_x4`, `top_min_empty_slot`). Releasing it on power alone
-  makes every downstream link train one cycle earlier, and that exposed a
-  read returning wrong data in `top_bif_rebif`, a hang in `top_bif_4x4` and a
-  late first read after a stack reset in `top_reset_stack1`. Those faults
-  depend on timing, are still in the design and have not been analysed.
-- The stack PHYs are held in reset (`o_phy_rst_n` low) for the whole of an
-  upstream hot reset, although `doc/ports.rst` has that reset low only
-  during a mode change, and a PHY in reset cannot send hot reset on its link.
-- Secondary Bus Reset also pulls `o_hp_perst_n` low, so the card gets a
-  fundamental reset as well as the hot reset.
-- A re-bifurcation that hits `BIF_DRAIN_LIMIT` discards the stack's buffered
-  TLPs without an answer, so non-posted requests still in its egress FIFOs get
-  no UR.
-- An ID-routed message from the upstream port to a device on the internal
-  bus other than a bridge is discarded instead of being logged as UR.
+- After a re-bifurcation drain timeout the stack waits for its UR channel to
+  empty before its reset. The local port's UR completions need credits from
+  the requester's port, so a port that returns no credits can hold the stack
+  in quiesce past the limit. No test covers this case.
+- `top_absent_device` sends one completion (completer 0238, requester 0000,
+  tag 0, 4 bytes) that the switch model does not predict, after the
+  absent-function probes across x16, 4x4 and back to x16. It passed before
+  this tree's merges and was not analysed.
 - The switch model lets a local TLP made within 400 ns of a slot-event MSI
   leave ahead of it, because it cannot know when the switch made the MSI. A
   real passing within that window is not caught.
+- The switch model lets only TLPs acknowledged after a configuration write use
+  the new register value, which is narrower than the specification (any TLP
+  not received on port 0 may use either value), so `top_spec_acs_rewrite`
+  sends no write while the rewrite is in progress.
 
 Timing, synthesis and layout
-- Missed at 600 MHz after two attempts each (`make synth`): `kus_dll_tx`
-  (-674 ps, the beat arbiter decides from the egress input in one cycle and
-  needs a two-stage arbiter with a registered source beat), `kus_ing`
-  (-558 ps, tracker allocation and retire, route-queue write, credit return),
-  `kus_dlcm` (-438 ps, all inside `kus_dlcm_fc`), `kus_voq` (-1,832 ps, the
-  flush walk's pick, pop and append in one cycle), `kus_xbar` (-1,108 ps,
-  ingress end reports and credit returns into the cell map, deficits and
-  credit counts), `kus_dll_rx` (-141 ps) and `kus_cfg` (-54.6 ps).
-- `make synth` times each unit alone, with the others as black boxes and 40%
-  of the cycle on every inner port, which is pessimistic for paths that start
-  at a register. The whole switch has not been timed in one run.
-- `make pnr` stops at its cell check for `kus_ing` (`kus_ing_track` 109,584
-  cells and `kus_ing_cells` 68,288 in the reduced build, sized by
-  `kus_ing_pkg`), `kus_voq` and `kus_xbar`. `kus_cfg` is now laid out as its
-  four blocks. Only the router has been laid out, to global route.
-  Equivalence checks and gate-level simulation are not built.
+- Missed at 600 MHz after two attempts each (`make synth`, one unit at a
+  time): `kus_dll_rx_fifo` (-2,821 ps, the drain finds, checks and moves
+  segment starts in one stage), `kus_xbar` (-1,080 ps, the admission takes
+  queue heads that arrive at 40% of the cycle and feeds the source table, DRR
+  deficits and credits in one cycle), `kus_voq` (-798 ps, measured before its
+  node RAM writes were registered: the queue start decided late in the
+  crossbar runs through the pop into the node RAM read address), `kus_dll_tx`
+  (-674 ps, the beat arbiter decides from the egress input in one cycle, and
+  the purge, retry index and replay buffer address paths are long), `kus_ing`
+  (-579.6 ps, the tracker's oldest-first retire choice and the read of the
+  leaving entry) and `kus_dll_rx` (-141 ps, measured before the receive front
+  end was connected, not measured since).
+- The whole switch in one flat run (`make synth-top`, about 9 GB and 40
+  minutes) misses by 1,558 ps, led by paths from `kus_ing` into `kus_voq` and
+  inside `kus_voq`. It was measured before the queue, crossbar, ingress and
+  receive path changes were merged, and cannot resume after being stopped.
+- `make pnr` stops at its cell check for `kus_voq` (244,736 cells at
+  `HDR_ENTRIES=184`), `kus_xbar` (its reduced synthesis ran out of memory on
+  this machine) and `kus_ing` (sized by the `kus_ing_pkg` constants, which the
+  reduced config cannot change). The router, the data link control unit and
+  the configuration blocks are laid out, to global route. Equivalence checks
+  and gate-level simulation are not built.
 - The RAM macro models assume what the macros do on a read and write of one
   address in one cycle; their views do not say.
 
 Formal, models and mutants
-- `make formal`: the cell-bank proof `ing_banks` is undecided at 8 and at 5
-  cells a bank (the invariant bounding the spread of the bank spaces is
-  missing) (`formal_ing_banks`). The credit proofs are bounded at depth 8, in
-  which the guard decides only once, so they never see returned credits
-  advertised while the slot is up; only simulation covers that. The exact
-  credit proof (`ing_credit_exact`, about 40 minutes) is run by hand, not by
-  `make formal`. The replay buffer and ordering queue proofs are not written.
-- `make model` fails: the planted flush-ended-early fault
-  (`kus_commit_flush_early`) is not caught within 300 s, and the commit model
-  took 535 s at load 110 (195 s of processor time), over its 5-minute limit.
-  It has not been timed on an idle machine.
+- `make formal`: the cell-bank proof `ing_banks` is undecided
+  (`formal_ing_banks`). An explicit search of the harness's reachable states
+  finds the property holding at 5, 6 and 7 cells a bank; no inductive
+  invariant has been found at 6 and abc pdr does not converge. The credit
+  proofs are bounded at depth 8, in which the guard decides only once, so
+  they never see returned credits advertised while the slot is up; only
+  simulation covers that. The exact credit proof (`ing_credit_exact`, about
+  40 minutes) is run by hand. The replay buffer and ordering queue proofs are
+  not written.
+- The commit model does not follow the crossbar's burst binding: it still
+  arbitrates per port and lets a source refuse a grant, while the crossbar
+  binds a source to one egress port and reserves credits at admission. Its
+  flush-early case has no top-level test, because a link cannot come back
+  within the 32-cycle route wait.
 - `doc/mutants.rst` still lists earlier results for some rows.
 
 Verification and CI
-- 31 top-level rows of the default build run in both Verilator and the
-  simulator. The 24 minimum-build rows and the other 29 default-build rows
-  run in the simulator only, because their Verilator runs have not yet been
-  made (the minimum-build Verilator model has not been built).
+- `.ci/run` misses the 10-minute aim. The runner now compiles one simulator
+  image per testbench and seed and runs up to four rows from it, starts the
+  longest runs first and builds the Verilator models at -O1, and lint, elab,
+  formal and mutants run beside the tests. The top-level Verilator build is
+  still the longest single step, and the minimum build and 47 default-build
+  rows run in the simulator only to keep the run shorter.
+- A simulator batch reports its rows only when the whole batch ends, so a
+  batch of long rows shows no progress for many minutes.
 - `top_dr14` and `top_dr8` failed in Verilator once, before the queue and
   crossbar changes, and have passed in both simulators since. The cause was
   not found. `top_dr14` holds the host's posted credit through a release delay
   drawn at random, so a short draw (about 0.5% of seeds) would let the write
   and the completion through legally and the test would flag it.
-- The simulator keeps no compiled image for a row that starts from random
-  values, so every top-level and data link run compiles its testbench again.
-- `make coverage` has been tried on a small probe only, not on the top level.
-- `.ci/run` takes about 48 minutes against the 10-minute aim (measured on a
-  clean clone on this machine with other runs beside it). The test step is
-  most of it: 115 top-level runs in the simulator of one to six minutes each,
-  each compiling its testbench again, the Verilator build of the top level,
-  and the bounded credit proof beside them.
+- `make coverage` has not been run on the top level.
