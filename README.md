@@ -235,8 +235,8 @@ Configuration, hot-plug and containment
   in quiesce past the limit. No test covers this case.
 - `top_absent_device` sends one completion (completer 0238, requester 0000,
   tag 0, 4 bytes) that the switch model does not predict, after the
-  absent-function probes across x16, 4x4 and back to x16. It passed before
-  this tree's merges and was not analysed.
+  absent-function probes across x16, 4x4 and back to x16. It first fails
+  with the DW-packed receive path connected; the cause was not found.
 - The switch model lets a local TLP made within 400 ns of a slot-event MSI
   leave ahead of it, because it cannot know when the switch made the MSI. A
   real passing within that window is not caught.
