@@ -148,9 +148,16 @@ endtask
 
 // Two sources and back-to-back writes of one queue compete for exactly one maximum TLP of credit
 task automatic race_one_credit(int source, string what);
-  int seen = node[1].writes_seen;
-  longint hdrs = agent[1].dl.advertised[CLS_P].hdr - agent[1].dl.received[CLS_P].hdr;
-  longint datas = agent[1].dl.advertised[CLS_P].data - agent[1].dl.received[CLS_P].data;
+  int seen;
+  longint hdrs;
+  longint datas;
+
+  // Hold every posted release through the race, because a release delay drawn short would
+  // return a credit in the middle of it
+  agent[1].dl.hold_release[CLS_P] = 1;
+  seen = node[1].writes_seen;
+  hdrs = agent[1].dl.advertised[CLS_P].hdr - agent[1].dl.received[CLS_P].hdr;
+  datas = agent[1].dl.advertised[CLS_P].data - agent[1].dl.received[CLS_P].data;
 
   // An UpdateFC still in flight can leave a little more data, so check that exactly one
   // 512-byte write fits
@@ -169,6 +176,7 @@ task automatic race_one_credit(int source, string what);
   end else begin
     kus_tb_log::info($sformatf("%s: one of 3 competing writes sent, the others wait", what));
   end
+  agent[1].dl.hold_release[CLS_P] = 0;
   hold_releases(1, 0);
   wait_idle();
 endtask
