@@ -104,7 +104,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 49 cycles, default and minimum build: missed | `top_latency`, `top_min_latency` |
 | Egress beat utilization, writes of 0 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 85.3% (85.3%, 85.9%, 86.4%): missed | `top_utilization` |
 | Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes), worst port | at least 90% | 57.5%: missed (reported by the test, not asserted); not analysed since the crossbar changes | `top_utilization_mix` |
-| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | 77.1% to 77.5% on ports 6 to 8, 100.0% on port 5, data checks pass (85.5% before the DW-packed receive path and the arbiter change; not analysed) | `top_perf_p2p_x4` |
+| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | fails: posted writes reordered and lost (below); 77.1% to 77.5% on ports 6 to 8 on the arbiter branch alone, 85.5% before this tree's merges | `top_perf_p2p_x4` |
 | Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, no loss from the Ack delay | port 1 99.7% and 86.3%, port 3 64.6% and 68.1% as the test prints them, no replay; under 90% and not analysed | `top_perf_x8_acks` |
 | TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; read requests of 0 to 128 bytes 0.57 to 0.66; writes of 128 to 512 bytes at the line bound | `top_perf_size` |
 | TLPs sent beyond the partner's credits, one maximum TLP of credit, two sources | none | none | `top_perf_one_credit`, `top_model_r3_2` |
@@ -198,6 +198,12 @@ Receive path and data link layer
   model the ingress at a relink.
 
 Crossbar, queues, ingress and cut-through
+- In 4x4 peer-to-peer with 512-byte writes at line rate, posted writes from
+  port 1 to port 5 leave ahead of earlier ones and a few are lost
+  (`top_perf_p2p_x4`: ordering errors, 621 of 628 delivered). It passes with
+  the crossbar end-match fix alone and on the arbiter branch alone, and fails
+  once the end-match fix is combined with the arbiter change or with the
+  receive FIFO bypass and drain-timeout changes. The cause was not found.
 - Egress utilization misses the 90% target: 84.1% on the worst port of the
   write mix (`top_utilization`), with the partners held for switch credits in
   1,770 to 1,980 of 20,000 cycles; the cause has not been found. On the tray
@@ -235,8 +241,9 @@ Configuration, hot-plug and containment
   in quiesce past the limit. No test covers this case.
 - `top_absent_device` sends one completion (completer 0238, requester 0000,
   tag 0, 4 bytes) that the switch model does not predict, after the
-  absent-function probes across x16, 4x4 and back to x16. It first fails
-  with the DW-packed receive path connected; the cause was not found.
+  absent-function probes across x16, 4x4 and back to x16, in both builds
+  (`top_absent_device`, `top_min_absent_device`). It first fails with the
+  DW-packed receive path connected; the cause was not found.
 - The switch model lets a local TLP made within 400 ns of a slot-event MSI
   leave ahead of it, because it cannot know when the switch made the MSI. A
   real passing within that window is not caught.
