@@ -182,6 +182,12 @@ Receive path and data link layer
   filter (the unit test rewinds only when idle).
 - The acknowledge and Nak loop tests of review row R3-1 under a 36-byte storm
   are not written at the top level.
+- In Verilator, `dll_b2b_linkdown` fires `kus_dll_tx` `a_start_after_close`
+  (a segment sent without a start) about 240 cycles after the link returns
+  from a drop; it passes in the simulator. The same assertion fired when the
+  receive filter was one stage shorter. Not analysed.
+- In Verilator, `top_window_rewrite` does not get its writes held for
+  credits, so its precondition fails; it passes in the simulator.
 - The DLLP intake logs the first out-of-range Ack or Nak of a beat, as the log
   register captures the first, and counts every one.
 - A Nak during a replay schedules one more replay after the one in progress
