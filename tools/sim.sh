@@ -36,4 +36,4 @@ if [[ -n "$start_modules" ]]; then
 fi
 
 exec poppy sim -f "$file_list" --top "$top" --seed "$seed" --timescale 1ns/1ps \
-  --cache "$build_dir/cache" "${start_args[@]}" "$@"
+  --stop-after-errors 100 --cache "$build_dir/cache" "${start_args[@]}" "$@"

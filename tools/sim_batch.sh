@@ -41,10 +41,24 @@ while IFS=$'\t' read -r seed start plusargs; do
 done <"$rows"
 
 echo "sim batch: $count row(s) of $top from $file_list, $jobs at a time"
-poppy batch -f "$file_list" --top "$top" --timescale 1ns/1ps --plain --lanes "$lanes" \
-  --out "$build_dir/out" -j "$jobs" --timeout "$timeout" >"$build_dir/batch.log" 2>&1
+poppy batch -f "$file_list" --top "$top" --timescale 1ns/1ps --plain --stop-after-errors 100 \
+  --lanes "$lanes"   --out "$build_dir/out" -j "$jobs" --timeout "$timeout" >"$build_dir/batch.log" 2>&1
 echo "sim batch: poppy batch ended with status $?"
 cat "$build_dir/batch.log"
+
+# Print the files given, keeping the first 8 MB and the last 2 MB of a longer output, so that a
+# run that prints without end can't fill the disk
+cap_log() {
+  local size
+  size=$(cat "$@" 2>/dev/null | wc -c)
+  if ((size <= 10485760)); then
+    cat "$@" 2>/dev/null
+  else
+    cat "$@" 2>/dev/null | head -c 8388608
+    printf '\n[sim batch: %d bytes of output cut here]\n' $((size - 10485760))
+    cat "$@" 2>/dev/null | tail -c 2097152
+  fi
+}
 
 # Write each row's log and its result: exit STATUS SECONDS, timeout SECONDS or missing
 declare -A record
@@ -55,7 +69,7 @@ if [[ -f "$build_dir/out/records.txt" ]]; then
 fi
 for ((row = 0; row < count; row++)); do
   dir=$build_dir/out/rows/$row
-  cat "$dir/stdout" "$dir/stderr" >"$build_dir/row-$row.log" 2>/dev/null
+  cap_log "$dir/stdout" "$dir/stderr" >"$build_dir/row-$row.log"
   seconds=0
   born=$(stat -c %W "$dir/stdout" 2>/dev/null || echo 0)
   if [[ "$born" =~ ^[1-9][0-9]*$ ]]; then
@@ -66,4 +80,5 @@ for ((row = 0; row < count; row++)); do
     "V NONE timeout") echo "timeout $seconds" ;;
     *) echo "missing ${record[$row]:-no record}" ;;
   esac >"$build_dir/row-$row.result"
+  rm -f "$dir/stdout" "$dir/stderr"
 done
