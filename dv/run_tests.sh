@@ -33,6 +33,9 @@ name_filter=''
 sim_filter=''
 seed_mode=all
 coverage=0
+# A run log is cut at 64 MB, which ends the run, so that a run that prints without end cannot
+# fill the disk; the longest passing log is under 1 MB
+log_limit=67108864
 suites=()
 while (($# > 0)); do
   case "$1" in
@@ -207,7 +210,7 @@ verilator_rule() {
   printf '%s %s %s -f %s --top-module %s -Mdir %s -o sim >%s 2>&1; ' "$VERILATOR_OPTIONS" \
     "${VERILATOR_FLAGS:-}" "$waivers" "${build_list[$key]}" "${build_top[$key]}" "$dir" \
     "$logs/build-$key.log"
-  printf 'then touch %s/built; ' "$dir"
+  printf 'then find %s -type f ! -name sim -delete; touch %s/built; ' "$dir" "$dir"
   printf 'echo "built   %s for verilator in $$(($$(date +%%s) - start)) s"; ' "${build_top[$key]}"
   printf 'else echo "FAILED  build of %s for verilator, see %s"; touch %s/failed; fi\n' \
     "${build_top[$key]}" "$logs/build-$key.log" "$dir"
@@ -257,12 +260,15 @@ run_test() {
     fi
     timeout --kill-after=10 "${run_timeout[$i]}" "$build/verilator/$key/sim" \
       "+verilator+seed+$seed" +verilator+rand+reset+2 "+seed=$seed" "${plusargs[@]}" \
-      >"$log" 2>&1 </dev/null
-    status=$?
+      2>&1 </dev/null | head -c "$log_limit" >"$log"
+    status=${PIPESTATUS[0]}
   else
     timeout --kill-after=10 "${run_timeout[$i]}" bash "${run_list[$i]}" "${plusargs[@]}" \
-      >"$log" 2>&1 </dev/null
-    status=$?
+      2>&1 </dev/null | head -c "$log_limit" >"$log"
+    status=${PIPESTATUS[0]}
+  fi
+  if (($(stat -c %s "$log") >= log_limit)); then
+    printf '\n[run_tests: log cut at %d bytes, which ends the run]\n' "$log_limit" >>"$log"
   fi
   ((status == 124 || status == 137)) && status=timeout
   judge "$i" "$status" "$((SECONDS - start_time))" "$log"
@@ -282,7 +288,7 @@ run_batch() {
     "${batch_width[$batch]}" "${batch_timeout[$batch]}" "$dir/rows.tsv" >"$dir/hook.log" 2>&1
   for i in "${members[@]}"; do
     log=$logs/${run_name[$i]}.sim.s${run_seed[$i]}.log
-    cp "$dir/row-$row.log" "$log" 2>/dev/null || cp "$dir/hook.log" "$log"
+    mv "$dir/row-$row.log" "$log" 2>/dev/null || cp "$dir/hook.log" "$log"
     read -r status seconds <"$dir/row-$row.result" 2>/dev/null || status='missing result'
     case "$status" in
       exit) read -r _ status seconds <"$dir/row-$row.result" ;;

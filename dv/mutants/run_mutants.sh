@@ -126,6 +126,7 @@ run_copy() {
   local dir=$1 log=$2 verdict
   (cd "$dir" && TEST_BUILD="$dir/test" bash dv/run_tests.sh -j 1 --sim sim suite.tsv) >"$log" 2>&1
   verdict=$(cat "$dir/test/results/0" 2>/dev/null || echo "no verdict written")
+  rm -rf "$dir/test/sim" "$dir/test/verilator"
   if [[ "$verdict" == PASS ]]; then
     echo pass
   elif [[ "$verdict" == "timed out"* ]]; then
