@@ -935,96 +935,12 @@ decision per cycle per stack.
 Results
 =======
 
-The figures below come from the simulator on the RTL of this release, through
-the make target named beside each. A figure taken while the design still
-fails the checks of its test is marked so.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 14 14 42
-
-   * - Figure
-     - Target
-     - Measured
-     - Make target
-   * - Unloaded 64-byte read, ingress PHY to egress PHY (both builds)
-     - 48 cycles
-     - 40 cycles
-     - ``make test TEST_ARGS="--sim sim -k top_latency dv/suites/top.tsv"``
-   * - Egress utilization, all stacks x16, 20,000 cycles (worst port)
-     - 90%
-     - 21.9%, target missed
-     - ``make test TEST_ARGS="--sim sim -k top_utilization dv/suites/top.tsv"``
-   * - Egress utilization, tray mix, all stacks x16, 20,000 cycles (worst
-       port, seed 1)
-     - 90%
-     - 17.6%, target missed (reported, not asserted)
-     - ``make test TEST_ARGS="--sim sim -k top_utilization_mix dv/suites/top.tsv"``
-
-Both tests print their figure even when a check of the test fails, and the
-suite lists every failing test with its reason in ``dv/known_failures.txt``.
-In the utilization run the transmit ready was high in every measured cycle
-and the sources waited for switch credits most of the time, so the shortfall
-lies in how fast the switch forwards and returns credits, not in the PHY
-model's pacing.
-
-In the tray mix run the three sources sent 18% to 26% of their line rate to
-the switch and had nothing queued in 78% to 86% of the cycles. Each requester
-waited for one of its 16 open reads in 5,984 to 10,289 of the 20,000 cycles
-and for a read of a block it was about to write in 7,899 to 14,769, and a read
-took 473 to 837 cycles from issue to completion on average, against 40 cycles
-unloaded. The sources are therefore bounded by the read round trip under load,
-and the figure measures that as much as the egress packing.
-
-The throughput runs give the following figures, all in the simulator with
-seed 1. Their targets are printed and not asserted.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 16 22 28
-
-   * - Figure
-     - Target
-     - Measured
-     - Make target
-   * - TLPs per cycle, x16, writes of 0 to 64 bytes (DR-11)
-     - 1.00 (one routing decision per cycle)
-     - 1.00 at every size
-     - ``make test TEST_ARGS="--sim sim -k top_perf_size dv/suites/top_perf.tsv"``
-   * - TLPs per cycle, x16, read requests of 0 to 512 bytes and their
-       completions up to 64 bytes (DR-11)
-     - 1.00 (one routing decision per cycle)
-     - 0.65 to 0.67 (read requests of 512 bytes 0.37, with 240 reads open)
-     - ``make test TEST_ARGS="--sim sim -k top_perf_size dv/suites/top_perf.tsv"``
-   * - TLPs per cycle, x16, writes and completions of 128 to 512 bytes
-       (DR-11)
-     - the line bound (0.71, 0.38, 0.20)
-     - writes at the line bound (beats 86.3% to 95.7%), completions 0.68,
-       0.38 and 0.20 (beats 87.0% to 92.3%)
-     - ``make test TEST_ARGS="--sim sim -k top_perf_size dv/suites/top_perf.tsv"``
-   * - Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes (DR-5,
-       worst port)
-     - 90%
-     - 85.5% (port 6), each port at its line bound of 0.05 TLP per cycle
-     - ``make test TEST_ARGS="--sim sim -k top_perf_p2p_x4 dv/suites/top_perf.tsv"``
-   * - Egress beats, 2x8, 512-byte writes, 500 ns Acks against 60-cycle
-       Acks (DR-4)
-     - 90%, and equal in both phases
-     - port 1 96.8% against 99.9%, port 3 76.2% against 77.0%, 0 replays
-     - ``make test TEST_ARGS="--sim sim -k top_perf_x8_acks dv/suites/top_perf.tsv"``
-   * - TLPs beyond the advertised credits, one maximum TLP of credits (R3-2)
-     - 0
-     - 0 in 96 TLPs
-     - ``make test TEST_ARGS="--sim sim -k top_perf_one_credit dv/suites/top_perf.tsv"``
-
-In ``perf_size`` the host sent 22.7% of its line rate with writes of 0 and 4
-bytes, 51.7% at 32 bytes and 96% to 100% from 64 bytes on. With 500 ns Acks
-a partner of the DR-4 run held up to 29 TLPs (15,428 bytes) unacknowledged,
-close to the 15.75 KB that an x8 port at line rate needs over 500 ns, and no
-replay started. Port 3 used about 77% of its transmit segments in both
-phases, as in ``top_disturb_rebif_x8``, although the host and port 5 write to
-ports 1 and 3 in turn. In the DR-5 run every source sent 99.8% of its line
-rate and the run passes its data checks.
+The measured figures (latency, utilization, the throughput runs of DR-4,
+DR-5, DR-11 and R3-2, receive storms, disturbance and the reset and removal
+times) are kept in one place, the Measured results table of the README, each
+with the test or make target that measured it. The throughput runs print
+their figures against their targets and do not assert them, and a figure
+taken while its test still fails is marked so there.
 
 Not covered yet
 ===============
@@ -1034,9 +950,6 @@ These parts of the specification have no passing top-level test:
 * The source-drop and bad-LCRC cut-through corner cases from a x16 source.
   ``top_ct_drop_x16`` and ``top_ct_badlcrc_x16`` run, but no cut-through copy
   starts from a x16 source at 32 GT/s, so the corner is not reached.
-* The DW-packed receive front end (R2-1, R3-1, R3-3 and R3-4), which is
-  tested on its own by the ``dll_front_*`` rows and is not yet connected to
-  the stack.
 * Scaled FC with more than 127 headers offered to a partner without it.
 * DR-9, DR-10 at maximum size, R2-3 and R2-6 at the top level (several have
   unit tests, see ``doc/design_review.rst``).
@@ -1053,6 +966,3 @@ These parts of the specification have no passing top-level test:
 * Configuration writes that change routing while traffic runs, other than
   the window rewrite of ``top_window_rewrite`` and the bus number rewrite of
   ``top_bus_rewrite``.
-
-The throughput runs of DR-4, DR-5, DR-11 and R3-2 report their figures and
-do not assert them.
