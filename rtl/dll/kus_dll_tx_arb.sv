@@ -338,9 +338,11 @@ module kus_dll_tx_arb
     // Drop the rest of an input frame cut by a purge in whole beats, since the source sees only
     // whole beats taken. A frame that starts in a dropped beat is dropped to its end as well.
     // A beat that opens with a frame start holds no rest, because a source that drained the rest
-    // itself while the link was down offers the next frame first, and that frame is kept.
+    // itself while the link was down offers the next frame first, and that frame is kept. A beat
+    // cut between frames in the purge cycle is the exception: its view opens with a frame start,
+    // but the source saw the segments before it taken, so the beat is dropped from the cut.
     if (drain_now && i_tlp_valid) begin
-      if (new_view[0].sop) begin
+      if (new_view[0].sop && !cut_rest) begin
         drain_done = 1'b1;
       end else begin
         drain_take = new_count;
