@@ -274,6 +274,18 @@ module kus_dll_rx
     end
   end
 
+  // Register the TLP enable for the sequence stage. It rises on entry to DL_Init2, and the
+  // partner's first TLP follows the InitFC2 sent after it, so the cycle of delay costs nothing.
+  logic tlp_enable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tlp_enable_r <= 1'b0;
+    end else begin
+      tlp_enable_r <= i_tlp_enable;
+    end
+  end
+
   // Sequence and commit stages
   seg_t [WIDTH-1:0] seq_in;
   logic [WIDTH-1:0] crc_ok;
@@ -301,7 +313,7 @@ module kus_dll_rx
       .i_rst_n       (i_rst_n),
       .i_pl_linkup   (i_pl_linkup),
       .i_flush       (flush),
-      .i_tlp_enable  (i_tlp_enable),
+      .i_tlp_enable  (tlp_enable_r),
       .i_purge       (i_purge),
       .i_acknak_limit(i_acknak_limit),
       .i_seg         (seq_in),
