@@ -180,7 +180,7 @@ crossbar, and M-1 from the protocol models.
        receive FIFO (``kus_dll_rx_dllp``, ``kus_dll_rx_filter``,
        ``kus_dll_rx_fifo``) sit in ``kus_dll_rx`` in front of the segment
        pipeline. The FIFO's RAM is bypassed while it is empty, and the
-       unloaded 64-byte read takes 49 cycles against the limit of 48
+       unloaded 64-byte read takes 48 cycles, within the limit of 48
        (``top_latency``).
      - ``top_rx_storm_x16``, ``_x8`` and ``_x4`` send 20, 24, 36 and
        52-byte TLPs back to back at line rate from a x16, x8 and x4 slot

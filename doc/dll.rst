@@ -104,8 +104,8 @@ and NAK_SCHEDULED is already set, so they schedule nothing.
        segments to a prefix, register ``o_tlp``.
 
 A TLP frame takes 6 cycles from the FIFO output to ``o_tlp``. The filter
-takes 5 cycles and the empty FIFO 4, so an unloaded TLP leaves on ``o_tlp``
-15 cycles after its first DW is on ``i_phy_rx``. The combined DLLP
+takes 4 cycles and the empty FIFO 4, so an unloaded TLP leaves on ``o_tlp``
+14 cycles after its first DW is on ``i_phy_rx``. The combined DLLP
 result of a beat appears ``LEVELS + 5`` cycles after the beat.
 
 The sequence stage holds the speculative NEXT_RCV_SEQ. A start whose sequence
@@ -276,7 +276,8 @@ Sequence filter
 (``o_next_rcv_seq``) and passes on the DWs of the TLP that carries it. Every
 other DW is cleared: idle DWs, DLLPs, duplicates, TLPs after a gap and the rest
 of a frame that was not admitted. The DWs keep their positions in the beat, and
-the output follows the input by 5 cycles.
+the output follows the input by 4 cycles. The Ack or Nak that a beat
+schedules follows it by 5 cycles.
 
 .. list-table:: Outcome in the filter
    :header-rows: 1

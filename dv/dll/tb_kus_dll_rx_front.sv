@@ -13,9 +13,10 @@ module tb_kus_dll_rx_front
   localparam int LEVELS = $clog2(DWS);
   localparam int CNT_W = $clog2(DWS / 2 + 1);
 
-  // Cycles from the beat to the results, and from the beat to the window sample
+  // Cycles from the beat to the results, and from the beat to the window sample. The filter
+  // schedules the Ack or Nak of a beat one cycle after its DWs.
   localparam int LAT_DLLP = LEVELS + 5;
-  localparam int LAT_FILTER = 5;
+  localparam int LAT_FILTER = 4;
   localparam int NTS_SAMPLE = 3;
 
   // Receive FIFO rows per bank, and the largest backlog per TLP in bytes (36-byte TLPs)
@@ -605,6 +606,9 @@ module tb_kus_dll_rx_front
   bit start_seen[DWS];
   bit renull_seen[DWS];
 
+  bit sched_exp_ack = 0;
+  bit sched_exp_nak = 0;
+
   task automatic check_filter(int beat);
     bit exp_ack = 0;
     bit exp_nak = 0;
@@ -662,16 +666,18 @@ module tb_kus_dll_rx_front
         error($sformatf("beat %0d DW %0d: filtered DW differs from the link", beat, pos));
       end
     end
-    if (sched_ack !== exp_ack || sched_nak !== exp_nak) begin
+    if (sched_ack !== sched_exp_ack || sched_nak !== sched_exp_nak) begin
       error($sformatf(
             "beat %0d: scheduled Ack %0b Nak %0b, expected %0b %0b",
-            beat,
+            beat - 1,
             sched_ack,
             sched_nak,
-            exp_ack,
-            exp_nak
+            sched_exp_ack,
+            sched_exp_nak
             ));
     end
+    sched_exp_ack = exp_ack;
+    sched_exp_nak = exp_nak;
   endtask
 
   // Set the mix of a test

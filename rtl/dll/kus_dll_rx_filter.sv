@@ -54,6 +54,26 @@ module kus_dll_rx_filter
     end
   end
 
+  // Decode the markers as the beat is registered, so the rank trees start at a flop
+  logic [DWS-1:0] start0_r;
+  logic [DWS-1:0] frame0_r;
+  logic [DWS-1:0] eop0_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      start0_r <= '0;
+      frame0_r <= '0;
+      eop0_r   <= '0;
+    end else begin
+      for (int pos = 0; pos < DWS; pos++) begin
+        start0_r[pos] <= i_rx[pos].valid && (pos < SEG_DWS * int'(i_lanes)) && i_rx[pos].tlp;
+        frame0_r[pos] <= i_rx[pos].valid && (pos < SEG_DWS * int'(i_lanes)) &&
+            (i_rx[pos].tlp || i_rx[pos].dllp);
+        eop0_r[pos] <= i_rx[pos].valid && (pos < SEG_DWS * int'(i_lanes)) && i_rx[pos].eop;
+      end
+    end
+  end
+
   // Rank the TLP starts and find the end of each frame
   logic     [DWS-1:0]             start;
   logic     [DWS-1:0]             frame_start;
@@ -71,9 +91,9 @@ module kus_dll_rx_filter
 
   always_comb begin
     for (int pos = 0; pos < DWS; pos++) begin
-      start[pos] = live0_r && in_r[pos].valid && in_r[pos].tlp;
-      frame_start[pos] = live0_r && in_r[pos].valid && (in_r[pos].tlp || in_r[pos].dllp);
-      eop[pos] = live0_r && in_r[pos].valid && in_r[pos].eop;
+      start[pos] = start0_r[pos];
+      frame_start[pos] = frame0_r[pos];
+      eop[pos] = eop0_r[pos];
       nullify[pos] = in_r[pos].nullify;
     end
 
@@ -377,29 +397,20 @@ module kus_dll_rx_filter
     beat3_r       <= beat2_r;
   end
 
-  // Mark each frame start with its verdict, and find the distance of each rejected TLP
-  logic   [  DWS-1:0] keep_start4_r;
-  logic   [  DWS-1:0] frame4_r;
-  logic   [LANES-1:0] reject4_r;
-  logic   [LANES-1:0] lane4_ends_r;
-  logic   [LANES-1:0] lane4_null_r;
-  seq_t   [LANES-1:0] lane4_dist_r;
-  logic               carry_end4_r;
-  logic               carry_null4_r;
-  rx_dw_t [  DWS-1:0] beat4_r;
+  // Find the distance of each rejected TLP. Its Ack or Nak is scheduled one cycle after the DWs
+  // of its beat leave.
+  logic [LANES-1:0] reject4_r;
+  logic [LANES-1:0] lane4_ends_r;
+  logic [LANES-1:0] lane4_null_r;
+  seq_t [LANES-1:0] lane4_dist_r;
+  logic             carry_end4_r;
+  logic             carry_null4_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_rewind) begin
-      keep_start4_r <= '0;
-      frame4_r      <= '0;
-      reject4_r     <= '0;
-      carry_end4_r  <= 1'b0;
+      reject4_r    <= '0;
+      carry_end4_r <= 1'b0;
     end else begin
-      for (int pos = 0; pos < DWS; pos++) begin
-        keep_start4_r[pos] <= start3_r[pos] && int'(rank3_r[pos]) < LANES &&
-                              admit3_r[int'(rank3_r[pos])%LANES];
-      end
-      frame4_r     <= frame3_r;
       reject4_r    <= lane3_valid_r & ~admit3_r;
       carry_end4_r <= carry_end3_r;
     end
@@ -412,22 +423,24 @@ module kus_dll_rx_filter
     lane4_ends_r  <= lane3_ends_r;
     lane4_null_r  <= lane3_null_r;
     carry_null4_r <= carry_null3_r;
-    beat4_r       <= beat3_r;
   end
 
-  // Pass the DWs of admitted TLPs. Each DW belongs to the last frame start at or below it, or
-  // to the frame open from the beat before.
+  // Mark each frame start with its verdict and pass the DWs of admitted TLPs. Each DW belongs to
+  // the last frame start at or below it, or to the frame open from the beat before.
   logic           keep_carry_r;
+  logic [DWS-1:0] keep_start;
   logic [DWS-1:0] keep_dw;
   logic           keep_last;
 
   always_comb begin
     keep_last = keep_carry_r;
     for (int pos = 0; pos < DWS; pos++) begin
-      if (frame4_r[pos]) begin
-        keep_last = keep_start4_r[pos];
+      keep_start[pos] = start3_r[pos] && int'(rank3_r[pos]) < LANES &&
+          admit3_r[int'(rank3_r[pos])%LANES];
+      if (frame3_r[pos]) begin
+        keep_last = keep_start[pos];
       end
-      keep_dw[pos] = keep_last && beat4_r[pos].valid;
+      keep_dw[pos] = keep_last && beat3_r[pos].valid;
     end
   end
 
@@ -499,7 +512,7 @@ module kus_dll_rx_filter
   end
 
   always_ff @(posedge i_clk) begin
-    out_r <= beat4_r;
+    out_r <= beat3_r;
   end
 
   always_comb begin
