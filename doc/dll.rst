@@ -71,11 +71,14 @@ TLP again and commits it. Nothing is taken into the TLP path while
 ``i_pl_linkup`` is low or ``i_purge`` is asserted, and only ``i_purge`` clears
 the DLLP intake, whose copy of ACKD_SEQ must move with the transmitter's.
 
-The filter is held at sequence 0 while ``i_tlp_enable`` is low, as the
-sequence stage discards every TLP then, so both copies of NEXT_RCV_SEQ agree
-when the slot reaches DL_Active. The sequence stage takes ``i_tlp_enable``
-from a register, a cycle late. The partner sends its first TLP only after the
-InitFC2 that this port sends in DL_Init2, so no TLP can meet that cycle. The Ack or Nak that the filter schedules for a
+The filter is flushed and held at sequence 0 while ``i_tlp_enable`` is low,
+as the sequence stage discards every TLP then, so both copies of NEXT_RCV_SEQ
+agree when the slot reaches DL_Active. A partner may send TLPs from its
+FC_INIT2, before this port has entered DL_Init2. Those TLPs are dropped in the
+filter and schedule no Ack or Nak, and the partner sends them again after the
+Nak that its next TLP draws or when its REPLAY_TIMER expires. The sequence stage takes ``i_tlp_enable`` from a
+register, a cycle late, which no TLP can meet because the filter and the FIFO
+take longer. The Ack or Nak that the filter schedules for a
 TLP it discarded joins the scheduling of the commit stage. A rewind of the
 commit stage after a bad LCRC is passed to the filter one cycle later with the
 sequence number of the failed TLP. The TLPs already in the FIFO behind it are

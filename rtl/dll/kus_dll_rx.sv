@@ -98,8 +98,11 @@ module kus_dll_rx
 
   assign o_ev_bad_dllp = bad_dllp_r;
 
-  // Admit the expected TLPs. The filter restarts from sequence 0 while TLPs are refused, as the
-  // sequence stage does, so the two copies agree when DL_Active is reached.
+  // Admit the expected TLPs. The filter is flushed and restarts from sequence 0 while TLPs are
+  // refused. A partner may send TLPs from its FC_INIT2, before this port is in DL_Init2, and one
+  // that passed a held filter could reach the sequence stage after the enable and be accepted
+  // there alone, so the two copies of NEXT_RCV_SEQ would part.
+  logic             filter_flush;
   rx_dw_t [DWS-1:0] admitted;
   logic             sched_ack;
   logic             sched_nak;
@@ -112,13 +115,15 @@ module kus_dll_rx
   seq_t             filter_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign filter_flush = link_flush || !i_tlp_enable;
+
   kus_dll_rx_filter #(
       .WIDTH(WIDTH)
   ) u_filter (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_lanes       (i_lanes),
-      .i_flush       (link_flush),
+      .i_flush       (filter_flush),
       .i_purge       (i_purge || !i_tlp_enable),
       .i_rx          (i_phy_rx),
       .i_rewind      (rewind_r),
