@@ -71,9 +71,14 @@ TLP again and commits it. Nothing is taken into the TLP path while
 ``i_pl_linkup`` is low or ``i_purge`` is asserted, and only ``i_purge`` clears
 the DLLP intake, whose copy of ACKD_SEQ must move with the transmitter's.
 
-The filter is held at sequence 0 while ``i_tlp_enable`` is low, as the
-sequence stage discards every TLP then, so both copies of NEXT_RCV_SEQ agree
-when the slot reaches DL_Active. The Ack or Nak that the filter schedules for a
+The filter is flushed and held at sequence 0 while ``i_tlp_enable`` is low,
+as the sequence stage discards every TLP then, so both copies of NEXT_RCV_SEQ
+agree when the slot reaches DL_Active. A partner may send TLPs from its
+FC_INIT2, before this port has entered DL_Init2. Those TLPs are dropped in the
+filter and schedule no Ack or Nak, and the partner sends them again after the
+Nak that its next TLP draws or when its REPLAY_TIMER expires. The sequence stage takes ``i_tlp_enable`` from a
+register, a cycle late, which no TLP can meet because the filter and the FIFO
+take longer. The Ack or Nak that the filter schedules for a
 TLP it discarded joins the scheduling of the commit stage. A rewind of the
 commit stage after a bad LCRC is passed to the filter one cycle later with the
 sequence number of the failed TLP. The TLPs already in the FIFO behind it are
@@ -102,8 +107,8 @@ and NAK_SCHEDULED is already set, so they schedule nothing.
        segments to a prefix, register ``o_tlp``.
 
 A TLP frame takes 6 cycles from the FIFO output to ``o_tlp``. The filter
-takes 5 cycles and the empty FIFO 4, so an unloaded TLP leaves on ``o_tlp``
-15 cycles after its first DW is on ``i_phy_rx``. The combined DLLP
+takes 4 cycles and the empty FIFO 4, so an unloaded TLP leaves on ``o_tlp``
+14 cycles after its first DW is on ``i_phy_rx``. The combined DLLP
 result of a beat appears ``LEVELS + 5`` cycles after the beat.
 
 The sequence stage holds the speculative NEXT_RCV_SEQ. A start whose sequence
@@ -274,7 +279,8 @@ Sequence filter
 (``o_next_rcv_seq``) and passes on the DWs of the TLP that carries it. Every
 other DW is cleared: idle DWs, DLLPs, duplicates, TLPs after a gap and the rest
 of a frame that was not admitted. The DWs keep their positions in the beat, and
-the output follows the input by 5 cycles.
+the output follows the input by 4 cycles. The Ack or Nak that a beat
+schedules follows it by 5 cycles.
 
 .. list-table:: Outcome in the filter
    :header-rows: 1
@@ -761,8 +767,8 @@ and Cpl in that order.
 ``o_purge``. An InitFC keeps a stable ``o_fc_dllp``. The UpdateFC of every type
 is built into a register each cycle, so ``o_fc_dllp`` of an UpdateFC comes from
 a register and carries ``i_fc_alloc`` of two cycles before the take. A release
-while it waits is reported by it, and only a release seen in the cycle after
-the take starts a new age count. The advertised value is that ``i_fc_alloc``
+seen before the take is reported by it. A release seen in the cycle of the
+take is not in the DLLP, so it starts a new age count. The advertised value is that ``i_fc_alloc``
 limited to the field range above ``i_fc_rcvd`` of the same cycle. The two-cycle
 age is a change of the unit's timing at ``i_fc_alloc``: a release reaches the
 partner two cycles later than before.

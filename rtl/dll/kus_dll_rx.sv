@@ -98,8 +98,11 @@ module kus_dll_rx
 
   assign o_ev_bad_dllp = bad_dllp_r;
 
-  // Admit the expected TLPs. The filter restarts from sequence 0 while TLPs are refused, as the
-  // sequence stage does, so the two copies agree when DL_Active is reached.
+  // Admit the expected TLPs. The filter is flushed and restarts from sequence 0 while TLPs are
+  // refused. A partner may send TLPs from its FC_INIT2, before this port is in DL_Init2, and one
+  // that passed a held filter could reach the sequence stage after the enable and be accepted
+  // there alone, so the two copies of NEXT_RCV_SEQ would part.
+  logic             filter_flush;
   rx_dw_t [DWS-1:0] admitted;
   logic             sched_ack;
   logic             sched_nak;
@@ -112,13 +115,15 @@ module kus_dll_rx
   seq_t             filter_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign filter_flush = link_flush || !i_tlp_enable;
+
   kus_dll_rx_filter #(
       .WIDTH(WIDTH)
   ) u_filter (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_lanes       (i_lanes),
-      .i_flush       (link_flush),
+      .i_flush       (filter_flush),
       .i_purge       (i_purge || !i_tlp_enable),
       .i_rx          (i_phy_rx),
       .i_rewind      (rewind_r),
@@ -274,6 +279,18 @@ module kus_dll_rx
     end
   end
 
+  // Register the TLP enable for the sequence stage. It rises on entry to DL_Init2, and the
+  // partner's first TLP follows the InitFC2 sent after it, so the cycle of delay costs nothing.
+  logic tlp_enable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tlp_enable_r <= 1'b0;
+    end else begin
+      tlp_enable_r <= i_tlp_enable;
+    end
+  end
+
   // Sequence and commit stages
   seg_t [WIDTH-1:0] seq_in;
   logic [WIDTH-1:0] crc_ok;
@@ -301,7 +318,7 @@ module kus_dll_rx
       .i_rst_n       (i_rst_n),
       .i_pl_linkup   (i_pl_linkup),
       .i_flush       (flush),
-      .i_tlp_enable  (i_tlp_enable),
+      .i_tlp_enable  (tlp_enable_r),
       .i_purge       (i_purge),
       .i_acknak_limit(i_acknak_limit),
       .i_seg         (seq_in),
