@@ -21,8 +21,9 @@ with every seed. --coverage builds the Verilator models with line, toggle and co
 and writes one coverage file a run into the build folder's coverage/.
 
 Environment: TEST_BUILD is the build folder (build/test), VERILATOR_FLAGS adds Verilator options,
-VERILATOR_OPT is the C++ optimization level of the Verilator models (-O1), and TEST_SERIAL_BUILDS,
-when set, builds one Verilator model at a time.
+VERILATOR_OPT is the C++ optimization level of the Verilator models (-O1), VERILATOR_OPT_SLOW that
+of their code that runs once at the start (-O0), and TEST_SERIAL_BUILDS, when set, builds one
+Verilator model at a time.
 END
 }
 
@@ -88,16 +89,18 @@ logs=$build/logs
 rm -rf "$build"
 mkdir -p "$logs" "$build/results" "$build/times"
 
-# Split the generated C++ into many small files and keep them ungrouped, so that a large model
-# compiles on every free core instead of as a few files of several minutes each
+# Split the generated functions at 2,000 statements, which halves the largest function of the top
+# level, and compile the files in 48 groups. Every compile loads the model's precompiled header
+# (140 MB for the top level) first, so grouping saves that load for most of several hundred files.
 VERILATOR_OPTIONS="--x-assign unique --x-initial unique"
-VERILATOR_OPTIONS+=" --output-split 20000 --output-split-cfuncs 20000 --output-groups 0"
+VERILATOR_OPTIONS+=" --output-split 20000 --output-split-cfuncs 2000 --output-groups 48"
 
-# Compile the C++ at VERILATOR_OPT
+# Compile the C++ that runs every cycle and the Verilator library at VERILATOR_OPT, and the code that
+# runs once at the start at VERILATOR_OPT_SLOW
 VERILATOR_OPT=${VERILATOR_OPT:--O1}
-for opt_variable in OPT_FAST OPT_SLOW OPT_GLOBAL; do
-  VERILATOR_OPTIONS+=" -MAKEFLAGS $opt_variable=$VERILATOR_OPT"
-done
+VERILATOR_OPT_SLOW=${VERILATOR_OPT_SLOW:--O0}
+VERILATOR_OPTIONS+=" -MAKEFLAGS OPT_FAST=$VERILATOR_OPT -MAKEFLAGS OPT_GLOBAL=$VERILATOR_OPT"
+VERILATOR_OPTIONS+=" -MAKEFLAGS OPT_SLOW=$VERILATOR_OPT_SLOW"
 if ((coverage)); then
   VERILATOR_OPTIONS+=" --coverage-line --coverage-toggle --coverage-user"
   mkdir -p "$build/coverage"
@@ -276,7 +279,7 @@ run_test() {
 
 # Run the simulator rows of one image and seed from one compiled image, longest first
 run_batch() {
-  local batch=$1 dir=$build/sim/$1 row=0 i result status seconds log
+  local batch=$1 dir=$build/sim/$1 row=0 i result status seconds log names
   local -a members
   read -r -a members <<<"${batch_runs[$batch]}"
   mkdir -p "$dir"
@@ -284,6 +287,15 @@ run_batch() {
     printf '%s\t%s\t+seed=%s %s\n' "${run_seed[$i]}" "${run_start[$i]:--}" "${run_seed[$i]}" \
       "${run_plusargs[$i]}"
   done >"$dir/rows.tsv"
+
+  # Name the batch as it starts, since its rows are reported only when it ends
+  names=()
+  for i in "${members[@]}"; do
+    names+=("${run_name[$i]}")
+  done
+  echo "start   simulator batch ${run_top[${members[0]}]} (${run_list[${members[0]}]}, seed" \
+    "${run_seed[${members[0]}]}), ${#members[@]} row(s) ${batch_width[$batch]} at a time," \
+    "limit ${batch_timeout[$batch]} s: ${names[*]}"
   bash tools/sim_batch.sh "${run_list[${members[0]}]}" "${run_top[${members[0]}]}" "$dir" \
     "${batch_width[$batch]}" "${batch_timeout[$batch]}" "$dir/rows.tsv" >"$dir/hook.log" 2>&1
   for i in "${members[@]}"; do
