@@ -129,7 +129,8 @@ pnr:
 formal:
 	bash dv/formal/run_formal.sh
 
-# Line, toggle and covergroup coverage of the top-level tests in Verilator, summarized per unit
+# Line, toggle and covergroup coverage of the top-level and unit tests in Verilator, summarized
+# per unit
 coverage:
 	bash dv/coverage/run_coverage.sh $(COVERAGE_ARGS)
 

@@ -269,8 +269,8 @@ longest runs and the run time summed over all runs.
    * - ``make regress``
      - Every row at every seed of its row.
    * - ``make coverage``
-     - The top-level rows in Verilator with coverage (see below). It is not
-       part of CI.
+     - The top-level rows that CI runs in Verilator and the unit suites, in
+       Verilator with coverage (see below). It is not part of CI.
 
 Both targets pass their ``TEST_ARGS`` to the runner, for example
 ``make regress TEST_ARGS="-k ing_unit"``.
@@ -292,19 +292,23 @@ the 30 rows of the minimum build and 47 of the 78 rows of the default build
 are marked ``sim`` in their suites. Each of those rows would add a Verilator
 run of one to several minutes to the test step, which is already well past ten
 minutes on eight cores, and the minimum build would add a second large
-Verilator build. ``make coverage`` runs all of them in Verilator.
+Verilator build. ``make coverage COVERAGE_ARGS=--all`` runs all of them in
+Verilator.
 
 Coverage
 ========
 
-``make coverage`` runs ``dv/coverage/run_coverage.sh``. It runs every row of
-``dv/suites/top*.tsv`` at its first seed in Verilator, including the rows that
-run in the simulator only in CI, with line, branch, toggle and covergroup
-coverage (``--coverage-line --coverage-toggle --coverage-user``). It then
-merges the coverage files of all runs with ``verilator_coverage``, writes the
-annotated sources to ``build/coverage/annotated`` and prints a summary to
-``build/coverage/summary.txt``. ``COVERAGE_ARGS`` passes ``-j``, ``-k`` and
-``--seeds all`` to the script.
+``make coverage`` runs ``dv/coverage/run_coverage.sh``. It runs the rows of
+``dv/suites/top*.tsv`` that CI runs in Verilator and the unit suites
+(``dll``, ``ing``, ``voq``, ``lib`` and ``unit_reset``) at their first seed
+in Verilator, with line, branch, toggle and covergroup coverage
+(``--coverage-line --coverage-toggle --coverage-user``). It then merges the
+coverage files of all runs with ``verilator_coverage``, writes the annotated
+sources to ``build/coverage/annotated`` and prints a summary to
+``build/coverage/summary.txt``. ``COVERAGE_ARGS`` passes ``-j``, ``-k``,
+``--seeds all`` and ``--all`` to the script. With ``--all`` the rows that run
+in the simulator only in CI run in Verilator as well, which adds a Verilator
+build of the minimum build and many long runs.
 
 The summary has two parts:
 

@@ -5,13 +5,16 @@ set -u -o pipefail
 
 usage() {
   cat <<'END'
-usage: dv/coverage/run_coverage.sh [-j JOBS] [-k NAME_REGEX] [--seeds first|all] [SUITE.tsv ...]
+usage: dv/coverage/run_coverage.sh [-j JOBS] [-k NAME_REGEX] [--seeds first|all] [--all]
+                                    [SUITE.tsv ...]
 
-Runs the top-level suites (dv/suites/top*.tsv, or the suites named) in Verilator with line, toggle
-and covergroup coverage, merges the coverage files of every run, and prints a summary of line and
-toggle coverage per RTL unit and of every covergroup bin of dv/tb/kus_tb_cov.svh. Rows that run in
-the simulator only are run in Verilator here as well. Environment: COVERAGE_BUILD is the build
-folder (build/coverage).
+Runs the rows of the top-level suites (dv/suites/top*.tsv) that CI runs in Verilator, and the unit
+suites (dv/suites/dll.tsv, ing.tsv, voq.tsv, lib.tsv and unit_reset.tsv), or the suites named, in
+Verilator with line, toggle and covergroup coverage. It merges the coverage files of every run
+with verilator_coverage and prints a summary of line, branch and toggle coverage per RTL unit and
+of every covergroup bin of dv/tb/kus_tb_cov.svh. --all runs the rows that CI runs in the simulator
+only in Verilator as well, which adds the minimum build and many long runs.
+Environment: COVERAGE_BUILD is the build folder (build/coverage).
 END
 }
 
@@ -20,6 +23,7 @@ cd "$(dirname "$0")/../.." || exit 1
 jobs_max=$(nproc)
 name_filter=''
 seed_mode=first
+all_rows=0
 suites=()
 while (($# > 0)); do
   case "$1" in
@@ -34,6 +38,10 @@ while (($# > 0)); do
     --seeds)
       seed_mode=$2
       shift 2
+      ;;
+    --all)
+      all_rows=1
+      shift
       ;;
     -h | --help)
       usage
@@ -51,6 +59,9 @@ while (($# > 0)); do
 done
 if ((${#suites[@]} == 0)); then
   suites=(dv/suites/top*.tsv)
+  for unit in dll ing voq lib unit_reset; do
+    suites+=("dv/suites/$unit.tsv")
+  done
 fi
 
 for tool in verilator verilator_coverage python3; do
@@ -64,9 +75,11 @@ build=${COVERAGE_BUILD:-build/coverage}
 rm -rf "$build"
 mkdir -p "$build/suites"
 
-# Copy the suites with Verilator added to every row, so that each test counts once in Verilator
+# Copy the suites, with Verilator added to the simulator-only rows for --all, so that each test
+# counts once in Verilator
 for suite in "${suites[@]}"; do
-  awk -F'\t' -v OFS='\t' '!/^#/ && NF >= 7 && $2 == "sim" { $2 = "verilator" } { print }' \
+  awk -F'\t' -v OFS='\t' -v all_rows="$all_rows" \
+    '!/^#/ && NF >= 7 && $2 == "sim" && all_rows { $2 = "verilator" } { print }' \
     "$suite" >"$build/suites/$(basename "$suite")"
 done
 
