@@ -55,9 +55,11 @@ Proofs
      - ``kus_ing_credit`` at full counter width, one x16 slot, P and Cpl
        shares of 8 header and 8 data credits, NP 64 and 64, TLPs of 0 to 4
        data credits
-     - ``smtbmc yices``, bounded, depth 8
-     - pass (bounded), 3,033 s on a machine loaded about fifteen times
-       beyond its eight cores
+     - ``abc bmc3``, bounded, depth 8
+     - pass (bounded), 140 s of processor time (12 minutes on a machine
+       loaded about four times beyond its eight cores). With
+       ``smtbmc yices`` it took 3,033 s on a machine loaded about fifteen
+       times beyond its cores.
    * - ``ing_credit_exact``
      - As ``ing_credit``, with ``a_credits_conserved``
      - ``smtbmc yices``, bounded, depth 8
@@ -132,6 +134,11 @@ accepted, taken back and released in between, but the return guard decides
 only once, at step 5, on a sample taken at step 2 before anything could be
 released. The bounded proofs therefore never see returned credits advertised
 by the guard while the slot is up. Only the simulation rows cover that path.
+
+The bounded check runs on ``abc bmc3``, which reaches depth 8 in a tenth of
+the time of ``smtbmc yices``. On a copy of the harness in which
+``a_unspent_within_share`` was tightened to a strict bound, it failed at
+step 3, as it should.
 
 ``dv/formal/ing_credit_exact.sby`` runs the same harness with
 ``a_credits_conserved``. Each further step costs several times the one before

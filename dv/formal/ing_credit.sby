@@ -3,7 +3,7 @@ mode bmc
 depth 8
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 # Drop the module's own assertion block, whose SVA the formal front end cannot read
