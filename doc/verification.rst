@@ -222,10 +222,13 @@ The runner builds the testbench once for each file list and top, so every
 top-level row of one shipped build runs from the same model, with its test
 chosen by plusargs. There are two such models in each simulator, the default
 build (``dv/tb/tb.f``) and the minimum build (``dv/tb/tb_min.f``). Verilator
-writes its C++ in pieces of about 20,000 statements and leaves them
-ungrouped, so the compile of the top level is spread over every job that the
-runner is given (``-j``). The C++ is compiled at ``-O1`` unless you set
-``VERILATOR_OPT``. The random start of the simulator is fixed when the
+splits its functions at about 2,000 statements and its files at about 20,000,
+and the files are compiled in 48 groups, so the compile of the top level is
+spread over every job that the runner is given (``-j``) while each compile
+loads the large precompiled header only once. The C++ that runs every cycle
+is compiled at ``-O1`` unless you set ``VERILATOR_OPT``, and the code that runs
+once at the start at ``-O0`` unless you set ``VERILATOR_OPT_SLOW``. The random
+start of the simulator is fixed when the
 testbench is compiled, so the runner hands every simulator row of one model
 and seed to the simulator as one batch, which compiles the testbench once and
 then runs the rows side by side. Each row still starts from the random values
@@ -254,8 +257,9 @@ single range is written as ``inside``. It also emits an overriding constraint
 of a derived class twice. The stimulus classes of ``dv/tb/kus_tb_stim.svh``
 follow these rules.
 
-The runner prints each run's time, and at the end the wall time, the ten
-longest runs and the run time summed over all runs.
+The runner prints each run's time, a line with the rows of each simulator
+batch as the batch starts, and at the end the wall time, the ten longest runs
+and the run time summed over all runs.
 
 .. list-table::
    :header-rows: 1
@@ -284,8 +288,10 @@ path and then starts ``make lint``, ``make elab``, ``make formal`` and
 ``make test`` in the foreground with one job per core. None of the four keeps
 more than four cores busy and the test step is far the longest, so they run
 beside it rather than after it. Their output is printed once the tests end,
-followed by the wall time of every stage and the total. A stage fails CI when it exits with an error or writes no
-status, and a missing tool stops CI before any stage starts.
+followed by the wall time of every stage, the total and the peak size of
+``build/``, which is sampled every 20 seconds. A stage fails CI when it exits
+with an error or writes no status, and a missing tool stops CI before any
+stage starts.
 
 Only the default build of the top level is built in Verilator in CI, because
 the 30 rows of the minimum build and 47 of the 78 rows of the default build
