@@ -49,18 +49,6 @@ module kus_voq
   typedef logic [Q_W-1:0] qidx_t;
   typedef logic [PATH_W-1:0] path_t;
 
-  // Queue and path numbering
-  function automatic path_t path_of(slot_t slot, port_t dest);
-    if (NUM_SLOTS > 1) begin
-      return path_t'(slot) * path_t'(NUM_DESTS) + path_t'(dest);
-    end
-    return path_t'(dest);
-  endfunction
-
-  function automatic qidx_t queue_of(slot_t slot, port_t dest, cls_e cls);
-    return qidx_t'(path_of(slot, dest)) * qidx_t'(NUM_CLS) + qidx_t'(cls);
-  endfunction
-
   // A header number is sized for the full build, and a reduced build reads its low bits only
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic entry_t entry_of(hid_t hid);
@@ -234,7 +222,7 @@ module kus_voq
   end
 
   // Crossbar start: the path comes from a register of the crossbar, the class late
-  assign start_q = queue_of(i_xfer_slot, i_xfer_dest, i_xfer_cls);
+  assign start_q = qidx_t'(voq_queue_of(NUM_SLOTS, i_xfer_slot, i_xfer_dest, i_xfer_cls));
   assign start   = i_xfer_start;
 
   // Flush walk
@@ -492,7 +480,7 @@ module kus_voq
   );
 
   // Head eligibility, posted ordering and the heads toward the crossbar
-  assign start_path = path_of(i_xfer_slot, i_xfer_dest);
+  assign start_path = path_t'(voq_path_of(NUM_SLOTS, i_xfer_slot, i_xfer_dest));
 
   kus_voq_elig #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -533,11 +521,11 @@ module kus_voq
 
   // Posted entries leaving, for the ordering
   assign rel_valid[0]     = rel_a_valid && (rel_a_info.cls == CLS_P);
-  assign rel_path[0]      = path_of(rel_a_info.slot, rel_a_info.dest);
+  assign rel_path[0]      = path_t'(voq_path_of(NUM_SLOTS, rel_a_info.slot, rel_a_info.dest));
   assign rel_id[0]        = rel_a_info.order_id;
   assign rel_untracked[0] = rel_a_info.untracked;
   assign rel_valid[1]     = rel_b_valid && (rel_b_info.cls == CLS_P);
-  assign rel_path[1]      = path_of(rel_b_info.slot, rel_b_info.dest);
+  assign rel_path[1]      = path_t'(voq_path_of(NUM_SLOTS, rel_b_info.slot, rel_b_info.dest));
   assign rel_id[1]        = rel_b_info.order_id;
   assign rel_untracked[1] = rel_b_info.untracked;
 

@@ -3,6 +3,7 @@
 module kus_voq_bad
   import kus_pkg::*;
   import kus_xbar_pkg::*;
+  import kus_voq_pkg::*;
 #(
     parameter int NUM_SLOTS = 4,
     parameter int HDR_ENTRIES = HDR_ENTRIES_MAX,
@@ -80,13 +81,6 @@ module kus_voq_bad
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [Q_W-1:0] queue_of(slot_t slot, port_t dest, cls_e cls);
-    if (NUM_SLOTS > 1) begin
-      return (Q_W'(slot) * Q_W'(NUM_DESTS) + Q_W'(dest)) * Q_W'(NUM_CLS) + Q_W'(cls);
-    end
-    return Q_W'(dest) * Q_W'(NUM_CLS) + Q_W'(cls);
-  endfunction
-
   // Hold a report for a decision still to come, queue the others for the unlink
   assign in_stage = i_dec_valid && (i_dec_hid == i_bad_hid);
   assign o_to_pending = i_bad_valid &&
@@ -138,7 +132,7 @@ module kus_voq_bad
     if (!i_rst_n) begin
       fix_q_r <= '0;
     end else if (state_r == BAD_LOAD) begin
-      fix_q_r <= queue_of(i_info_b.slot, i_info_b.dest, i_info_b.cls);
+      fix_q_r <= Q_W'(voq_queue_of(NUM_SLOTS, i_info_b.slot, i_info_b.dest, i_info_b.cls));
     end
   end
 

@@ -3,6 +3,7 @@
 module kus_voq_dec
   import kus_pkg::*;
   import kus_xbar_pkg::*;
+  import kus_voq_pkg::*;
 #(
     parameter int NUM_SLOTS = 4,
     parameter bit LOCAL = 1'b0,
@@ -82,17 +83,6 @@ module kus_voq_dec
   logic      np_move;
   voq_node_t app_base;
 
-  function automatic path_t path_of(slot_t slot, port_t dest);
-    if (NUM_SLOTS > 1) begin
-      return path_t'(slot) * path_t'(NUM_DESTS) + path_t'(dest);
-    end
-    return path_t'(dest);
-  endfunction
-
-  function automatic qidx_t queue_of(slot_t slot, port_t dest, cls_e cls);
-    return qidx_t'(path_of(slot, dest)) * qidx_t'(NUM_CLS) + qidx_t'(cls);
-  endfunction
-
   // A header number is sized for the full build, and a reduced build reads its low bits only
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic entry_t entry_of(hid_t hid);
@@ -128,10 +118,10 @@ module kus_voq_dec
       pending_bad_r <= i_pending_bad[entry_of(
           i_dec.hid
       )] || (i_bad_to_pending && (i_bad_hid == i_dec.hid));
-      q_r <= queue_of(slot_in, i_dec.dest, i_dec.cls);
-      path_r <= path_of(slot_in, i_dec.dest);
-      move_q_r <= queue_of(slot_in, port_t'(LOCAL_PORT), CLS_NP);
-      move_path_r <= path_of(slot_in, port_t'(LOCAL_PORT));
+      q_r <= qidx_t'(voq_queue_of(NUM_SLOTS, slot_in, i_dec.dest, i_dec.cls));
+      path_r <= path_t'(voq_path_of(NUM_SLOTS, slot_in, i_dec.dest));
+      move_q_r <= qidx_t'(voq_queue_of(NUM_SLOTS, slot_in, port_t'(LOCAL_PORT), CLS_NP));
+      move_path_r <= path_t'(voq_path_of(NUM_SLOTS, slot_in, port_t'(LOCAL_PORT)));
     end else if (i_bad_to_pending && valid_r && (dec_r.hid == i_bad_hid)) begin
       pending_bad_r <= 1'b1;
     end
@@ -216,8 +206,8 @@ module kus_voq_dec
       o_app_path = i_walk_app_path;
       o_app_q    = i_walk_app_q;
     end else if (dec_r.bcast) begin
-      o_app_path = path_of(app_base.slot, app_base.dest);
-      o_app_q    = queue_of(app_base.slot, app_base.dest, app_base.cls);
+      o_app_path = path_t'(voq_path_of(NUM_SLOTS, app_base.slot, app_base.dest));
+      o_app_q    = qidx_t'(voq_queue_of(NUM_SLOTS, app_base.slot, app_base.dest, app_base.cls));
     end else if (np_move) begin
       o_app_path = move_path_r;
       o_app_q    = move_q_r;
@@ -248,10 +238,11 @@ module kus_voq_dec
       valid_r |-> (int'(dec_r.slot) < NUM_SLOTS) && (int'(dec_r.dest) < NUM_DESTS));
 
   a_app_path_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_app_valid |-> ((o_app_path == path_of(
-      app_base.slot, app_base.dest
-  )) && (o_app_q == queue_of(
-      app_base.slot, app_base.dest, app_base.cls
-  ))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_app_valid |->
+      ((o_app_path == path_t'(voq_path_of(
+      NUM_SLOTS, app_base.slot, app_base.dest
+  ))) && (o_app_q == qidx_t'(voq_queue_of(
+      NUM_SLOTS, app_base.slot, app_base.dest, app_base.cls
+  )))));
 
 endmodule

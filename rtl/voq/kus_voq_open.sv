@@ -3,6 +3,7 @@
 module kus_voq_open
   import kus_pkg::*;
   import kus_xbar_pkg::*;
+  import kus_voq_pkg::*;
 #(
     parameter int NUM_SLOTS = 4,
     parameter int NUM_QUEUES = 120,
@@ -12,35 +13,35 @@ module kus_voq_open
     localparam int Q_W = $clog2(NUM_QUEUES),
     localparam int PATH_W = $clog2(NUM_PATHS)
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // a start adds the youngest transfer
-    input  logic                                  i_start,
-    input  logic      [      Q_W-1:0]             i_start_q,
-    input  logic      [   NODE_W-1:0]             i_start_node,
-    input  voq_node_t                             i_start_info,
+    input  logic                      i_start,
+    input  logic      [      Q_W-1:0] i_start_q,
+    input  logic      [   NODE_W-1:0] i_start_node,
+    input  voq_node_t                 i_start_info,
     // an end takes the oldest
-    input  logic                                  i_end,
-    input  xfer_end_e                             i_result,
+    input  logic                      i_end,
+    input  xfer_end_e                 i_result,
     // a bad report marks every open transfer of its header entry
-    input  logic                                  i_bad,
-    input  hid_t                                  i_bad_hid,
-    output logic                                  o_bad_hit,
+    input  logic                      i_bad,
+    input  hid_t                      i_bad_hid,
+    output logic                      o_bad_hit,
     // the oldest leaves for good (commit, drop, or a bad one rolled back)
-    output logic                                  o_rel_valid,
-    output logic      [   NODE_W-1:0]             o_rel_node,
-    output voq_node_t                             o_rel_info,
+    output logic                      o_rel_valid,
+    output logic      [   NODE_W-1:0] o_rel_node,
+    output voq_node_t                 o_rel_info,
     // rollback: the youngest goes back in front of its queue, one per cycle
-    output logic                                  o_rollback,
-    output logic                                  o_pushf,
-    output logic      [      Q_W-1:0]             o_pushf_q,
-    output logic      [   NODE_W-1:0]             o_pushf_node,
-    output voq_node_t                             o_pushf_info,
+    output logic                      o_rollback,
+    output logic                      o_pushf,
+    output logic      [      Q_W-1:0] o_pushf_q,
+    output logic      [   NODE_W-1:0] o_pushf_node,
+    output voq_node_t                 o_pushf_info,
     // state for ordering and flush
-    output logic                                  o_empty,
-    output logic      [NUM_PATHS-1:0]             o_posted_valid,
-    output voq_seq_t  [NUM_PATHS-1:0]             o_posted_seq,
-    output logic      [NUM_DESTS-1:0]             o_dest_busy
+    output logic                      o_empty,
+    output logic      [NUM_PATHS-1:0] o_posted_valid,
+    output voq_seq_t  [NUM_PATHS-1:0] o_posted_seq,
+    output logic      [NUM_DESTS-1:0] o_dest_busy
 );
 
   localparam int N = XFER_OPEN_MAX;
@@ -49,33 +50,23 @@ module kus_voq_open
 
   typedef logic [IX_W-1:0] ix_t;
 
-  logic      [ NODE_W-1:0]     node_r  [N];
-  logic      [    Q_W-1:0]     q_r     [N];
-  voq_node_t                   info_r  [N];
-  logic      [        N-1:0]   bad_r;
-  ix_t                         rd_r;
-  ix_t                         wr_r;
-  logic      [    CNT_W-1:0]   cnt_r;
-  logic                        rb_r;
-  logic                        rb_wait_r;
-  ix_t                         youngest;
-  ix_t                         oldest;
-  logic                        end_release;
-  logic                        rb_step;
-  logic      [        N-1:0]   hit;
+  logic      [NODE_W-1:0] node_r      [N];
+  logic      [   Q_W-1:0] q_r         [N];
+  voq_node_t              info_r      [N];
+  logic      [     N-1:0] bad_r;
+  ix_t                    rd_r;
+  ix_t                    wr_r;
+  logic      [ CNT_W-1:0] cnt_r;
+  logic                   rb_r;
+  logic                   rb_wait_r;
+  ix_t                    youngest;
+  ix_t                    oldest;
+  logic                   end_release;
+  logic                   rb_step;
+  logic      [     N-1:0] hit;
 
-  // Only the slot and port of the node name its path
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [PATH_W-1:0] path_of(voq_node_t info);
-    if (NUM_SLOTS > 1) begin
-      return PATH_W'(info.slot) * PATH_W'(NUM_DESTS) + PATH_W'(info.dest);
-    end
-    return PATH_W'(info.dest);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign oldest   = rd_r;
-  assign youngest = wr_r - 1'b1;
+  assign oldest      = rd_r;
+  assign youngest    = wr_r - 1'b1;
 
   // A retry ends the oldest and rolls back every open transfer, the youngest first, after one
   // cycle that lets the node loads in flight land
@@ -129,7 +120,7 @@ module kus_voq_open
       bad_r <= bad_r | hit;
       if (end_release) begin
         rd_r <= rd_r + 1'b1;
-        c    = c - 1'b1;
+        c = c - 1'b1;
       end
       if (i_end && (i_result == XFER_RETRY)) begin
         rb_r      <= 1'b1;
@@ -138,7 +129,7 @@ module kus_voq_open
         rb_wait_r <= 1'b0;
         if (rb_step) begin
           wr_r <= youngest;
-          c    = c - 1'b1;
+          c = c - 1'b1;
         end
         if ((cnt_r == '0) || (rb_step && (cnt_r == CNT_W'(1)))) begin
           rb_r <= 1'b0;
@@ -150,7 +141,7 @@ module kus_voq_open
         info_r[wr_r] <= i_start_info;
         bad_r[wr_r]  <= 1'b0;
         wr_r         <= wr_r + 1'b1;
-        c            = c + 1'b1;
+        c = c + 1'b1;
       end
       cnt_r <= c;
     end
@@ -162,13 +153,15 @@ module kus_voq_open
     o_posted_seq   = '0;
     o_dest_busy    = '0;
     for (int j = N - 1; j >= 0; j--) begin
-      ix_t i;
+      ix_t               i;
+      logic [PATH_W-1:0] path;
       i = rd_r + ix_t'(j);
+      path = PATH_W'(voq_path_of(NUM_SLOTS, info_r[i].slot, info_r[i].dest));
       if (CNT_W'(j) < cnt_r) begin
         o_dest_busy[info_r[i].dest] = 1'b1;
         if (info_r[i].cls == CLS_P) begin
-          o_posted_valid[path_of(info_r[i])] = 1'b1;
-          o_posted_seq[path_of(info_r[i])]   = info_r[i].seq;
+          o_posted_valid[path] = 1'b1;
+          o_posted_seq[path]   = info_r[i].seq;
         end
       end
     end

@@ -8,6 +8,25 @@ package kus_voq_pkg;
   localparam int VOQ_Q_W = $clog2(VOQ_QUEUES_MAX);
   typedef logic [VOQ_Q_W-1:0] voq_qidx_t;
 
+  // Path number, sized the same way
+  localparam int VOQ_PATHS_MAX = STACK_SLOTS * NUM_DESTS;
+  localparam int VOQ_PATH_W = $clog2(VOQ_PATHS_MAX);
+  typedef logic [VOQ_PATH_W-1:0] voq_path_t;
+
+  // Number the path of a slot and port, and the queue of a class on it. An instance with one
+  // slot numbers its paths by port alone and casts the result to its own narrower width.
+  function automatic voq_path_t voq_path_of(int num_slots, slot_t slot, port_t dest);
+    if (num_slots > 1) begin
+      return voq_path_t'(slot) * voq_path_t'(NUM_DESTS) + voq_path_t'(dest);
+    end
+    return voq_path_t'(dest);
+  endfunction
+
+  function automatic voq_qidx_t voq_queue_of(int num_slots, slot_t slot, port_t dest, cls_e cls);
+    return voq_qidx_t'(voq_path_of(num_slots, slot, dest)) * voq_qidx_t'(NUM_CLS) +
+        voq_qidx_t'(cls);
+  endfunction
+
   // Events of one cycle on the queue registers: a pop of the head from each read port, a push
   // in front for a rollback, the unlink of an entry behind the head, and an append at the tail
   typedef struct packed {

@@ -3,6 +3,7 @@
 module kus_voq_walk
   import kus_pkg::*;
   import kus_xbar_pkg::*;
+  import kus_voq_pkg::*;
 #(
     parameter int NUM_SLOTS = 4,
     parameter bit LOCAL = 1'b0,
@@ -47,13 +48,6 @@ module kus_voq_walk
   voq_node_t                  pick_info;
   logic                       valid_r;
 
-  function automatic path_t path_of(slot_t slot, port_t dest);
-    if (NUM_SLOTS > 1) begin
-      return path_t'(slot) * path_t'(NUM_DESTS) + path_t'(dest);
-    end
-    return path_t'(dest);
-  endfunction
-
   // Pick a queue head to flush or to discard as a bad broadcast copy. A walk pops only a head
   // whose successor's information is ready, so the next head is loaded at once.
   always_comb begin
@@ -92,10 +86,8 @@ module kus_voq_walk
       o_move     <= !LOCAL && !(pick_info.bcast && i_group_bad[pick_info.group]) &&
           (pick_info.cls == CLS_NP);
       o_node <= i_head[pick];
-      o_app_q <= qidx_t'(path_of(
-          pick_info.slot, port_t'(LOCAL_PORT)
-      )) * qidx_t'(NUM_CLS) + qidx_t'(CLS_NP);
-      o_app_path <= path_of(pick_info.slot, port_t'(LOCAL_PORT));
+      o_app_q <= qidx_t'(voq_queue_of(NUM_SLOTS, pick_info.slot, port_t'(LOCAL_PORT), CLS_NP));
+      o_app_path <= path_t'(voq_path_of(NUM_SLOTS, pick_info.slot, port_t'(LOCAL_PORT)));
     end
   end
 
