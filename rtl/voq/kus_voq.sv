@@ -123,6 +123,8 @@ module kus_voq
   // Crossbar events
   voq_qevent_t                                queue_event;
   qidx_t                                      start_q;
+  node_t                                      start_heads       [   NUM_CLS];
+  node_t                                      start_node;
   logic                                       start;
 
   // Walk
@@ -224,6 +226,15 @@ module kus_voq
   // Crossbar start: the path comes from a register of the crossbar, the class late
   assign start_q = qidx_t'(voq_queue_of(NUM_SLOTS, i_xfer_slot, i_xfer_dest, i_xfer_cls));
   assign start   = i_xfer_start;
+
+  // Read the heads of the path's three queues, then pick by the late class
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      start_heads[c] = q_head[qidx_t'(start_path)*qidx_t'(NUM_CLS)+qidx_t'(c)];
+    end
+  end
+
+  assign start_node = start_heads[i_xfer_cls];
 
   // Flush walk
   kus_voq_walk #(
@@ -394,17 +405,18 @@ module kus_voq
 
   // Pops, push in front, unlink and append of this cycle
   always_comb begin
-    queue_event         = '0;
-    queue_event.pop_a   = start;
-    queue_event.pop_a_q = voq_qidx_t'(start_q);
-    queue_event.pop_b   = walk_go || (fix_valid && fix_is_head);
-    queue_event.pop_b_q = fix_valid ? voq_qidx_t'(fix_q_r) : voq_qidx_t'(walk_q);
-    queue_event.pushf   = pushf;
-    queue_event.pushf_q = voq_qidx_t'(pushf_q);
-    queue_event.fix     = fix_valid && !fix_is_head;
-    queue_event.fix_q   = voq_qidx_t'(fix_q_r);
-    queue_event.app     = app_valid;
-    queue_event.app_q   = voq_qidx_t'(app_q);
+    queue_event            = '0;
+    queue_event.pop_a      = start;
+    queue_event.pop_a_path = voq_path_t'(start_path);
+    queue_event.pop_a_cls  = i_xfer_cls;
+    queue_event.pop_b      = walk_go || (fix_valid && fix_is_head);
+    queue_event.pop_b_q    = fix_valid ? voq_qidx_t'(fix_q_r) : voq_qidx_t'(walk_q);
+    queue_event.pushf      = pushf;
+    queue_event.pushf_q    = voq_qidx_t'(pushf_q);
+    queue_event.fix        = fix_valid && !fix_is_head;
+    queue_event.fix_q      = voq_qidx_t'(fix_q_r);
+    queue_event.app        = app_valid;
+    queue_event.app_q      = voq_qidx_t'(app_q);
   end
 
   // Queue registers
@@ -458,7 +470,7 @@ module kus_voq
       .i_rst_n       (i_rst_n),
       .i_start       (start),
       .i_start_q     (start_q),
-      .i_start_node  (q_head[start_q]),
+      .i_start_node  (start_node),
       .i_start_info  (start_info),
       .i_end         (i_xfer_end),
       .i_result      (i_xfer_result),
@@ -582,8 +594,8 @@ module kus_voq
       if (o_free_valid) begin
         arrived_r[entry_of(o_free_hid)] <= 1'b0;
       end
-      if (start && (q_head[start_q] < node_t'(HDR_ENTRIES))) begin
-        queued_r[entry_of_node(q_head[start_q])] <= 1'b0;
+      if (start && (start_node < node_t'(HDR_ENTRIES))) begin
+        queued_r[entry_of_node(start_node)] <= 1'b0;
       end
       if (walk_go && (walk_node < node_t'(HDR_ENTRIES))) begin
         queued_r[entry_of_node(walk_node)] <= 1'b0;

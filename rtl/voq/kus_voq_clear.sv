@@ -30,16 +30,19 @@ module kus_voq_clear
 );
 
   localparam int NUM_ORDERED = 2 * NUM_PATHS;
+  localparam int PATH_W = $clog2(NUM_PATHS);
 
   typedef logic [CNT_W-1:0] cnt_t;
 
   // The first clear_r entries of a queue have no posted entry ahead of them. A mark covers the
   // first mark_r entries, whose last was stamped mark_seq_r, and turns into the clear prefix once
   // that stamp has no posted entry ahead of it. A new mark is then taken at the tail.
-  cnt_t                       clear_r    [NUM_ORDERED];
-  cnt_t                       mark_r     [NUM_ORDERED];
-  voq_seq_t                   mark_seq_r [NUM_ORDERED];
-  voq_seq_t                   tail_seq_r [NUM_ORDERED];
+  cnt_t                       clear_r        [NUM_ORDERED];
+  cnt_t                       mark_r         [NUM_ORDERED];
+  voq_seq_t                   mark_seq_r     [NUM_ORDERED];
+  voq_seq_t                   tail_seq_r     [NUM_ORDERED];
+  logic     [NUM_ORDERED-1:0] mark_clear_nxt;
+  logic     [NUM_ORDERED-1:0] mark_clear_r;
   logic     [NUM_ORDERED-1:0] mark_clear;
 
   // Number the ordered queues: the non-posted and the completion queue of each path
@@ -54,8 +57,27 @@ module kus_voq_clear
       int       p;
       p = i / 2;
       gap = i_oldest_seq[p] - mark_seq_r[i];
-      mark_clear[i] = (mark_r[i] != '0) &&
+      mark_clear_nxt[i] = (mark_r[i] != '0) &&
           (!i_oldest_valid[p] || (i_oldest_known[p] && !gap[VOQ_SEQ_W-1]));
+    end
+  end
+
+  // Register the compare and turn the mark into the prefix a cycle later, because the oldest
+  // posted entry comes from the open transfers through a long path. A mark found clear stays
+  // clear: posted entries ahead of it only leave, and a rolled-back one was counted while open.
+  // The pops and unlinks of that cycle have already adjusted the mark, and a mark emptied
+  // meanwhile is not taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_clear_r <= '0;
+    end else begin
+      mark_clear_r <= mark_clear_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_ORDERED; i++) begin
+      mark_clear[i] = mark_clear_r[i] && (mark_r[i] != '0);
     end
   end
 
@@ -80,7 +102,8 @@ module kus_voq_clear
         mark = mark_r[i];
         mark_seq = mark_seq_r[i];
         tail_seq = tail_seq_r[i];
-        pop      = (i_event.pop_a && (Q_W'(i_event.pop_a_q) == q)) ||
+        pop      = (i_event.pop_a && (PATH_W'(i_event.pop_a_path) == PATH_W'(i / 2)) &&
+            (i_event.pop_a_cls == ((i % 2 == 0) ? CLS_NP : CLS_CPL))) ||
             (i_event.pop_b && (Q_W'(i_event.pop_b_q) == q));
 
         // Take a mark at the tail, or turn a cleared mark into the prefix

@@ -56,37 +56,38 @@ module kus_voq_elig
 
   typedef logic [Q_W-1:0] qidx_t;
 
-  logic     [NUM_QUEUES-1:0]       sld_last_r;
-  logic     [NUM_QUEUES-1:0]       okh_r;
-  logic     [NUM_QUEUES-1:0]       oks_r;
-  logic     [NUM_QUEUES-1:0]       okh_nxt;
-  logic     [NUM_QUEUES-1:0]       oks_nxt;
-  logic     [ NUM_PATHS-1:0]       path_clear_r;
+  logic      [NUM_QUEUES-1:0]       sld_last_r;
+  logic      [NUM_QUEUES-1:0]       okh_r;
+  logic      [NUM_QUEUES-1:0]       oks_r;
+  logic      [NUM_QUEUES-1:0]       okh_nxt;
+  logic      [NUM_QUEUES-1:0]       oks_nxt;
+  logic      [ NUM_PATHS-1:0]       path_clear_r;
 
-  logic     [ NUM_PATHS-1:0]       oldest_valid;
-  logic     [ NUM_PATHS-1:0]       oldest_known;
-  voq_seq_t [ NUM_PATHS-1:0]       oldest_seq;
-  voq_seq_t [ NUM_PATHS-1:0]       np_stamp;
-  logic     [ NUM_PATHS-1:0]       np_ido;
-  logic     [ NUM_PATHS-1:0][15:0] np_id;
-  voq_seq_t [ NUM_PATHS-1:0]       cpl_stamp;
-  logic     [ NUM_PATHS-1:0]       cpl_ro;
-  logic     [ NUM_PATHS-1:0]       cpl_ido;
-  logic     [ NUM_PATHS-1:0][15:0] cpl_id;
-  voq_seq_t [ NUM_PATHS-1:0]       np2_stamp;
-  logic     [ NUM_PATHS-1:0]       np2_ido;
-  logic     [ NUM_PATHS-1:0][15:0] np2_id;
-  voq_seq_t [ NUM_PATHS-1:0]       cpl2_stamp;
-  logic     [ NUM_PATHS-1:0]       cpl2_ro;
-  logic     [ NUM_PATHS-1:0]       cpl2_ido;
-  logic     [ NUM_PATHS-1:0][15:0] cpl2_id;
-  logic     [ NUM_PATHS-1:0]       np_ok;
-  logic     [ NUM_PATHS-1:0]       cpl_ok;
-  logic     [ NUM_PATHS-1:0]       np2_ok;
-  logic     [ NUM_PATHS-1:0]       cpl2_ok;
-  logic     [ NUM_PATHS-1:0][ 1:0] head_clear;
-  logic     [ NUM_PATHS-1:0][ 1:0] second_clear;
-  voq_seq_t [ NUM_PATHS-1:0]       path_seq;
+  logic      [ NUM_PATHS-1:0]       oldest_valid;
+  logic      [ NUM_PATHS-1:0]       oldest_known;
+  voq_seq_t  [ NUM_PATHS-1:0]       oldest_seq;
+  voq_seq_t  [ NUM_PATHS-1:0]       np_stamp;
+  logic      [ NUM_PATHS-1:0]       np_ido;
+  logic      [ NUM_PATHS-1:0][15:0] np_id;
+  voq_seq_t  [ NUM_PATHS-1:0]       cpl_stamp;
+  logic      [ NUM_PATHS-1:0]       cpl_ro;
+  logic      [ NUM_PATHS-1:0]       cpl_ido;
+  logic      [ NUM_PATHS-1:0][15:0] cpl_id;
+  voq_seq_t  [ NUM_PATHS-1:0]       np2_stamp;
+  logic      [ NUM_PATHS-1:0]       np2_ido;
+  logic      [ NUM_PATHS-1:0][15:0] np2_id;
+  voq_seq_t  [ NUM_PATHS-1:0]       cpl2_stamp;
+  logic      [ NUM_PATHS-1:0]       cpl2_ro;
+  logic      [ NUM_PATHS-1:0]       cpl2_ido;
+  logic      [ NUM_PATHS-1:0][15:0] cpl2_id;
+  logic      [ NUM_PATHS-1:0]       np_ok;
+  logic      [ NUM_PATHS-1:0]       cpl_ok;
+  logic      [ NUM_PATHS-1:0]       np2_ok;
+  logic      [ NUM_PATHS-1:0]       cpl2_ok;
+  logic      [ NUM_PATHS-1:0][ 1:0] head_clear;
+  logic      [ NUM_PATHS-1:0][ 1:0] second_clear;
+  voq_node_t                        start_heads  [NUM_CLS];
+  voq_seq_t  [ NUM_PATHS-1:0]       path_seq;
 
   // Oldest posted entry of each path and the ordering fields of the heads and second entries
   always_comb begin
@@ -165,9 +166,16 @@ module kus_voq_elig
       .o_second_clear(second_clear)
   );
 
+  // Read the heads of the started path's three queues, then pick by the late class
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      start_heads[c] = i_hinfo[qidx_t'(i_start_path)*qidx_t'(NUM_CLS)+qidx_t'(c)];
+    end
+  end
+
   // Restamp a clear head as it starts, so that a rollback puts it back with a current stamp
   always_comb begin
-    o_start_info = i_hinfo[i_start_q];
+    o_start_info = start_heads[i_start_cls];
     if ((i_start_cls != CLS_P) && head_clear[i_start_path][i_start_cls==CLS_CPL]) begin
       o_start_info.seq = (oldest_valid[i_start_path] && oldest_known[i_start_path]) ?
           oldest_seq[i_start_path] : path_seq[i_start_path];

@@ -87,6 +87,28 @@ module kus_voq_order
     end
   end
 
+  // Step a count by one increment and up to two decrements. Every result is formed from the
+  // register, and the late release strobes only pick one, so that they do not pass an adder.
+  function automatic logic [CNT_W:0] count_step(logic [CNT_W-1:0] count, logic inc, logic dec_a,
+                                                logic dec_b);
+    logic [CNT_W-1:0] up;
+    logic [CNT_W-1:0] down;
+    logic [CNT_W-1:0] down2;
+    logic [CNT_W-1:0] next;
+    up = count + 1'b1;
+    down = count - 1'b1;
+    down2 = count - CNT_W'(2);
+    unique case ({
+      inc, dec_a, dec_b
+    })
+      3'b100: next = up;
+      3'b010, 3'b001, 3'b111: next = down;
+      3'b011: next = down2;
+      default: next = count;
+    endcase
+    return {next != '0, next};
+  endfunction
+
   // Update the sequence numbers, the ID table and the overflow counts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -107,35 +129,30 @@ module kus_voq_order
         end
 
         // Count posted entries that found no table entry
-        ovf = ovf_cnt_r[p];
-        if (app_here && o_app_untracked) begin
-          ovf = ovf + 1'b1;
-        end
-        for (int r = 0; r < 2; r++) begin
-          if (i_rel_valid[r] && i_rel_untracked[r] && (i_rel_path[r] == PATH_W'(p))) begin
-            ovf = ovf - 1'b1;
-          end
-        end
+        ovf = CNT_W'(count_step(
+          ovf_cnt_r[p],
+          app_here && o_app_untracked,
+          i_rel_valid[0] && i_rel_untracked[0] && (i_rel_path[0] == PATH_W'(p)),
+          i_rel_valid[1] && i_rel_untracked[1] && (i_rel_path[1] == PATH_W'(p))
+        ));
         ovf_cnt_r[p] <= ovf;
 
         // Count tracked entries per ID
         for (int e = 0; e < IDO_ENTRIES; e++) begin
-          logic [CNT_W-1:0] cnt;
-          cnt = ido_cnt_r[p][e];
-          if (app_here && (app_match[e] || (!app_hit && app_alloc[e]))) begin
-            cnt = cnt + 1'b1;
-            if (!app_hit) begin
-              ido_id_r[p][e] <= i_app_id;
-            end
+          logic [CNT_W:0] step;
+          logic           inc;
+          logic [    1:0] dec;
+          inc = app_here && (app_match[e] || (!app_hit && app_alloc[e]));
+          if (inc && !app_hit) begin
+            ido_id_r[p][e] <= i_app_id;
           end
           for (int r = 0; r < 2; r++) begin
-            if (i_rel_valid[r] && !i_rel_untracked[r] && (i_rel_path[r] == PATH_W'(p)) &&
-                ido_valid_r[p][e] && (ido_id_r[p][e] == i_rel_id[r])) begin
-              cnt = cnt - 1'b1;
-            end
+            dec[r] = i_rel_valid[r] && !i_rel_untracked[r] && (i_rel_path[r] == PATH_W'(p)) &&
+                ido_valid_r[p][e] && (ido_id_r[p][e] == i_rel_id[r]);
           end
-          ido_cnt_r[p][e]   <= cnt;
-          ido_valid_r[p][e] <= (cnt != '0);
+          step = count_step(ido_cnt_r[p][e], inc, dec[0], dec[1]);
+          ido_cnt_r[p][e]   <= step[CNT_W-1:0];
+          ido_valid_r[p][e] <= step[CNT_W];
         end
       end
     end

@@ -28,10 +28,13 @@ package kus_voq_pkg;
   endfunction
 
   // Events of one cycle on the queue registers: a pop of the head from each read port, a push
-  // in front for a rollback, the unlink of an entry behind the head, and an append at the tail
+  // in front for a rollback, the unlink of an entry behind the head, and an append at the tail.
+  // The crossbar's pop keeps its path and class apart, because the class arrives late and must
+  // not pass through the queue number's adder.
   typedef struct packed {
     logic      pop_a;
-    voq_qidx_t pop_a_q;
+    voq_path_t pop_a_path;
+    cls_e      pop_a_cls;
     logic      pop_b;
     voq_qidx_t pop_b_q;
     logic      pushf;

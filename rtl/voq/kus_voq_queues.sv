@@ -9,7 +9,9 @@ module kus_voq_queues
     parameter int NODES = 752,
     localparam int NODE_W = $clog2(NODES),
     localparam int CNT_W = NODE_W + 1,
-    localparam int Q_W = $clog2(NUM_QUEUES)
+    localparam int Q_W = $clog2(NUM_QUEUES),
+    localparam int NUM_PATHS = NUM_QUEUES / NUM_CLS,
+    localparam int PATH_W = $clog2(NUM_PATHS)
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -59,14 +61,15 @@ module kus_voq_queues
   typedef logic [NODE_W-1:0] node_t;
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [Q_W-1:0] qidx_t;
+  typedef logic [PATH_W-1:0] path_t;
 
-  cnt_t                       cnt_r     [NUM_QUEUES];
-  node_t                      h_r       [NUM_QUEUES];
-  node_t                      s_r       [NUM_QUEUES];
-  node_t                      t_r       [NUM_QUEUES];
-  node_t                      tail_r    [NUM_QUEUES];
-  voq_node_t                  hinfo_r   [NUM_QUEUES];
-  voq_node_t                  sinfo_r   [NUM_QUEUES];
+  cnt_t                       cnt_r      [NUM_QUEUES];
+  node_t                      h_r        [NUM_QUEUES];
+  node_t                      s_r        [NUM_QUEUES];
+  node_t                      t_r        [NUM_QUEUES];
+  node_t                      tail_r     [NUM_QUEUES];
+  voq_node_t                  hinfo_r    [NUM_QUEUES];
+  voq_node_t                  sinfo_r    [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] hld_r;
   logic      [NUM_QUEUES-1:0] sld_r;
   logic      [NUM_QUEUES-1:0] tld_r;
@@ -75,7 +78,11 @@ module kus_voq_queues
 
   // Queue events, with the queue numbers of this instance
   logic                       pop_a;
+  path_t                      pop_a_path;
+  cls_e                       pop_a_cls;
   qidx_t                      pop_a_q;
+  logic      [   NUM_CLS-1:0] rda_ready;
+  node_t                      rda_third  [   NUM_CLS];
   logic                       pop_b;
   qidx_t                      pop_b_q;
   logic                       pushf;
@@ -91,29 +98,31 @@ module kus_voq_queues
   logic                       ldb_r;
   qidx_t                      ldb_q_r;
 
-  cnt_t                       cnt_n     [NUM_QUEUES];
-  node_t                      h_n       [NUM_QUEUES];
-  node_t                      s_n       [NUM_QUEUES];
-  node_t                      t_n       [NUM_QUEUES];
-  node_t                      tail_n    [NUM_QUEUES];
-  voq_node_t                  hinfo_n   [NUM_QUEUES];
-  voq_node_t                  sinfo_n   [NUM_QUEUES];
+  cnt_t                       cnt_n      [NUM_QUEUES];
+  node_t                      h_n        [NUM_QUEUES];
+  node_t                      s_n        [NUM_QUEUES];
+  node_t                      t_n        [NUM_QUEUES];
+  node_t                      tail_n     [NUM_QUEUES];
+  voq_node_t                  hinfo_n    [NUM_QUEUES];
+  voq_node_t                  sinfo_n    [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] hld_n;
   logic      [NUM_QUEUES-1:0] sld_n;
   logic      [NUM_QUEUES-1:0] tld_n;
   logic      [NUM_QUEUES-1:0] popped_n;
   logic      [NUM_QUEUES-1:0] changed_n;
 
-  assign pop_a   = i_event.pop_a;
-  assign pop_a_q = qidx_t'(i_event.pop_a_q);
-  assign pop_b   = i_event.pop_b;
-  assign pop_b_q = qidx_t'(i_event.pop_b_q);
-  assign pushf   = i_event.pushf;
-  assign pushf_q = qidx_t'(i_event.pushf_q);
-  assign fix     = i_event.fix;
-  assign fix_q   = qidx_t'(i_event.fix_q);
-  assign app     = i_event.app;
-  assign app_q   = qidx_t'(i_event.app_q);
+  assign pop_a      = i_event.pop_a;
+  assign pop_a_path = path_t'(i_event.pop_a_path);
+  assign pop_a_cls  = i_event.pop_a_cls;
+  assign pop_a_q    = qidx_t'(pop_a_path) * qidx_t'(NUM_CLS) + qidx_t'(pop_a_cls);
+  assign pop_b      = i_event.pop_b;
+  assign pop_b_q    = qidx_t'(i_event.pop_b_q);
+  assign pushf      = i_event.pushf;
+  assign pushf_q    = qidx_t'(i_event.pushf_q);
+  assign fix        = i_event.fix;
+  assign fix_q      = qidx_t'(i_event.fix_q);
+  assign app        = i_event.app;
+  assign app_q      = qidx_t'(i_event.app_q);
 
   // Successor of the second node if it is known now: in a register or landing this cycle
   /* verilator lint_off UNUSEDSIGNAL */
@@ -133,23 +142,24 @@ module kus_voq_queues
       node_t     land_next;
       logic      pop_here;
       logic      pop_b_here;
-      c            = cnt_r[q];
-      h_n[q]       = h_r[q];
-      s_n[q]       = s_r[q];
-      t_n[q]       = t_r[q];
-      tail_n[q]    = tail_r[q];
-      hinfo_n[q]   = hinfo_r[q];
-      sinfo_n[q]   = sinfo_r[q];
-      hld_n[q]     = hld_r[q];
-      sld_n[q]     = sld_r[q];
-      tld_n[q]     = tld_r[q];
-      popped_n[q]  = 1'b0;
+      c = cnt_r[q];
+      h_n[q] = h_r[q];
+      s_n[q] = s_r[q];
+      t_n[q] = t_r[q];
+      tail_n[q] = tail_r[q];
+      hinfo_n[q] = hinfo_r[q];
+      sinfo_n[q] = sinfo_r[q];
+      hld_n[q] = hld_r[q];
+      sld_n[q] = sld_r[q];
+      tld_n[q] = tld_r[q];
+      popped_n[q] = 1'b0;
       changed_n[q] = 1'b0;
-      land         = (lda_r && (lda_q_r == qidx_t'(q))) || (ldb_r && (ldb_q_r == qidx_t'(q)));
-      land_info    = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_info_b : i_info_a;
-      land_next    = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_next_b : i_next_a;
-      pop_b_here   = pop_b && (pop_b_q == qidx_t'(q));
-      pop_here     = (pop_a && (pop_a_q == qidx_t'(q))) || pop_b_here;
+      land = (lda_r && (lda_q_r == qidx_t'(q))) || (ldb_r && (ldb_q_r == qidx_t'(q)));
+      land_info = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_info_b : i_info_a;
+      land_next = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_next_b : i_next_a;
+      pop_b_here = pop_b && (pop_b_q == qidx_t'(q));
+      pop_here     = (pop_a && (pop_a_path == path_t'(q / NUM_CLS)) &&
+          (pop_a_cls == cls_e'(q % NUM_CLS))) || pop_b_here;
 
       if (pop_here) begin
         // The second entry moves up, and the third is read for its information and successor
@@ -236,10 +246,20 @@ module kus_voq_queues
   // Node RAM reads. A pop reads the entry that becomes the new second, and the unlink of the
   // second entry reads the third. Each port serves one queue per cycle, so the address is taken
   // from the queue named by the event and not from the loop over the queues, whose chain of
-  // overrides was too deep for the clock.
+  // overrides was too deep for the clock. Port A selects the three queues of the crossbar's path
+  // first and takes the late class in the last mux.
   always_comb begin
-    o_rda_en   = pop_a && (cnt_r[pop_a_q] >= cnt_t'(3));
-    o_rda_addr = third_now(int'(pop_a_q));
+    for (int c = 0; c < NUM_CLS; c++) begin
+      qidx_t q;
+      q            = qidx_t'(pop_a_path) * qidx_t'(NUM_CLS) + qidx_t'(c);
+      rda_ready[c] = (cnt_r[q] >= cnt_t'(3));
+      rda_third[c] = third_now(int'(q));
+    end
+  end
+
+  always_comb begin
+    o_rda_en   = pop_a && rda_ready[pop_a_cls];
+    o_rda_addr = rda_third[pop_a_cls];
     o_rdb_en   = pop_b && (cnt_r[pop_b_q] >= cnt_t'(3));
     o_rdb_addr = third_now(int'(pop_b_q));
     if (fix && (i_fix_node == s_r[fix_q])) begin
