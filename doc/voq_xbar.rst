@@ -165,12 +165,19 @@ The queues are ``kus_voq`` with the parts in this table, listed with
        entries
    * - ``kus_voq_bad``
      - Bad TLP reports and the unlink state machine
+   * - ``kus_voq_member``
+     - Header entries that have arrived, are queued or hold a bad report
    * - ``kus_voq_free``, ``kus_voq_flush``
-     - Free queue, flush mode per port
+     - Free queue, port state and flush mode per port
 
 ``kus_voq_queues`` and ``kus_voq_clear`` take the events of a cycle on the
 queues (two pops, a push in front, an unlink and an append) as one
-``voq_qevent_t`` from ``kus_voq_pkg``.
+``voq_qevent_t`` from ``kus_voq_pkg``. The crossbar's pop carries its path and
+class apart, because ``i_xfer_cls`` arrives late in the cycle. Every read that
+the start makes in that cycle (the head node, its information and the node RAM
+address for the new second entry) first selects the three queues of the path
+and takes the class in the last multiplexer. Paths and queues are numbered by
+``voq_path_of`` and ``voq_queue_of`` in ``kus_voq_pkg``.
 
 The crossbar is ``kus_xbar`` with ``kus_xbar_sched`` (requests, bursts and
 admissions) and its ``kus_xbar_guard`` (cut-through rule, retried TLPs and the
@@ -282,8 +289,9 @@ numbers behind, where the comparison no longer holds. Each non-posted and
 completion queue therefore counts the entries at its front that no posted
 entry is ahead of (the clear prefix), and these are never compared again. A
 mark covers the queue up to its tail as it stood when the mark was taken, and
-becomes the clear prefix once the stamp of that tail has no posted entry ahead
-of it. A new mark is then taken. An entry behind the clear prefix is never more
+becomes the clear prefix one cycle after the stamp of that tail is found to
+have no posted entry ahead of it, because that compare is registered. A new
+mark is then taken. An entry behind the clear prefix is never more
 than two queue depths of posted numbers behind, which is inside half the
 range. A pop takes one entry off the prefix and the mark, a rollback adds the
 returned entry to the prefix when the head behind it is clear, and an unlink
@@ -654,12 +662,16 @@ synthesized alone. The inputs ``i_xfer_slot``, ``i_xfer_dest``,
 ``i_xfer_end`` and ``i_xfer_result`` of ``kus_voq`` are timed as register
 outputs of the crossbar (10% of the cycle) in ``syn/constraints.sdc``, and
 every other port at 40% of the cycle. ``kus_voq`` has a worst setup slack of
--798 ps (from -1,339 ps in the same flow before the changes of this release),
-on paths from the transfer result through the open FIFO's release and the
-rollback into the node RAM write address, from the start's class through the
-pop into the RAM read address, and from the bad report FIFO into the queue
-registers. This figure was taken before the node RAM writes were
-registered, and synthesis has not yet been run on the registered writes.
+-681.9 ps (-689.0 ps on the same flow before the start's class, the ID table
+counts and the clear prefix were restructured), while the slack that
+synthesis estimates for the placed unit, with the buffers that layout adds, is
++35 ps (-214 ps before). The worst paths end at the read address of each node
+RAM port, from ``i_xfer_dest`` through the start's pop on port A and from the
+bad report unlink through port B. Each address bit drives the address pins of
+18 RAM macros through one net that the synthesized netlist leaves unbuffered,
+which takes about 640 ps of the path. The next paths run from the start's
+class into the head registers of the popped queue (-343 ps) and from the
+transfer result into the ID table (-211 ps).
 ``kus_xbar`` has -1,080 ps (from -1,108 ps), on paths from the queue heads
 (``i_head``, an input timed at 40% of the cycle) through the admission into a
 source's cell map, and from the ingress TLP numbers (``i_rx_hid``) through the

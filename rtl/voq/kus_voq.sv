@@ -55,14 +55,7 @@ module kus_voq
     return entry_t'(hid);
   endfunction
 
-  function automatic entry_t entry_of_node(node_t node);
-    return entry_t'(node);
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic port_t dest_of_queue(int q);
-    return port_t'((q / NUM_CLS) % NUM_DESTS);
-  endfunction
 
   // Queue state
   logic        [       CNT_W-1:0]             q_count           [NUM_QUEUES];
@@ -115,7 +108,6 @@ module kus_voq
   node_t                                      prev_data;
 
   // Port state and flush mode
-  port_state_t [   NUM_DESTS-1:0]             port_state_r;
   logic        [   NUM_DESTS-1:0]             port_ok;
   logic        [   NUM_DESTS-1:0]             flush_r;
   logic        [   NUM_DESTS-1:0]             dest_busy;
@@ -206,22 +198,6 @@ module kus_voq
   logic        [             1:0][PATH_W-1:0] rel_path;
   logic        [             1:0][      15:0] rel_id;
   logic        [             1:0]             rel_untracked;
-
-  // Register the port state
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      port_state_r <= '0;
-    end else begin
-      port_state_r <= i_port_state;
-    end
-  end
-
-  always_comb begin
-    for (int d = 0; d < NUM_DESTS; d++) begin
-      port_ok[d] = port_state_r[d].present && port_state_r[d].dl_up &&
-          !port_state_r[d].contained && !port_state_r[d].flush;
-    end
-  end
 
   // Crossbar start: the path comes from a register of the crossbar, the class late
   assign start_q = qidx_t'(voq_queue_of(NUM_SLOTS, i_xfer_slot, i_xfer_dest, i_xfer_cls));
@@ -582,63 +558,52 @@ module kus_voq
   );
 
   // Membership of header entries
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queued_r      <= '0;
-      pending_bad_r <= '0;
-      arrived_r     <= '0;
-    end else begin
-      if (dec_done || bc_start) begin
-        arrived_r[entry_of(dec_hid)] <= 1'b1;
-      end
-      if (o_free_valid) begin
-        arrived_r[entry_of(o_free_hid)] <= 1'b0;
-      end
-      if (start && (start_node < node_t'(HDR_ENTRIES))) begin
-        queued_r[entry_of_node(start_node)] <= 1'b0;
-      end
-      if (walk_go && (walk_node < node_t'(HDR_ENTRIES))) begin
-        queued_r[entry_of_node(walk_node)] <= 1'b0;
-      end
-      if (fix_valid) begin
-        queued_r[entry_of(bad_hid)] <= 1'b0;
-      end
-      if (pushf && !pushf_info.bcast) begin
-        queued_r[entry_of(pushf_info.hid)] <= 1'b1;
-      end
-      if (app_valid && !app_info.bcast) begin
-        queued_r[entry_of(app_info.hid)] <= 1'b1;
-      end
-      if (bad_to_pending) begin
-        pending_bad_r[entry_of(i_bad_hid)] <= 1'b1;
-      end
-      if (dec_free && dec_pending_bad) begin
-        pending_bad_r[entry_of(dec_hid)] <= 1'b0;
-      end
-    end
-  end
+  kus_voq_member #(
+      .HDR_ENTRIES(HDR_ENTRIES),
+      .NODE_W     (NODE_W)
+  ) u_member (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_arrive          (dec_done || bc_start),
+      .i_arrive_hid      (dec_hid),
+      .i_free            (o_free_valid),
+      .i_free_hid        (o_free_hid),
+      .i_start           (start),
+      .i_start_node      (start_node),
+      .i_walk            (walk_go),
+      .i_walk_node       (walk_node),
+      .i_fix             (fix_valid),
+      .i_fix_hid         (bad_hid),
+      .i_pushf           (pushf),
+      .i_pushf_info      (pushf_info),
+      .i_app             (app_valid),
+      .i_app_info        (app_info),
+      .i_bad_to_pending  (bad_to_pending),
+      .i_bad_hid         (i_bad_hid),
+      .i_pending_free    (dec_free && dec_pending_bad),
+      .i_pending_free_hid(dec_hid),
+      .o_queued          (queued_r),
+      .o_pending_bad     (pending_bad_r),
+      .o_arrived         (arrived_r)
+  );
 
   // Flush mode per egress port
-  always_comb begin
-    dest_busy = open_dest_busy;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (q_count[q] != '0) begin
-        dest_busy[dest_of_queue(q)] = 1'b1;
-      end
-    end
-  end
-
   // The local instance takes its decisions from kus_cfg, not the route pipeline, so it does not
   // wait for that pipeline to empty before it leaves flush mode
   kus_voq_flush #(
-      .ROUTE_DEPTH(LOCAL ? 1 : ROUTE_DEPTH)
+      .ROUTE_DEPTH(LOCAL ? 1 : ROUTE_DEPTH),
+      .NUM_QUEUES (NUM_QUEUES),
+      .CNT_W      (CNT_W)
   ) u_flush (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_port_ok  (port_ok),
-      .i_dest_busy(dest_busy),
-      .i_advance  (o_dec_ready),
-      .o_flush    (flush_r)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_port_state(i_port_state),
+      .o_port_ok   (port_ok),
+      .i_count     (q_count),
+      .i_open_busy (open_dest_busy),
+      .o_dest_busy (dest_busy),
+      .i_advance   (o_dec_ready),
+      .o_flush     (flush_r)
   );
 
   assign o_dest_flush = flush_r;

@@ -11,4 +11,5 @@ rtl/voq/kus_voq_walk.sv
 rtl/voq/kus_voq_dec.sv
 rtl/voq/kus_voq_free.sv
 rtl/voq/kus_voq_flush.sv
+rtl/voq/kus_voq_member.sv
 rtl/voq/kus_voq.sv
