@@ -98,7 +98,7 @@ module kus_voq_order
     up = count + 1'b1;
     down = count - 1'b1;
     down2 = count - CNT_W'(2);
-    unique case ({
+    case ({
       inc, dec_a, dec_b
     })
       3'b100: next = up;
