@@ -1,6 +1,7 @@
 // APB register block
 module kus_csr
   import kus_pkg::*;
+  import kus_csr_pkg::*;
 #(
     parameter bit KUS_EN_ACS = 1'b1,
     parameter bit KUS_EN_ASPM_L1 = 1'b1,
@@ -96,10 +97,8 @@ module kus_csr
   localparam int SPLIT_HDR_MIN = 4;
   localparam int SPLIT_DATA_MIN = 128;
 
-  localparam int ERR_BITS = 12;
   localparam int STACK_DS = 2;
   localparam int STACK_REGS = 6;
-  localparam int PORT_REGS = 3;
 
   typedef struct packed {
     logic [11:0] hdr;
@@ -165,7 +164,7 @@ module kus_csr
     STACK_CTRL
   };
 
-  localparam logic [PORT_REGS-1:0][3:0] PORT_OFFSET = {
+  localparam logic [CSR_PORT_REGS-1:0][3:0] PORT_OFFSET = {
     PORT_NAK_COUNT, PORT_REPLAY_COUNT, PORT_ERR_STATUS
   };
 
@@ -176,7 +175,7 @@ module kus_csr
     logic [STACK_DS-1:0] stack_hit;
     logic [STACK_REGS-1:0] stack_reg;
     logic [NUM_PORTS-1:0] port_hit;
-    logic [PORT_REGS-1:0] port_reg;
+    logic [CSR_PORT_REGS-1:0] port_reg;
   } apb_dec_t;
 
   // Access decode
@@ -205,11 +204,8 @@ module kus_csr
   logic [19:0] irq_enable_r;
   logic [19:0] irq_status;
   logic irq_r;
-  logic [11:0] log_seq_r;
-  logic log_nak_r;
-  logic [3:0] log_port_r;
-  logic log_overflow_r;
-  logic log_valid_r;
+  logic [31:0] log_data;
+  logic log_valid;
   logic [NUM_DESTS-1:0][7:0] weight_r;
   logic [NUM_DS_PORTS-1:0] presence_en_r;
   logic [NUM_DS_PORTS-1:0] uncor_en_r;
@@ -226,24 +222,13 @@ module kus_csr
   logic [STACK_DS-1:0] refused_r;
   logic [STACK_DS-1:0] apply_r;
   logic [STACK_DS-1:0] bif_busy_r;
-  logic [NUM_PORTS-1:0][ERR_BITS-1:0] err_r;
-  logic [NUM_PORTS-1:0][15:0] replay_count_r;
-  logic [NUM_PORTS-1:0][15:0] oor_count_r;
-  logic [NUM_PORTS-1:0][15:0] nak_sent_r;
-  logic [NUM_PORTS-1:0][15:0] nak_rcvd_r;
+  logic [31:0] port_rd_data;
 
   // Per-stack apply checks
   logic [STACK_DS-1:0] apply_request;
   logic [STACK_DS-1:0] apply_accept;
   logic [STACK_DS-1:0] apply_refuse;
   logic [STACK_DS-1:0] stack_done;
-
-  // Hardware events
-  logic [NUM_PORTS-1:0][ERR_BITS-1:0] err_set;
-  logic [NUM_PORTS-1:0] oor_event;
-  logic oor_any;
-  logic oor_many;
-  logic [3:0] oor_port;
 
   // Decode the address in the setup phase
   // The decode has no reset, because a setup phase in the last reset cycle must still be decoded
@@ -267,7 +252,7 @@ module kus_csr
       dec_nxt.stack_hit = block;
     end
 
-    for (int r = 0; r < PORT_REGS; r++) begin
+    for (int r = 0; r < CSR_PORT_REGS; r++) begin
       dec_nxt.port_reg[r] = i_paddr[3:0] == PORT_OFFSET[r];
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -323,9 +308,7 @@ module kus_csr
     flat_data[R_BIF_DRAIN_LIMIT] = {16'd0, bif_drain_limit_r};
     flat_data[R_IRQ_STATUS] = {12'd0, irq_status};
     flat_data[R_IRQ_ENABLE] = {12'd0, irq_enable_r};
-    flat_data[R_ACKNAK_LOG] = {
-      log_valid_r, log_overflow_r, 10'd0, log_port_r, 3'd0, log_nak_r, log_seq_r
-    };
+    flat_data[R_ACKNAK_LOG] = log_data;
     flat_data[R_ARB_WEIGHT0] = {weight_r[3], weight_r[2], weight_r[1], weight_r[0]};
     flat_data[R_ARB_WEIGHT1] = {weight_r[7], weight_r[6], weight_r[5], weight_r[4]};
     flat_data[R_ARB_WEIGHT2] = {16'd0, weight_r[9], weight_r[8]};
@@ -361,55 +344,13 @@ module kus_csr
       end
     end
 
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      logic [PORT_REGS-1:0][31:0] port_data;
-      port_data[0] = {20'd0, err_r[port]};
-      port_data[1] = {oor_count_r[port], replay_count_r[port]};
-      port_data[2] = {nak_rcvd_r[port], nak_sent_r[port]};
-      for (int r = 0; r < PORT_REGS; r++) begin
-        rd_data = rd_data | ({32{dec_r.port_hit[port] && dec_r.port_reg[r]}} & port_data[r]);
-      end
-    end
+    rd_data = rd_data | port_rd_data;
   end
 
   // Complete every transfer at once outside reset
   assign o_pready  = i_rst_n;
   assign o_pslverr = access && !dec_r.hit;
   assign o_prdata  = (rd_access && dec_r.hit) ? rd_data : '0;
-
-  // Gather hardware error events
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      err_set[port] = '0;
-      err_set[port][0] = i_dl_ev[port].bad_tlp;
-      err_set[port][1] = i_dl_ev[port].bad_dllp;
-      err_set[port][2] = i_dl_ev[port].replay_rollover;
-      err_set[port][3] = i_dl_ev[port].replay_timeout;
-      err_set[port][4] = i_tl_ev[port].rx_overflow;
-      err_set[port][5] = i_tl_ev[port].malformed;
-      err_set[port][6] = i_tl_ev[port].unexpected_cpl;
-      err_set[port][7] = i_tl_ev[port].ur;
-      err_set[port][8] = (port != 0) && i_tl_ev[port].acs_violation;
-      err_set[port][9] = (port != 0) && i_surprise_down[(port==0)?0 : port-1];
-      err_set[port][10] = i_dl_ev[port].dl_protocol;
-      err_set[port][11] = i_dl_ev[port].oor_acknak;
-      oor_event[port] = i_dl_ev[port].oor_acknak;
-    end
-  end
-
-  // Pick the lowest logging port
-  always_comb begin
-    oor_any  = 1'b0;
-    oor_many = 1'b0;
-    oor_port = '0;
-    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      if (oor_event[port]) begin
-        oor_many = oor_any || i_dl_ev[port].oor_count > 3'd1;
-        oor_any  = 1'b1;
-        oor_port = 4'(port);
-      end
-    end
-  end
 
   // Check a requested split and mode
   function automatic logic split_ok(bif_e mode, split_t p, split_t cpl);
@@ -433,11 +374,7 @@ module kus_csr
     end
   end
 
-  assign irq_port_err[0] = |err_r[0];
-  for (genvar port = 1; port < NUM_PORTS; port++) begin : g_irq_port
-    assign irq_port_err[port] = |err_r[port];
-  end
-  assign irq_status = {irq_stack_done_r, log_valid_r, irq_contain_r, irq_port_err};
+  assign irq_status = {irq_stack_done_r, log_valid, irq_contain_r, irq_port_err};
 
   // Control registers
   always_ff @(posedge i_clk) begin
@@ -571,87 +508,25 @@ module kus_csr
     end
   end
 
-  // Error status, W1C with hardware set winning
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_r <= '0;
-    end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (err_wr[port]) begin
-          err_r[port] <= (err_r[port] & ~(i_pwdata[ERR_BITS-1:0] & wr_mask[ERR_BITS-1:0])) |
-              err_set[port];
-        end else begin
-          err_r[port] <= err_r[port] | err_set[port];
-        end
-      end
-    end
-  end
-
-  // Counters, clear first and then count
-  // The increment depends on the register alone, and the clear and the event select late,
-  // because both arrive from ports.
-  function automatic logic [15:0] count_up(logic [15:0] value, logic clear, logic event_in);
-    logic [15:0] counted;
-    counted = (value != 16'hFFFF) ? value + 16'd1 : value;
-    if (clear) return {15'd0, event_in};
-    return event_in ? counted : value;
-  endfunction
-
-  function automatic logic [15:0] count_add(logic [15:0] value, logic clear, logic [2:0] amount);
-    logic [15:0] base;
-    base = clear ? 16'd0 : value;
-    if (base > 16'hFFFF - 16'(amount)) return 16'hFFFF;
-    return base + 16'(amount);
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      replay_count_r <= '0;
-      oor_count_r <= '0;
-      nak_sent_r <= '0;
-      nak_rcvd_r <= '0;
-    end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        replay_count_r[port] <= count_up(
-            replay_count_r[port], flat_wr[R_CNT_CLEAR], i_dl_ev[port].replay
-        );
-        oor_count_r[port] <= count_add(
-            oor_count_r[port], flat_wr[R_CNT_CLEAR], i_dl_ev[port].oor_count
-        );
-        nak_sent_r[port] <= count_up(
-            nak_sent_r[port], flat_wr[R_CNT_CLEAR], i_dl_ev[port].nak_sent
-        );
-        nak_rcvd_r[port] <= count_up(
-            nak_rcvd_r[port], flat_wr[R_CNT_CLEAR], i_dl_ev[port].nak_rcvd
-        );
-      end
-    end
-  end
-
-  // Out-of-range Ack and Nak log
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      log_seq_r <= '0;
-      log_nak_r <= 1'b0;
-      log_port_r <= '0;
-      log_overflow_r <= 1'b0;
-      log_valid_r <= 1'b0;
-    end else begin
-      if (flat_wr[R_ACKNAK_LOG]) begin
-        if (i_pstrb[3] && i_pwdata[30]) log_overflow_r <= 1'b0;
-        if (i_pstrb[3] && i_pwdata[31]) log_valid_r <= 1'b0;
-      end
-      if (oor_any && (!log_valid_r || (flat_wr[R_ACKNAK_LOG] && i_pstrb[3] && i_pwdata[31]))) begin
-        log_valid_r <= 1'b1;
-        log_seq_r   <= i_dl_ev[oor_port].oor_seq;
-        log_nak_r   <= i_dl_ev[oor_port].oor_is_nak;
-        log_port_r  <= oor_port;
-        if (oor_many) log_overflow_r <= 1'b1;
-      end else if (oor_any) begin
-        log_overflow_r <= 1'b1;
-      end
-    end
-  end
+  // Port error status, counters and the Ack and Nak log
+  kus_csr_port u_port (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_err_wr       (err_wr),
+      .i_cnt_clear    (flat_wr[R_CNT_CLEAR]),
+      .i_log_wr       (flat_wr[R_ACKNAK_LOG]),
+      .i_pwdata       (i_pwdata),
+      .i_wr_mask      (wr_mask),
+      .i_port_hit     (dec_r.port_hit),
+      .i_port_reg     (dec_r.port_reg),
+      .o_rd_data      (port_rd_data),
+      .o_log_data     (log_data),
+      .o_log_valid    (log_valid),
+      .o_port_err     (irq_port_err),
+      .i_surprise_down(i_surprise_down),
+      .i_dl_ev        (i_dl_ev),
+      .i_tl_ev        (i_tl_ev)
+  );
 
   // Interrupt sources
   always_ff @(posedge i_clk) begin
