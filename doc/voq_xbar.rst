@@ -122,7 +122,12 @@ The ports are those of the previous release, with these rules:
   before, because in the cycle of the end the slot may already show its next
   TLP. A source therefore matches the end against the previous cycle's
   ``i_rx_hid``, and takes ``i_rx_cells`` and ``i_rx_cellmap`` for an open TLP
-  only in cycles in which ``i_rx_hid`` names it.
+  only in cycles in which ``i_rx_busy`` is high and ``i_rx_hid`` names it.
+* While ``i_rx_busy`` is low, ``i_rx_hid``, ``i_rx_cells`` and
+  ``i_rx_cellmap`` show a retired tracker entry. Header entry numbers are
+  reused, so that entry can carry the number of a TLP still open in the
+  crossbar together with the cells of an earlier TLP. The crossbar ignores
+  these inputs while ``i_rx_busy`` is low.
 * Egress beats (``o_eg_valid``, ``o_eg_slot``, ``o_eg_beat`` and
   ``o_loc_valid``, ``o_loc_beat``) are packed: a beat can carry the last
   segments of one frame followed by the first segments of the next frame to
@@ -542,15 +547,18 @@ slot (``i_rx_busy`` with its header entry) may be admitted once
 
 where C is its payload cells, a the cells already written, r the segments per
 cycle of the slot in the mode ``i_bif_mode`` (4, 2 or 1) and m is
-``ct_margin``. Its cell numbers are taken from ``i_rx_cellmap`` as the cells
-arrive, and a cell is read only once it has arrived. Its last segment waits
-for ``i_rx_end``. A TLP that ends bad, or whose source stack goes into reset,
-ends in drop. If a cell that the next beat of a started frame needs has not
-arrived, the transfer ends in retry, the TLP then waits until it has fully
-arrived, and every younger TLP of the source is retried with it without any
-beat (the source admits nothing until they have left). An aborted frame that
-has started is filled with zero segments up to the length in its framing DW
-and ends with ``nullify`` set; one that has not started sends nothing.
+``ct_margin``. The admission uses the rule judged in the cycle before, and
+only when the slot was busy with the same TLP in both cycles, so that a TLP
+is never admitted on the rule of the TLP its slot showed before it. Its cell
+numbers are taken from ``i_rx_cellmap`` as the cells arrive, and a cell is
+read only once it has arrived. Its last segment waits for ``i_rx_end``. A TLP
+that ends bad, or whose source stack goes into reset, ends in drop. If a cell
+that the next beat of a started frame needs has not arrived, the transfer ends
+in retry, the TLP then waits until it has fully arrived, and every younger TLP
+of the source is retried with it without any beat (the source admits nothing
+until they have left). An aborted frame that has started is filled with zero
+segments up to the length in its framing DW and ends with ``nullify`` set; one
+that has not started sends nothing.
 
 After a TLP ends bad on ``i_rx_end_bad``, its header entry is not admitted for
 31 cycles, so that its bad report can reach the queues first.
@@ -612,21 +620,27 @@ and run by ``dv/run_tests.sh``.
        the rollback of a retry), the egress FIFOs and the link partners'
        credits: frame contents of every delivered TLP, FIFO fill against its
        size, partner credits against their limits, no cell read before it
-       arrived, no retry at nominal link rates, cut-through starts, a TLP
-       ending bad during its transfer (dropped and nullified at full length),
-       a stalled arrival (retried with the TLPs behind it, then delivered in
-       order), back-to-back mixes of 1 to 17 segments, a bad TLP in the
-       middle of a burst, flush of a burst's queue, a broadcast-like copy
-       behind a burst, backpressure from every egress FIFO, an ingress stack
-       reset mid-burst, R3-2 (credits and FIFO space at exactly one maximum
-       TLP while two sources and back-to-back TLPs of one queue compete),
-       R3-5 (back-to-back 128-byte writes, segments per cycle measured and
-       printed), a shared sink (ports 1 and 5 each keep 300 four-segment
-       writes queued toward port 0, which drains one stream, with equal
-       weights, weights of 2 to 1, and the partner's credits as the limit:
-       each port's share of the segments delivered in a 350-cycle window
-       must lie within 0.08 of its weight's share), and the credit counters
-       and FIFO space at idle.
+       arrived, no retry at nominal link rates, cut-through starts (each
+       checked against the start rule of the cycle before, for the TLP its
+       slot showed in that cycle), a TLP ending bad during its transfer
+       (dropped and nullified at full length), a stalled arrival (retried
+       with the TLPs behind it, then delivered in order), back-to-back mixes
+       of 1 to 17 segments, a bad TLP in the middle of a burst, flush of a
+       burst's queue, a broadcast-like copy behind a burst, backpressure from
+       every egress FIFO, an ingress stack reset mid-burst, R3-2 (credits and
+       FIFO space at exactly one maximum TLP while two sources and back-to-
+       back TLPs of one queue compete), R3-5 (back-to-back 128-byte writes,
+       segments per cycle measured and printed), a shared sink (ports 1 and 5
+       each keep 300 four-segment writes queued toward port 0, which drains
+       one stream, with equal weights, weights of 2 to 1, and the partner's
+       credits as the limit: each port's share of the segments delivered in a
+       350-cycle window must lie within 0.08 of its weight's share), and the
+       credit counters and FIFO space at idle.
+   * - ``xbar_unit_stale``
+     - ``xbar_unit`` with ``+stale_show``: a slot that goes idle at the end of
+       a TLP keeps showing that TLP's header entry number with the cells of
+       another TLP, as a retired tracker entry can. No cell of the
+       delivered frames may come from that map.
 
 Measured figures
 ~~~~~~~~~~~~~~~~

@@ -68,42 +68,42 @@ module kus_xbar
     return LOCAL_SOURCE;
   endfunction
 
-  logic    [NUM_SOURCES-1:0]                            src_up;
-  logic    [  NUM_DESTS-1:0]                            sink_up;
-  logic    [  NUM_DESTS-1:0]                            port_ok;
-  logic    [  NUM_DESTS-1:0]                            fc_valid;
+  logic    [NUM_SOURCES-1:0]                   src_up;
+  logic    [  NUM_DESTS-1:0]                   sink_up;
+  logic    [  NUM_DESTS-1:0]                   port_ok;
+  logic    [  NUM_DESTS-1:0]                   fc_valid;
 
   // Reservations
-  logic    [  NUM_DESTS-1:0][NUM_CLS-1:0]               take;
-  logic    [  NUM_DESTS-1:0][NUM_CLS-1:0][7:0]          take_cr;
-  segs_t   [  NUM_DESTS-1:0][NUM_CLS-1:0]               take_segs;
-  logic    [  NUM_DESTS-1:0][NUM_CLS-1:0]               hdr_ok;
-  logic    [  NUM_DESTS-1:0][NUM_CLS-1:0][7:0]          data_avail;
-  logic    [  NUM_DESTS-1:0][        6:0]               fifo_avail;
+  logic    [  NUM_DESTS-1:0][NUM_CLS-1:0]      take;
+  logic    [  NUM_DESTS-1:0][NUM_CLS-1:0][7:0] take_cr;
+  segs_t   [  NUM_DESTS-1:0][NUM_CLS-1:0]      take_segs;
+  logic    [  NUM_DESTS-1:0][NUM_CLS-1:0]      hdr_ok;
+  logic    [  NUM_DESTS-1:0][NUM_CLS-1:0][7:0] data_avail;
+  logic    [  NUM_DESTS-1:0][        6:0]      fifo_avail;
 
   // Sources
-  logic    [NUM_SOURCES-1:0]                            push;
-  xb_adm_t [NUM_SOURCES-1:0]                            push_adm;
-  logic    [NUM_SOURCES-1:0]                            src_room;
-  logic    [NUM_SOURCES-1:0]                            src_hold;
-  logic    [NUM_SOURCES-1:0]                            src_empty;
-  logic    [NUM_SOURCES-1:0]                            src_retry;
-  slot_t   [NUM_SOURCES-1:0]                            src_retry_slot;
-  hid_t    [NUM_SOURCES-1:0]                            src_retry_hid;
-  logic    [NUM_SOURCES-1:0]                            end_valid;
-  xb_end_t [NUM_SOURCES-1:0]                            end_rec;
-  logic    [NUM_SOURCES-1:0]                            beat_valid;
-  logic    [NUM_SOURCES-1:0][1:0]                       beat_sink;
-  slot_t   [NUM_SOURCES-1:0]                            beat_slot;
-  beat_t   [NUM_SOURCES-1:0]                            beat;
-  logic    [NUM_SOURCES-1:0][3:0]                       src_turn_pop;
-  logic    [        3:0]                                turn_pop;
-  logic    [        3:0]                                turn_valid;
-  logic    [        3:0][1:0]                           turn_src;
-  logic    [        3:0]                                sink_busy;
-  logic    [NUM_SOURCES-1:0]                            src_bound;
-  logic    [        3:0]                                local_cell_rd_en;
-  cell_t   [        3:0]                                local_cell_rd_cell;
+  logic    [NUM_SOURCES-1:0]                   push;
+  xb_adm_t [NUM_SOURCES-1:0]                   push_adm;
+  logic    [NUM_SOURCES-1:0]                   src_room;
+  logic    [NUM_SOURCES-1:0]                   src_hold;
+  logic    [NUM_SOURCES-1:0]                   src_empty;
+  logic    [NUM_SOURCES-1:0]                   src_retry;
+  slot_t   [NUM_SOURCES-1:0]                   src_retry_slot;
+  hid_t    [NUM_SOURCES-1:0]                   src_retry_hid;
+  logic    [NUM_SOURCES-1:0]                   end_valid;
+  xb_end_t [NUM_SOURCES-1:0]                   end_rec;
+  logic    [NUM_SOURCES-1:0]                   beat_valid;
+  logic    [NUM_SOURCES-1:0][        1:0]      beat_sink;
+  slot_t   [NUM_SOURCES-1:0]                   beat_slot;
+  beat_t   [NUM_SOURCES-1:0]                   beat;
+  logic    [NUM_SOURCES-1:0][        3:0]      src_turn_pop;
+  logic    [            3:0]                   turn_pop;
+  logic    [            3:0]                   turn_valid;
+  logic    [            3:0][        1:0]      turn_src;
+  logic    [            3:0]                   sink_busy;
+  logic    [NUM_SOURCES-1:0]                   src_bound;
+  logic    [            3:0]                   local_cell_rd_en;
+  cell_t   [            3:0]                   local_cell_rd_cell;
 
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
@@ -219,6 +219,7 @@ module kus_xbar
           .o_cell_rd_en  (local_cell_rd_en),
           .o_cell_rd_cell(local_cell_rd_cell),
           .i_cell_rd_data('0),
+          .i_rx_busy     ('0),
           .i_rx_cells    ('0),
           .i_rx_cellmap  ('0),
           .i_rx_end      ('0),
@@ -258,6 +259,7 @@ module kus_xbar
           .o_cell_rd_en  (o_cell_rd_en[s]),
           .o_cell_rd_cell(o_cell_rd_cell[s]),
           .i_cell_rd_data(i_cell_rd_data[s]),
+          .i_rx_busy     (i_rx_busy[s]),
           .i_rx_cells    (i_rx_cells[s]),
           .i_rx_cellmap  (i_rx_cellmap[s]),
           .i_rx_end      (i_rx_end[s]),

@@ -12,6 +12,7 @@ module kus_xbar_guard
     input  voq_head_valid_t [            2:0]                         i_head_valid,
     input  voq_heads_t      [            2:0]                         i_head,
     // TLPs arriving on each ingress slot
+    input  logic            [            2:0][3:0]                    i_rx_busy,
     input  hid_t            [            2:0][3:0]                    i_rx_hid,
     input  logic            [            2:0][3:0][              4:0] i_rx_cells,
     input  logic            [            2:0][3:0]                    i_rx_end,
@@ -38,6 +39,7 @@ module kus_xbar_guard
 
   logic [2:0][3:0][GUARD_ENTRIES-1:0][4:0] guard_timer_r;
   hid_t [2:0][3:0] rx_hid_r;
+  logic [2:0][3:0] ct_ok_r;
 
   // Judge the cut-through start rule for the TLP arriving on each slot
   always_comb begin
@@ -75,9 +77,20 @@ module kus_xbar_guard
     end
   end
 
+  // Keep last cycle's start rule for the TLP the slot was busy with, and give it only while the
+  // slot still shows that TLP. At a change of TLP, and after an idle cycle in which the slot
+  // showed a retired tracker entry, the rule belongs to another TLP.
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      for (int k = 0; k < 4; k++) begin
+        o_ct_ok[s][k] = ct_ok_r[s][k] && (rx_hid_r[s][k] == i_rx_hid[s][k]);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_ct_ok       <= '0;
+      ct_ok_r       <= '0;
       o_guard_valid <= '0;
       o_guard_hid   <= '0;
       guard_timer_r <= '0;
@@ -85,7 +98,7 @@ module kus_xbar_guard
       o_retried_hid <= '0;
       rx_hid_r      <= '0;
     end else begin
-      o_ct_ok  <= o_ct_ok_nxt;
+      ct_ok_r  <= o_ct_ok_nxt & i_rx_busy;
       rx_hid_r <= i_rx_hid;
 
       // Send a TLP that fell behind again only once it has fully arrived

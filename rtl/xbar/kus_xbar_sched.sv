@@ -225,6 +225,7 @@ module kus_xbar_sched
       .i_rst_n      (i_rst_n),
       .i_head_valid (i_head_valid[2:0]),
       .i_head       (i_head[2:0]),
+      .i_rx_busy    (i_rx_busy),
       .i_rx_hid     (i_rx_hid),
       .i_rx_cells   (i_rx_cells),
       .i_rx_end     (i_rx_end),

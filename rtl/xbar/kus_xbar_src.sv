@@ -44,6 +44,7 @@ module kus_xbar_src
     input  logic       [          3:0][     SEG_BITS-1:0] i_cell_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
     // TLPs still arriving
+    input  logic       [          3:0]                    i_rx_busy,
     input  logic       [          3:0][              4:0] i_rx_cells,
     input  cell_t      [          3:0][MAX_TLP_CELLS-1:0] i_rx_cellmap,
     input  logic       [          3:0]                    i_rx_end,
@@ -584,10 +585,12 @@ module kus_xbar_src
       // Follow the TLPs still arriving, and drop everything while the source is in reset
       // The ingress reports an end one cycle after the TLP was last shown, when its slot may
       // already show the next TLP. The end is therefore matched against last cycle's TLP, and
-      // the cell count and map are taken only while this TLP is the one shown.
+      // the cell count and map are taken only while the slot is busy with this TLP. An idle
+      // slot shows a retired tracker entry, which can carry this TLP's header entry number from
+      // an earlier TLP with other cells.
       for (int e = 0; e < D; e++) begin
         if (!LOCAL_SRC && d_ctl[e]) begin
-          if (i_rx_hid[d_adm[e].slot] == d_adm[e].hid) begin
+          if (i_rx_busy[d_adm[e].slot] && (i_rx_hid[d_adm[e].slot] == d_adm[e].hid)) begin
             d_map[e] <= i_rx_cellmap[d_adm[e].slot];
             d_arr[e] <= i_rx_cells[d_adm[e].slot];
           end

@@ -150,6 +150,9 @@ module tb_kus_xbar;
   int                         arrive_stall   [        3] [        4];
   int                         end_wait       [        3] [        4];
   bit                         was_shown      [        3] [        4];
+  bit                         prev_busy      [        3] [        4];
+  int                         prev_hid       [        3] [        4];
+  int                         prev_cells     [        3] [        4];
 
   // Egress side
   int                         fifo_fill      [NUM_DESTS];
@@ -178,6 +181,7 @@ module tb_kus_xbar;
   bit                         force_pay_zero;
   bit                         no_stall;
   bit                         hold_returns;
+  bit                         stale_show;
   bit                         stall_port     [NUM_DESTS];
   bit                         t_lost         [ MAX_TLPS];
   bit                         t_nocredit     [ MAX_TLPS];
@@ -447,6 +451,14 @@ module tb_kus_xbar;
             rx_end_bad[s][k] = t_bad[n];
             rx_busy[s][k]    = 1'b0;
             rx_hid[s][k]     = hid_t'(t_hid[n] + 1 + $urandom_range(0, 3));
+            if (stale_show) begin
+              // Show an earlier TLP that held the same header entry, with its own cells, as the
+              // ingress shows a retired tracker entry on an idle slot
+              rx_hid[s][k] = hid_t'(t_hid[n]);
+              for (int c = 0; c < MAX_TLP_CELLS; c++) begin
+                rx_cellmap[s][k][c] = cell_t'((int'(hdr_store[s][t_hid[n]].cells[c]) + 256) % CELLS);
+              end
+            end
             arrive_tlp[s][k] = -1;
             if (t_bad[n]) begin
               unlink_tlp.push_back(n);
@@ -530,6 +542,7 @@ module tb_kus_xbar;
         end else begin
           n = queue[s][xfer_slot[s]][xfer_dest[s]][xfer_cls[s]].pop_front();
           if ((s < 3) && (arrive_tlp[s][xfer_slot[s]] == n)) begin
+            check_start_rule(s, int'(xfer_slot[s]), n);
             ct_starts[s]++;
             ct_fraction[s] += 100 * int'(rx_cells[s][xfer_slot[s]]) / (((t_pay[n] + 7) / 8 == 0) ? 1 :
                                                                       (t_pay[n] + 7) / 8);
@@ -543,6 +556,29 @@ module tb_kus_xbar;
           end
         end
       end
+    end
+  endfunction
+
+  // A TLP still arriving may start only on the start rule judged a cycle before, while the slot
+  // already showed it: 4 (C - a) + 4 r m <= r (C + 7), with C payload cells, a arrived, r
+  // segments per cycle of the slot and m the margin
+  function automatic void check_start_rule(int s, int k, int n);
+    int total;
+    int rate;
+    total = (t_cr[n] + 1) / 2;
+    rate  = (s == 0) ? 4 : ((s == 1) ? 2 : 1);
+    if (!prev_busy[s][k] || (prev_hid[s][k] != t_hid[n])) begin
+      fail($sformatf(
+           "TLP %0d started while arriving, but its slot did not show it a cycle before", n));
+    end else if ((prev_cells[s][k] < total) &&
+                 (4 * (total - prev_cells[s][k]) + 4 * rate * int'(csr_dl.ct_margin) >
+                  rate * (total + 7))) begin
+      fail($sformatf(
+           "TLP %0d started with %0d of %0d cells in, against the start rule",
+           n,
+           prev_cells[s][k],
+           total
+           ));
     end
   endfunction
 
@@ -689,6 +725,13 @@ module tb_kus_xbar;
     end
     if (loc_valid) take_beat(9, loc_beat);
     queue_step();
+    for (int s = 0; s < 3; s++) begin
+      for (int k = 0; k < 4; k++) begin
+        prev_busy[s][k]  = rx_busy[s][k];
+        prev_hid[s][k]   = int'(rx_hid[s][k]);
+        prev_cells[s][k] = int'(rx_cells[s][k]);
+      end
+    end
   endfunction
 
   // One driver process: inputs after the falling edge, checks before the rising edge
@@ -948,6 +991,9 @@ module tb_kus_xbar;
     force_pay_zero = 1'b0;
     no_stall = 1'b0;
     hold_returns = 1'b0;
+    // With +stale_show, an idle slot shows a retired TLP that held the same header entry as the
+    // TLP that just ended there, with the earlier TLP's cells, as the ingress can
+    stale_show = $test$plusargs("stale_show");
     for (int p = 0; p < NUM_DESTS; p++) stall_port[p] = 1'b0;
     clear_port_counts();
     for (int s = 0; s < 3; s++) begin
@@ -968,6 +1014,9 @@ module tb_kus_xbar;
         arrive_stall[s][k] = 0;
         end_wait[s][k]     = 0;
         was_shown[s][k]    = 1'b0;
+        prev_busy[s][k]    = 1'b0;
+        prev_hid[s][k]     = 0;
+        prev_cells[s][k]   = 0;
       end
     end
     // Stack 0 at x16, stack 1 as two x8, stack 2 as four x4
@@ -1014,7 +1063,7 @@ module tb_kus_xbar;
     egress_step();
     update_heads();
     rst_n = 1'b0;
-    $display("tb_kus_xbar: seed %0d", seed);
+    $display("tb_kus_xbar: seed %0d%s", seed, stale_show ? ", idle slots show stale entries" : "");
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
