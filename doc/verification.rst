@@ -74,13 +74,17 @@ The same TLPs feed the transaction-level switch model and its scoreboard
 ``observe_ingress``, one whose Ack was lost with its link to
 ``observe_uncertain_ingress``, every TLP a partner receives good to
 ``observe_egress``, and every change of a partner's data link state to
-``port_event``. The scoreboard checks routing, contents and the ordering rules
-and reports what is missing at the end of the test. It accepts every order
-that the ordering rules allow and no other. Completions of different requests
-may pass each other on a path, including those that the local port makes,
-while the completions of one request (one Transaction ID) must keep their
-order and no completion may pass an earlier posted TLP of its path without RO
-or IDO.
+``port_event``. The switch may acknowledge a TLP up to its AckNak latency
+after it took the TLP, and after it answered it, so a test that changes the
+configuration (a stack apply) waits until every TLP sent before the change is
+acknowledged or lost before the model takes the change. TLPs sent after the
+change and port events wait for it. The scoreboard checks routing, contents
+and the ordering rules and reports what is missing at the end of the test. It
+accepts every order that the ordering rules allow and no other. Completions of
+different requests may pass each other on a path, including those that the
+local port makes, while the completions of one request (one Transaction ID)
+must keep their order and no completion may pass an earlier posted TLP of its
+path without RO or IDO.
 
 At idle every partner checks that the credits the switch offers are back to
 its InitFC values. A limit sent with Scaled FC is rounded down to its scale

@@ -24,6 +24,10 @@ class kus_tb_env;
   longint init_hdr[NUM_PORTS][NUM_CLS];
   longint init_data[NUM_PORTS][NUM_CLS];
 
+  // Model inputs held while a configuration change waits for the TLPs sent before it
+  longint change_cycle;
+  held_input_t held[$];
+
   // Cover points and the state their monitors keep between cycles
   kus_tb_cov cov;
   int cov_replay_starts[NUM_PORTS];
@@ -46,6 +50,7 @@ class kus_tb_env;
     model = new(en_acs, en_cut_through, en_aspm_l1);
     sb = new(model);
     cycle = 0;
+    change_cycle = -1;
     events = 0;
     lat_enable = 0;
     cov = new();
@@ -65,11 +70,53 @@ class kus_tb_env;
     foreach (tlp.payload[n]) for (int k = 0; k < 4; k++) bytes.push_back(tlp.payload[n][8*k+:8]);
   endfunction
 
-  function void observe_ingress(int port, kus_tlp tlp);
+  // A TLP the switch acknowledged, first sent to the PHY in cycle pulled
+  function void observe_ingress(int port, kus_tlp tlp, longint pulled);
     byte unsigned bytes[$];
+    if (change_cycle >= 0 && pulled >= change_cycle) begin
+      held.push_back('{kind: HELD_INGRESS, port: port, tlp: tlp, what: ""});
+      return;
+    end
     tlp_bytes(tlp, bytes);
     cov.sample_tlp(port, port_mode(port), tlp.header(), 0);
     sb.observe_ingress(port, tlp.header(), bytes, tlp.td, tlp.ecrc);
+  endfunction
+
+  // Mark a configuration change that the switch has just taken. The model learns of a TLP at its
+  // Ack, which the switch may send up to the AckNak latency after it took the TLP, and after it
+  // answered it. TLPs sent before the change therefore go to the model first, and port events
+  // and TLPs sent after it wait for the change.
+  function void start_change();
+    change_cycle = cycle;
+  endfunction
+
+  // Wait until every TLP sent to the PHY before the change is acknowledged or lost
+  task automatic wait_change_ingress(int limit = 4000);
+    int waited = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      while (agent[p].unacked_before(change_cycle)) begin
+        wait_cycles(1);
+        waited++;
+        if (waited > limit) begin
+          kus_tb_log::error($sformatf("port %0d: TLPs sent before the change at cycle %0d not acknowledged within %0d cycles",
+                                      p, change_cycle, limit));
+          return;
+        end
+      end
+    end
+  endtask
+
+  // The model has the change: pass it what waited, in order
+  function void end_change();
+    change_cycle = -1;
+    while (held.size() > 0) begin
+      held_input_t input_item = held.pop_front();
+      case (input_item.kind)
+        HELD_INGRESS: observe_ingress(input_item.port, input_item.tlp, 0);
+        HELD_UNCERTAIN: lost_in_flight(input_item.port, input_item.tlp, 0);
+        default: sb.port_event(input_item.port, input_item.what);
+      endcase
+    end
   endfunction
 
   // Bifurcation of the port's stack, 0 for x16, 1 for x8 and 2 for x4
@@ -97,7 +144,8 @@ class kus_tb_env;
   function void port_event(int port, string what);
     events++;
     kus_tb_log::info($sformatf("port %0d: partner data link %s", port, what));
-    sb.port_event(port, what);
+    if (change_cycle >= 0) held.push_back('{kind: HELD_PORT_EVENT, port: port, tlp: null, what: what});
+    else sb.port_event(port, what);
 
     // Record the credits the switch offers at InitFC, before the first TLP consumes any
     if (what == "up") begin
@@ -120,10 +168,14 @@ class kus_tb_env;
   endfunction
 
   // A TLP whose fate is unknown after its link went down
-  function void lost_in_flight(int port, kus_tlp tlp);
+  function void lost_in_flight(int port, kus_tlp tlp, longint pulled);
     tlp_hdr_t hdr = tlp.header();
     int requester;
     byte unsigned payload[$];
+    if (change_cycle >= 0 && pulled >= change_cycle) begin
+      held.push_back('{kind: HELD_UNCERTAIN, port: port, tlp: tlp, what: ""});
+      return;
+    end
     tlp_bytes(tlp, payload);
     sb.observe_uncertain_ingress(port, hdr, payload, tlp.td, tlp.ecrc);
     if (tlp.cls() == CLS_P && tlp.tlp_type == TYPE_MEM) begin

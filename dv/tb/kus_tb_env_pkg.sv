@@ -743,6 +743,7 @@ package kus_tb_env_pkg;
     int unacked_ids[$];
     kus_tlp sent_tlps[int];
     longint start_cycle[int];
+    longint pull_cycle[int];
     kus_dl_pkt pm_queue[$];
     bit up;
     bit hold;
@@ -807,6 +808,7 @@ package kus_tb_env_pkg;
         if ((dllp.kind == DK_ACK || dllp.kind == DK_NAK) && !pkt.drop) mon.acknak(dllp.seq);
       end else if (!pkt.replay && !pkt.nullify) begin
         unacked_ids.push_back(pkt.tlp_id);
+        pull_cycle[pkt.tlp_id] = env.cycle;
       end
       return pkt;
     endfunction
@@ -863,14 +865,36 @@ package kus_tb_env_pkg;
       end
     endfunction
 
+    // Cycle in which a TLP first went to the PHY, or the current one for a TLP never sent
+    function longint take_pull_cycle(int id);
+      longint pulled = env.cycle;
+      if (pull_cycle.exists(id)) begin
+        pulled = pull_cycle[id];
+        pull_cycle.delete(id);
+      end
+      return pulled;
+    endfunction
+
+    // Whether a TLP that went to the PHY before a cycle still waits for its Ack
+    function bit unacked_before(longint when);
+      return unacked_ids.size() > 0 && pull_cycle.exists(unacked_ids[0]) &&
+          pull_cycle[unacked_ids[0]] < when;
+    endfunction
+
     // The switch acknowledged a TLP
     function void acknowledged(int id);
       kus_tlp tlp;
+      longint pulled;
       if (!sent_tlps.exists(id)) return;
       tlp = sent_tlps[id];
       sent_tlps.delete(id);
+      pulled = take_pull_cycle(id);
       accepted++;
-      env.observe_ingress(port, tlp);
+      if (env.verbose) begin
+        kus_tb_log::info($sformatf("partner %0d: Ack of TLP %0d, sent to the PHY %0d cycles ago",
+                                   port, id, env.cycle - pulled));
+      end
+      env.observe_ingress(port, tlp, pulled);
     endfunction
 
     virtual function void link_state(bit up, bit hold);
@@ -911,7 +935,7 @@ package kus_tb_env_pkg;
         while (unacked_ids.size() > 0) begin
           int id = unacked_ids.pop_front();
           if (sent_tlps.exists(id)) begin
-            env.lost_in_flight(port, sent_tlps[id]);
+            env.lost_in_flight(port, sent_tlps[id], take_pull_cycle(id));
             sent_tlps.delete(id);
           end
           lost++;
@@ -920,7 +944,7 @@ package kus_tb_env_pkg;
         while (dl.tx_queue.size() > 0) begin
           kus_tlp tlp = dl.tx_queue.pop_front();
           if (sent_tlps.exists(tlp.id)) begin
-            env.lost_in_flight(port, tlp);
+            env.lost_in_flight(port, tlp, take_pull_cycle(tlp.id));
             sent_tlps.delete(tlp.id);
           end
         end
@@ -935,6 +959,20 @@ package kus_tb_env_pkg;
       return dl.errors + mon.errors;
     endfunction
   endclass
+
+  // Model input held back during a configuration change
+  typedef enum {
+    HELD_INGRESS,
+    HELD_UNCERTAIN,
+    HELD_PORT_EVENT
+  } held_kind_e;
+
+  typedef struct {
+    held_kind_e kind;
+    int port;
+    kus_tlp tlp;
+    string what;
+  } held_input_t;
 
   `include "kus_tb_env.svh"
 

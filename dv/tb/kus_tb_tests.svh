@@ -1246,7 +1246,10 @@ task automatic apply_stack2(bif_e mode, output int change_cycles);
   // Write the mode first and apply it in a second write
   apb.write(16'h0140, 32'(mode));
   apb.write(16'h0140, 32'h0000_0100 | 32'(mode));
+  start_change();
+  wait_change_ingress();
   sb.bif_event(2, int'(mode));
+  end_change();
   kus_tb_log::info($sformatf("stack 2 apply of mode %s", mode.name()));
   apb_wait_bit(16'h0144, 0, 1'b0, 20000, "stack 2 BUSY");
   apb.read(16'h0144, data);
