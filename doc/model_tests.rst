@@ -116,7 +116,8 @@ What the model covers
   model makes within 400 ns of an MSI may leave ahead of it. A completion made
   later than that must not pass it.
 * ERR_NONFATAL from the receiving bridge for an unsupported request and an
-  ACS violation, on path (9, 0), with the reporting enables of the bridge
+  ACS violation, but not for a configuration request to a function that does
+  not exist, on path (9, 0), with the reporting enables of the bridge
   and, for a downstream bridge, SERR# Enable of bridge 0's Bridge Control.
   The specification does not say whether Unsupported Request Reporting
   Enable is needed together with or instead of Non-Fatal Error Reporting

@@ -436,6 +436,16 @@ Tests
        others, no downstream port may receive any of them and the host may
        receive no completion.
      - Messages, errors
+   * - ``absent_device``
+     - With Non-Fatal and Unsupported Request Reporting Enable set in bridge
+       0, the host reads and writes offset 0x018 of every function of the
+       internal bus that has no bridge, in x16, in 4x4 and back in x16. Each
+       access must end in UR, Unsupported Request Detected of bridge 0 must
+       stay clear, no error message may reach the host, and the bus numbers
+       of the bridges that exist must not change. Data Link Feature Status
+       of every bridge must show the partner's Scaled FC bit, also after a
+       relink that changes it and after a link loss. Both builds.
+     - Configuration space
    * - ``link_malformed``
      - With Fatal Error Reporting Enable set in bridge 1 and SERR# Enable
        in bridge 0, port 1 sends a write that crosses a 4 KB boundary amid

@@ -111,9 +111,14 @@ task automatic cfg_expect_ur(int bus, int dev, int fn, string what);
   if (status != CPL_UR) kus_tb_log::error($sformatf("%s: write status %0d, expected UR", what, status));
 endtask
 
-// Every function on the internal bus that has no bridge in the current modes answers UR
+// Every function on the internal bus that has no bridge in the current modes answers UR, without
+// Unsupported Request Detected in bridge 0 and without changing the bridges that exist
 task automatic probe_internal_bus(string mode_name);
   int count = 0;
+  logic [31:0] buses[int];
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    if (port_present(p)) cfg_read(INT_BUS, p - 1, 12'h018, buses[p]);
+  end
   for (int dev = 0; dev < 32; dev++) begin
     if (dev < 8 && port_present(dev + 1)) begin
       for (int fn = 1; fn < 8; fn++) begin
@@ -127,6 +132,13 @@ task automatic probe_internal_bus(string mode_name);
   end
   kus_tb_log::info($sformatf("%s: %0d absent functions on the internal bus read and written",
                              mode_name, count));
+  cfg_expect(B0_BUS, 0, 12'h068, 32'h0, 32'h0008_0000,
+             $sformatf("%s: Unsupported Request Detected of bridge 0 after the probes", mode_name));
+  foreach (buses[p]) begin
+    cfg_expect(INT_BUS, p - 1, 12'h018, buses[p], 32'h00FF_FFFF,
+               $sformatf("%s: bus numbers of bridge %0d after writes to its other functions",
+                         mode_name, p));
+  end
 endtask
 
 // Data Link Feature Status of one bridge: valid and the partner's Scaled FC bit
@@ -141,8 +153,13 @@ endtask
 // after the return to x16, and the partner's Data_Link_Feature in every bridge
 task automatic test_absent_device();
   int change;
+  logic [31:0] control;
   bring_up();
   wait_idle();
+
+  // Report unsupported requests from bridge 0, so a logged probe would send ERR_NONFATAL
+  cfg_read(B0_BUS, 0, 12'h068, control);
+  cfg_write(B0_BUS, 0, 12'h068, {16'h000F, control[15:0] | 16'h000A});
   probe_internal_bus("x16");
   for (int p = 0; p < NUM_PORTS; p++) begin
     if (p == 0 || port_present(p)) begin

@@ -823,6 +823,7 @@ package kus_model_pkg;
       bit blocked;
       bit local_act;
       bit convert;
+      bit unlogged;
     } decision_t;
 
     // Route one TLP against one view
@@ -848,6 +849,7 @@ package kus_model_pkg;
       d.blocked = 0;
       d.local_act = 0;
       d.convert = 0;
+      d.unlogged = 0;
       act = ACT_NONE;
       target = NO_PORT;
       alternative = NO_PORT;
@@ -936,6 +938,7 @@ package kus_model_pkg;
           d.unsupported = 1;
           return d;
         end
+        // A function that does not exist answers UR without logging an error
         if (tlp_type == TYPE_CFG0) begin
           if (devfn[2:0] == 3'd0) begin
             d.local_act = 1;
@@ -943,6 +946,7 @@ package kus_model_pkg;
             target = 0;
           end else begin
             d.unsupported = 1;
+            d.unlogged = 1;
           end
           return d;
         end
@@ -957,6 +961,7 @@ package kus_model_pkg;
             target = devfn[7:3] + 1;
           end else begin
             d.unsupported = 1;
+            d.unlogged = 1;
           end
           return d;
         end
@@ -1272,7 +1277,9 @@ package kus_model_pkg;
         end
       end
       // The receiving bridge reports a request it could not route or that ACS blocked
-      if (d.unsupported || d.blocked) error_detected(port, d.blocked, choice.size() > 1, exp);
+      if ((d.unsupported && !d.unlogged) || d.blocked) begin
+        error_detected(port, d.blocked, choice.size() > 1, exp);
+      end
       count(exp, hdr);
     endfunction
 
