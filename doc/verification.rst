@@ -74,13 +74,17 @@ The same TLPs feed the transaction-level switch model and its scoreboard
 ``observe_ingress``, one whose Ack was lost with its link to
 ``observe_uncertain_ingress``, every TLP a partner receives good to
 ``observe_egress``, and every change of a partner's data link state to
-``port_event``. The scoreboard checks routing, contents and the ordering rules
-and reports what is missing at the end of the test. It accepts every order
-that the ordering rules allow and no other. Completions of different requests
-may pass each other on a path, including those that the local port makes,
-while the completions of one request (one Transaction ID) must keep their
-order and no completion may pass an earlier posted TLP of its path without RO
-or IDO.
+``port_event``. The switch may acknowledge a TLP up to its AckNak latency
+after it took the TLP, and after it answered it, so a test that changes the
+configuration (a stack apply) waits until every TLP sent before the change is
+acknowledged or lost before the model takes the change. TLPs sent after the
+change and port events wait for it. The scoreboard checks routing, contents
+and the ordering rules and reports what is missing at the end of the test. It
+accepts every order that the ordering rules allow and no other. Completions of
+different requests may pass each other on a path, including those that the
+local port makes, while the completions of one request (one Transaction ID)
+must keep their order and no completion may pass an earlier posted TLP of its
+path without RO or IDO.
 
 At idle every partner checks that the credits the switch offers are back to
 its InitFC values. A limit sent with Scaled FC is rounded down to its scale
@@ -442,6 +446,16 @@ Tests
        others, no downstream port may receive any of them and the host may
        receive no completion.
      - Messages, errors
+   * - ``absent_device``
+     - With Non-Fatal and Unsupported Request Reporting Enable set in bridge
+       0, the host reads and writes offset 0x018 of every function of the
+       internal bus that has no bridge, in x16, in 4x4 and back in x16. Each
+       access must end in UR, Unsupported Request Detected of bridge 0 must
+       stay clear, no error message may reach the host, and the bus numbers
+       of the bridges that exist must not change. Data Link Feature Status
+       of every bridge must show the partner's Scaled FC bit, also after a
+       relink that changes it and after a link loss. Both builds.
+     - Configuration space
    * - ``link_malformed``
      - With Fatal Error Reporting Enable set in bridge 1 and SERR# Enable
        in bridge 0, port 1 sends a write that crosses a 4 KB boundary amid
