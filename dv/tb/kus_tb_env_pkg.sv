@@ -28,6 +28,18 @@ package kus_tb_env_pkg;
   localparam logic [63:0] SLICE = 64'h1_0000;
   localparam logic [31:0] IO_HOST = 32'h0001_0000;
 
+  // DLLPs that a partner sends in a storm
+  typedef enum int {
+    STORM_ACK,
+    STORM_ACK_SAME,
+    STORM_NAK,
+    STORM_STALE_ACK,
+    STORM_UPDATEFC_P,
+    STORM_UPDATEFC_NP,
+    STORM_UPDATEFC_CPL
+  } storm_dllp_e;
+  localparam int NUM_STORM_DLLPS = 7;
+
   function automatic int ep_bus(int port);
     return INT_BUS + port;
   endfunction
@@ -758,6 +770,17 @@ package kus_tb_env_pkg;
     longint source_empty;
     int pm_req_acks_seen;
 
+    // Link faults and DLLP storms toward the switch
+    bit drop_rx_acks;  // the switch's Acks are lost on the link
+    int rx_acks_dropped;
+    int corrupt_replay_pct;  // share of replayed frames sent with a damaged LCRC
+    int replayed_sent;
+    int replays_corrupted;
+    storm_dllp_e storm_queue[$];  // DLLPs to send ahead of every other packet
+    int storm_sent[NUM_STORM_DLLPS];
+    seq_t last_acknak;  // newest Ack or Nak sent toward the switch
+    bit acknak_valid;
+
     function new(int port, kus_tb_env env, kus_tb_phy phy);
       this.port = port;
       this.env = env;
@@ -777,6 +800,13 @@ package kus_tb_env_pkg;
       credit_blocked = 0;
       source_empty = 0;
       pm_req_acks_seen = 0;
+      drop_rx_acks = 0;
+      rx_acks_dropped = 0;
+      corrupt_replay_pct = 0;
+      replayed_sent = 0;
+      replays_corrupted = 0;
+      storm_sent = '{default: 0};
+      acknak_valid = 0;
     endfunction
 
     // Ask the switch for ASPM L1, as an upstream component does
@@ -800,15 +830,70 @@ package kus_tb_env_pkg;
       kus_dllp   dllp;
       if (!up || hold) return null;
       if (pm_queue.size() > 0) return pm_queue.pop_front();
+      if (storm_queue.size() > 0 && dl.state == REF_ACTIVE) return storm_dllp(storm_queue.pop_front());
       pkt = dl.next_packet();
       if (pkt == null) return null;
       if (pkt.is_dllp) begin
         dllp = kus_dllp::decode(pkt.dllp_content());
-        if ((dllp.kind == DK_ACK || dllp.kind == DK_NAK) && !pkt.drop) mon.acknak(dllp.seq);
-      end else if (!pkt.replay && !pkt.nullify) begin
+        if ((dllp.kind == DK_ACK || dllp.kind == DK_NAK) && !pkt.drop) sent_acknak(dllp.seq);
+      end else if (pkt.replay) begin
+        replayed_sent++;
+        if (corrupt_replay_pct > 0 && $urandom_range(99) < corrupt_replay_pct) begin
+          pkt.corrupt = 1;
+          replays_corrupted++;
+        end
+      end else if (!pkt.nullify) begin
         unacked_ids.push_back(pkt.tlp_id);
       end
       return pkt;
+    endfunction
+
+    function void sent_acknak(seq_t seq);
+      mon.acknak(seq);
+      last_acknak = seq;
+      acknak_valid = 1;
+    endfunction
+
+    // One DLLP of a storm, built from the partner's state when it is sent. A Nak goes out only
+    // when it names a TLP after the last Ack or Nak, so that it purges one and REPLAY_NUM cannot
+    // roll over; otherwise an Ack is sent in its place. A stale Ack names the sequence number
+    // before the last Ack or Nak, which the switch has already passed, so it is out of range.
+    function kus_dl_pkt storm_dllp(storm_dllp_e kind);
+      seq_t received = dl.next_rcv_seq - 1;
+      cls_e c;
+      case (kind)
+        STORM_ACK_SAME: begin
+          if (acknak_valid) begin
+            storm_sent[STORM_ACK_SAME]++;
+            return kus_dl_pkt::from_dllp(kus_dllp::make_acknak(0, last_acknak));
+          end
+        end
+        STORM_NAK: begin
+          if (acknak_valid && received != last_acknak) begin
+            storm_sent[STORM_NAK]++;
+            sent_acknak(received);
+            return kus_dl_pkt::from_dllp(kus_dllp::make_acknak(1, received));
+          end
+        end
+        STORM_STALE_ACK: begin
+          if (acknak_valid) begin
+            storm_sent[STORM_STALE_ACK]++;
+            env.link_error(port, "acknak_range");
+            return kus_dl_pkt::from_dllp(kus_dllp::make_acknak(0, last_acknak - 1));
+          end
+        end
+        STORM_UPDATEFC_P, STORM_UPDATEFC_NP, STORM_UPDATEFC_CPL: begin
+          c = cls_e'(int'(kind) - int'(STORM_UPDATEFC_P));
+          if (!(dl.hdr_infinite(c) && dl.data_infinite(c))) begin
+            storm_sent[kind]++;
+            return kus_dl_pkt::from_dllp(dl.fc_dllp(DK_UPDATEFC, c));
+          end
+        end
+        default: ;
+      endcase
+      storm_sent[STORM_ACK]++;
+      sent_acknak(received);
+      return kus_dl_pkt::from_dllp(kus_dllp::make_acknak(0, received));
     endfunction
 
     virtual function void tx_started(kus_dl_pkt pkt, longint cycle);
@@ -835,6 +920,10 @@ package kus_tb_env_pkg;
               pm_acks_sent++;
             end
           end
+        end
+        if (drop_rx_acks && pkt.dllp_crc_ok() && dllp.kind == DK_ACK) begin
+          rx_acks_dropped++;
+          return;
         end
         held_before = dl.replay_buffer.size();
         dl.receive(pkt);

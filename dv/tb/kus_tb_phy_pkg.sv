@@ -92,6 +92,8 @@ package kus_tb_phy_pkg;
     bit corrupt_tx_in_flight;  // a retrain hits the packet from the switch
     int idle_pct;  // share of packet starts preceded by idle DWs
     int idle_max;  // most idle DWs put before a packet
+    int align_dws[$];  // DW of the beat at which each of the next TLPs starts
+    bit align_nullified;  // align nullified TLPs only
 
     // State
     phy_state_e state;
@@ -120,6 +122,15 @@ package kus_tb_phy_pkg;
     longint rx_bytes;
     int rx_fifo_peak;  // most DWs seen in the slot's receive FIFO
 
+    // Packet starts on the receive stream, by DW of the beat
+    int tlp_starts[RX_BEAT_DWS + 1];
+    int short_starts[RX_BEAT_DWS + 1];  // five-DW frames
+    int null_starts[RX_BEAT_DWS + 1];  // nullified frames
+    int reuse_starts[RX_BEAT_DWS + 1];  // TLPs that follow a nullified frame at once
+    int beats_by_starts[RX_BEAT_DWS + 1];  // beats by their number of TLP starts
+    int start_info[$];  // frame DWs of each queued packet, 0 for a DLLP, negative when nullified
+    bit after_null;
+
     function new(int port, virtual kus_tb_link_if vif);
       this.port = port;
       this.vif = vif;
@@ -146,6 +157,7 @@ package kus_tb_phy_pkg;
       corrupt_tx_in_flight = 0;
       idle_pct = 20;
       idle_max = 3;
+      align_nullified = 0;
       state = PHY_DOWN;
       timer = 0;
       lanes = 16;
@@ -160,7 +172,17 @@ package kus_tb_phy_pkg;
       l1_entries = 0;
       link_ups = 0;
       clear_measure();
+      clear_starts();
       drive_idle();
+    endfunction
+
+    function void clear_starts();
+      tlp_starts = '{default: 0};
+      short_starts = '{default: 0};
+      null_starts = '{default: 0};
+      reuse_starts = '{default: 0};
+      beats_by_starts = '{default: 0};
+      after_null = 0;
     endfunction
 
     function void clear_measure();
@@ -213,6 +235,7 @@ package kus_tb_phy_pkg;
       end
       state = PHY_DOWN;
       rx_dws.delete();
+      start_info.delete();
       rx_corrupt = 0;
       tx_corrupt = 0;
       assembler.flush();
@@ -237,6 +260,7 @@ package kus_tb_phy_pkg;
       if (retrain_drop) begin
         vif.linkup = 1'b0;
         rx_dws.delete();
+        start_info.delete();
         assembler.flush();
       end
     endfunction
@@ -363,6 +387,7 @@ package kus_tb_phy_pkg;
           if (rx_budget > cap) rx_budget = cap;
         end
         if (force_pkt != null && cycle == force_cycle && rx_dws.size() == 0) begin
+          start_info.push_back(force_pkt.is_dllp ? 0 : force_pkt.data.size() / 4);
           pkt_to_dws(force_pkt, rx_dws);
           if (force_pkt.corrupt && !force_pkt.is_dllp) rx_corrupt = 1;
           force_pkt = null;
@@ -374,9 +399,14 @@ package kus_tb_phy_pkg;
             pkt = user.tx_pull();
             if (pkt == null) break;
             if (pkt.drop) continue;
-            if ($urandom_range(99) < idle_pct) begin
+            if (align_dws.size() > 0 && !pkt.is_dllp && (pkt.nullify || !align_nullified)) begin
+              // Pad so that this TLP starts at the chosen DW
+              repeat ((align_dws.pop_front() - used + 2 * width) % width) rx_dws.push_back('0);
+            end else if ($urandom_range(99) < idle_pct) begin
               repeat ($urandom_range(idle_max, 1)) rx_dws.push_back('0);
             end
+            start_info.push_back(pkt.is_dllp ? 0 :
+                                 (pkt.nullify ? -(pkt.data.size() / 4) : pkt.data.size() / 4));
             pkt_to_dws(pkt, rx_dws);
             // Damage the LCRC of a TLP whose sender asked for it
             if (pkt.corrupt && !pkt.is_dllp) rx_corrupt = 1;
@@ -385,6 +415,7 @@ package kus_tb_phy_pkg;
             user.tx_started(pkt, cycle);
           end
           beat[used] = rx_dws.pop_front();
+          if (beat[used].tlp || beat[used].dllp) count_start(used);
           if (beat[used].valid && beat[used].eop && rx_corrupt) begin
             beat[used].data[7:0] ^= 8'h81;
             rx_corrupt = 0;
@@ -393,6 +424,11 @@ package kus_tb_phy_pkg;
         end
       end
       for (int d = 0; d < RX_BEAT_DWS; d++) vif.rx[d] = beat[d];
+      if (used > 0) begin
+        int starts = 0;
+        for (int d = 0; d < used; d++) if (beat[d].tlp) starts++;
+        beats_by_starts[starts]++;
+      end
 
       // Transmit direction
       if (state == PHY_L0) begin
@@ -402,6 +438,20 @@ package kus_tb_phy_pkg;
       end else begin
         vif.tx_ready = 1'b0;
       end
+    endfunction
+
+    // Count a packet start at DW d of the beat
+    function void count_start(int d);
+      int info = (start_info.size() > 0) ? start_info.pop_front() : 0;
+      if (info == 0) begin
+        after_null = 0;
+        return;
+      end
+      tlp_starts[d]++;
+      if (info == 5 || info == -5) short_starts[d]++;
+      if (info < 0) null_starts[d]++;
+      else if (after_null) reuse_starts[d]++;
+      after_null = info < 0;
     endfunction
 
     // Sample the transmit beat accepted at the coming rising edge
