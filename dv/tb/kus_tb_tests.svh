@@ -13,6 +13,7 @@
 `include "kus_tb_tests_audit.svh"
 `include "kus_tb_tests_storm.svh"
 `include "kus_tb_tests_spec.svh"
+`include "kus_tb_tests_rx.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -65,6 +66,8 @@ task automatic run_test(string name);
     "sbr_mid": test_sbr_mid();
     "perf_size", "perf_p2p_x4", "perf_x8_acks", "perf_one_credit": run_test_perf(name);
     "rx_storm": test_rx_storm();
+    "rx_ack_loss", "rx_nak_loop", "rx_null_phase", "rx_min_phase", "rx_dllp_storm", "rx_cpl_hold":
+    run_test_rx(name);
     "spec_slot_gates", "spec_acs_rewrite", "spec_reset_rx", "spec_retrain_exact",
         "spec_reset_stack":
     run_test_spec(name);
