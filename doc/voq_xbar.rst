@@ -177,10 +177,11 @@ The queues are ``kus_voq`` with the parts in this table, listed with
 queues (two pops, a push in front, an unlink and an append) as one
 ``voq_qevent_t`` from ``kus_voq_pkg``.
 
-The crossbar is ``kus_xbar`` with ``kus_xbar_sched`` (requests, bursts and
-admissions) and its ``kus_xbar_guard`` (cut-through rule, retried TLPs and the
-bad TLP guard), ``kus_xbar_credit`` (reservations), and per source
-``kus_xbar_src`` (open TLPs, header capture, packing control and ends),
+The crossbar is ``kus_xbar`` with ``kus_xbar_sched`` (bursts and admissions),
+its ``kus_xbar_req`` (requests and the admission check of every head) and that
+unit's ``kus_xbar_guard`` (cut-through rule, retried TLPs and the bad TLP
+guard), ``kus_xbar_credit`` (reservations), and per source ``kus_xbar_src``
+(open TLPs, header capture and ends), ``kus_xbar_build`` (packing decision),
 ``kus_xbar_gen`` (cell numbers), ``kus_xbar_stage`` (cell reads and the
 staging buffer) and ``kus_xbar_out`` (beat assembly through ``kus_xbar_pack``
 and the end queue), listed with ``kus_xbar_pkg`` in ``rtl/xbar/xbar.f``,
@@ -389,7 +390,7 @@ pipeline:
    32 cells, starting in the cycle the header entry arrives; the oldest cell
    of each payload bank that is not yet read is read, and its data lands in
    its staging slot two cycles later, where it can be packed at once.
-4. *Packing* (``kus_xbar_src`` and ``kus_xbar_out``): every cycle the oldest
+4. *Packing* (``kus_xbar_build`` and ``kus_xbar_out``): every cycle the oldest
    open TLP sends its next segments, up to four, and when it ends inside the
    beat the next TLP of the same burst starts in the free segments. The
    lanes of the beat, its two frames and the five staged cells are
@@ -674,8 +675,16 @@ rollback into the node RAM write address, from the start's class through the
 pop into the RAM read address, and from the bad report FIFO into the queue
 registers. This figure was taken before the node RAM writes were
 registered, and synthesis has not yet been run on the registered writes.
-``kus_xbar`` has -1,080 ps (from -1,108 ps), on paths from the queue heads
-(``i_head``, an input timed at 40% of the cycle) through the admission into a
-source's cell map, and from the ingress TLP numbers (``i_rx_hid``) through the
-cut-through rule and the admission into the DRR deficits, the requests and
-the credit counts.
+``kus_xbar`` has -1,283 ps (-902 ps by the layout estimate, 15,087 failing
+endpoints). Its worst path runs from a source's pointer to its oldest open TLP
+(``bp_r``) through the packing decision and the pop of a burst marker into the
+sink order queue of ``kus_xbar_sched``, in 52 logic levels. Further paths run
+from the ingress TLP numbers (``i_rx_hid``) and the queue heads (``i_head``,
+inputs timed at 40% of the cycle) through the cut-through rule and the
+admission into a source's table, the DRR deficits, the requests and the
+credit counts. Because the free entry of a source's table takes its cell map
+in every cycle, the cell map is no longer reached through the admission, and
+its worst endpoint has -129 ps. The same flow gave -1,035 ps, with over 20,000
+failing endpoints, before that change and before ``kus_xbar_req`` and
+``kus_xbar_build`` were split off. The clock is out of reach in both runs, so
+synthesis relaxes every path and the worst figure shifts between runs.

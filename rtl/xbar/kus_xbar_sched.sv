@@ -84,176 +84,93 @@ module kus_xbar_sched
   endfunction
 
   // Requests, registered: wanted, with credits, with credits and FIFO space
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] want_r;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] want_nxt;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] paid_r;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] paid_nxt;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] cand_r;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] cand_nxt;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0]                    drr_req;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][      NUM_CLS-1:0] adm_ok;
-
-  // Cut-through and bad TLP guards per ingress slot
-  logic      [            2:0][                     3:0]                    in_progress_ok_r;
-  logic      [            2:0][                     3:0]                    in_progress_ok_nxt;
-  logic      [            2:0][                     3:0]                    retried_r;
-  hid_t      [            2:0][                     3:0]                    retried_hid_r;
-  logic      [            2:0][                     3:0][GUARD_ENTRIES-1:0] guard_valid_r;
-  hid_t      [            2:0][                     3:0][GUARD_ENTRIES-1:0] guard_hid_r;
-  logic                                                                     ct_allowed;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] want_r;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] paid_r;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] cand_r;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0]              drr_req;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] adm_ok;
 
   // Arbiters
-  logic      [  NUM_DESTS-1:0]                                              drr_valid;
-  in_idx_t   [  NUM_DESTS-1:0]                                              drr_owner;
-  logic      [  NUM_DESTS-1:0]                                              drr_accept;
-  logic      [  NUM_DESTS-1:0]                                              drr_end;
-  logic      [  NUM_DESTS-1:0][                     7:0]                    drr_cost;
-  logic      [  NUM_SINKS-1:0][                     3:0]                    sink_req;
-  logic      [  NUM_SINKS-1:0][                     3:0]                    sink_grant;
-  logic      [  NUM_SINKS-1:0][                     1:0]                    sink_grant_idx;
-  logic      [  NUM_SINKS-1:0]                                              sink_advance;
-  logic      [NUM_SOURCES-1:0][           NUM_SINKS-1:0]                    src_req;
-  logic      [NUM_SOURCES-1:0][           NUM_SINKS-1:0]                    src_grant;
-  logic      [NUM_SOURCES-1:0][                     1:0]                    src_grant_idx;
-  logic      [NUM_SOURCES-1:0]                                              src_advance;
-  logic      [  NUM_DESTS-1:0]                                              owner_stuck;
-  logic      [  NUM_DESTS-1:0][                     2:0]                    stuck_r;
+  logic      [  NUM_DESTS-1:0]                                        drr_valid;
+  in_idx_t   [  NUM_DESTS-1:0]                                        drr_owner;
+  logic      [  NUM_DESTS-1:0]                                        drr_accept;
+  logic      [  NUM_DESTS-1:0]                                        drr_end;
+  logic      [  NUM_DESTS-1:0][                     7:0]              drr_cost;
+  logic      [  NUM_SINKS-1:0][                     3:0]              sink_req;
+  logic      [  NUM_SINKS-1:0][                     3:0]              sink_grant;
+  logic      [  NUM_SINKS-1:0][                     1:0]              sink_grant_idx;
+  logic      [  NUM_SINKS-1:0]                                        sink_advance;
+  logic      [NUM_SOURCES-1:0][           NUM_SINKS-1:0]              src_req;
+  logic      [NUM_SOURCES-1:0][           NUM_SINKS-1:0]              src_grant;
+  logic      [NUM_SOURCES-1:0][                     1:0]              src_grant_idx;
+  logic      [NUM_SOURCES-1:0]                                        src_advance;
+  logic      [  NUM_DESTS-1:0]                                        owner_stuck;
+  logic      [  NUM_DESTS-1:0][                     2:0]              stuck_r;
 
   // Bursts: a source bound to one sink, ingress slot and egress port while it admits
-  logic      [  NUM_SINKS-1:0]                                              sink_bound_r;
-  logic      [  NUM_SINKS-1:0]                                              sink_handover;
-  logic      [NUM_SOURCES-1:0]                                              bound_r;
-  logic      [NUM_SOURCES-1:0][                     1:0]                    bsink_r;
-  slot_t     [NUM_SOURCES-1:0]                                              bslot_r;
-  port_t     [NUM_SOURCES-1:0]                                              bport_r;
-  logic      [NUM_SOURCES-1:0][                     1:0]                    cls_ptr_r;
-  logic      [NUM_SOURCES-1:0]                                              bind_now;
-  logic      [NUM_SOURCES-1:0][                     1:0]                    bind_sink;
-  port_t     [NUM_SOURCES-1:0]                                              bind_port;
-  logic      [NUM_SOURCES-1:0]                                              burst_end;
-  logic      [NUM_SOURCES-1:0]                                              burst_quit;
-  logic      [NUM_SOURCES-1:0]                                              path_paid;
-  logic      [NUM_SOURCES-1:0]                                              owner_now;
-  logic      [NUM_SOURCES-1:0][                     2:0]                    wait_r;
-  logic      [NUM_SOURCES-1:0][                     5:0]                    ahead_r;
-  logic      [NUM_SOURCES-1:0][                     8:0]                    spent_r;
-  logic      [NUM_SOURCES-1:0]                                              spent;
-  logic      [NUM_SOURCES-1:0]                                              other_work_r;
-  logic      [NUM_SOURCES-1:0]                                              ahead_ok;
+  logic      [  NUM_SINKS-1:0]                                        sink_bound_r;
+  logic      [  NUM_SINKS-1:0]                                        sink_handover;
+  logic      [NUM_SOURCES-1:0]                                        bound_r;
+  logic      [NUM_SOURCES-1:0][                     1:0]              bsink_r;
+  slot_t     [NUM_SOURCES-1:0]                                        bslot_r;
+  port_t     [NUM_SOURCES-1:0]                                        bport_r;
+  logic      [NUM_SOURCES-1:0][                     1:0]              cls_ptr_r;
+  logic      [NUM_SOURCES-1:0]                                        bind_now;
+  logic      [NUM_SOURCES-1:0][                     1:0]              bind_sink;
+  port_t     [NUM_SOURCES-1:0]                                        bind_port;
+  logic      [NUM_SOURCES-1:0]                                        burst_end;
+  logic      [NUM_SOURCES-1:0]                                        burst_quit;
+  logic      [NUM_SOURCES-1:0]                                        path_paid;
+  logic      [NUM_SOURCES-1:0]                                        owner_now;
+  logic      [NUM_SOURCES-1:0][                     2:0]              wait_r;
+  logic      [NUM_SOURCES-1:0][                     5:0]              ahead_r;
+  logic      [NUM_SOURCES-1:0][                     8:0]              spent_r;
+  logic      [NUM_SOURCES-1:0]                                        spent;
+  logic      [NUM_SOURCES-1:0]                                        other_work_r;
+  logic      [NUM_SOURCES-1:0]                                        ahead_ok;
 
   // Admission
-  logic      [NUM_SOURCES-1:0]                                              admit;
-  cls_e      [NUM_SOURCES-1:0]                                              admit_cls;
-  voq_head_t [NUM_SOURCES-1:0]                                              admit_head;
-  logic      [NUM_SOURCES-1:0]                                              admit_ct;
-  voq_head_t [NUM_SOURCES-1:0][             NUM_CLS-1:0]                    path_head;
-  logic      [NUM_SOURCES-1:0][             NUM_CLS-1:0]                    path_ok;
+  logic      [NUM_SOURCES-1:0]                                        admit;
+  cls_e      [NUM_SOURCES-1:0]                                        admit_cls;
+  voq_head_t [NUM_SOURCES-1:0]                                        admit_head;
+  logic      [NUM_SOURCES-1:0]                                        admit_ct;
+  voq_head_t [NUM_SOURCES-1:0][             NUM_CLS-1:0]              path_head;
+  logic      [NUM_SOURCES-1:0][             NUM_CLS-1:0]              path_ok;
 
   // Sink order queues
-  logic      [  NUM_SINKS-1:0][          TURN_DEPTH-1:0][              1:0] turn_q_r;
-  logic      [  NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]                    turn_cnt_r;
+  logic      [  NUM_SINKS-1:0][          TURN_DEPTH-1:0][        1:0] turn_q_r;
+  logic      [  NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]              turn_cnt_r;
 
-  assign ct_allowed = KUS_EN_CUT_THROUGH && i_ct_enable;
-
-  // Credit check of one head against the registered remainders
-  function automatic logic credit_for(int port, cls_e cls, logic [7:0] data_cr);
-    logic ok;
-    ok = 1'b1;
-    if (port != LOCAL_PORT) begin
-      ok = i_hdr_ok[port][cls] && (i_data_avail[port][cls] >= data_cr);
-    end
-    return ok;
-  endfunction
-
-  // Tell whether the head's TLP may leave the ingress buffer now
-  // (the requests use this cycle's start rule, the admission last cycle's, which only grows)
-  function automatic logic ready_to_send(int source, int slot, hid_t hid, logic [2:0][3:0] ct_ok);
-    logic ok;
-    ok = 1'b1;
-    if (source != LOCAL_SOURCE) begin
-      if (i_rx_busy[source][slot] && (i_rx_hid[source][slot] == hid)) begin
-        ok = ct_allowed && ct_ok[source][slot] &&
-            !(retried_r[source][slot] && (retried_hid_r[source][slot] == hid));
-      end
-      for (int g = 0; g < GUARD_ENTRIES; g++) begin
-        if (guard_valid_r[source][slot][g] && (guard_hid_r[source][slot][g] == hid)) begin
-          ok = 1'b0;
-        end
-      end
-    end
-    return ok;
-  endfunction
-
-  // Register the requests of every ingress port to every egress port, and judge every head for
-  // the admission stage in parallel, so that an admission only selects the bits of its path.
-  // The arbiters see every head that may leave, whatever the room at its port, so that a port
-  // whose room another ingress port keeps taking still gets its turn.
-  always_comb begin
-    want_nxt = '0;
-    paid_nxt = '0;
-    cand_nxt = '0;
-    adm_ok   = '0;
-    for (int p = 0; p < NUM_DESTS; p++) begin
-      for (int i = 0; i < NUM_DESTS; i++) begin
-        for (int c = 0; c < NUM_CLS; c++) begin
-          int   s;
-          int   k;
-          logic head_ok;
-          logic credit;
-          logic room;
-          s = source_of(i);
-          k = slot_of(i);
-          head_ok = i_head_valid[s][k][p][c] && i_port_ok[p];
-          credit = credit_for(p, cls_e'(c), i_head[s][k][p][c].data_cr);
-          room = credit && (i_fifo_avail[p] >= 7'(i_head[s][k][p][c].segs));
-          want_nxt[p][i][c] = head_ok && i_src_up[s] &&
-              ready_to_send(s, k, i_head[s][k][p][c].hid, in_progress_ok_nxt);
-          paid_nxt[p][i][c] = want_nxt[p][i][c] && credit;
-          cand_nxt[p][i][c] = want_nxt[p][i][c] && room;
-          adm_ok[p][i][c] = head_ok && room &&
-              ready_to_send(s, k, i_head[s][k][p][c].hid, in_progress_ok_r);
-        end
-      end
-    end
-  end
-
-  // Cut-through start rule, retried TLPs and bad TLP guard of each ingress slot
-  kus_xbar_guard #(
-      .GUARD_ENTRIES(GUARD_ENTRIES)
-  ) u_guard (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_head_valid (i_head_valid[2:0]),
-      .i_head       (i_head[2:0]),
-      .i_rx_busy    (i_rx_busy),
-      .i_rx_hid     (i_rx_hid),
-      .i_rx_cells   (i_rx_cells),
-      .i_rx_end     (i_rx_end),
-      .i_rx_end_bad (i_rx_end_bad),
-      .i_bif_mode   (i_bif_mode),
-      .i_ct_margin  (i_ct_margin),
-      .i_retry      (i_src_retry),
-      .i_retry_slot (i_src_retry_slot),
-      .i_retry_hid  (i_src_retry_hid),
-      .o_ct_ok_nxt  (in_progress_ok_nxt),
-      .o_ct_ok      (in_progress_ok_r),
-      .o_retried    (retried_r),
-      .o_retried_hid(retried_hid_r),
-      .o_guard_valid(guard_valid_r),
-      .o_guard_hid  (guard_hid_r)
+  // Requests of every ingress port to every egress port, and the admission's view of each head
+  kus_xbar_req #(
+      .KUS_EN_CUT_THROUGH(KUS_EN_CUT_THROUGH),
+      .GUARD_ENTRIES     (GUARD_ENTRIES)
+  ) u_req (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_src_up    (i_src_up),
+      .i_port_ok   (i_port_ok),
+      .i_head_valid(i_head_valid),
+      .i_head      (i_head),
+      .i_rx_busy   (i_rx_busy),
+      .i_rx_hid    (i_rx_hid),
+      .i_rx_cells  (i_rx_cells),
+      .i_rx_end    (i_rx_end),
+      .i_rx_end_bad(i_rx_end_bad),
+      .i_bif_mode  (i_bif_mode),
+      .i_ct_enable (i_ct_enable),
+      .i_ct_margin (i_ct_margin),
+      .i_hdr_ok    (i_hdr_ok),
+      .i_data_avail(i_data_avail),
+      .i_fifo_avail(i_fifo_avail),
+      .i_retry     (i_src_retry),
+      .i_retry_slot(i_src_retry_slot),
+      .i_retry_hid (i_src_retry_hid),
+      .o_want      (want_r),
+      .o_paid      (paid_r),
+      .o_cand      (cand_r),
+      .o_adm_ok    (adm_ok)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      want_r <= '0;
-      paid_r <= '0;
-      cand_r <= '0;
-    end else begin
-      want_r <= want_nxt;
-      paid_r <= paid_nxt;
-      cand_r <= cand_nxt;
-    end
-  end
 
   // Deficit round robin among ingress ports, one arbiter per egress port. A bound burst keeps
   // its request up so that only the quantum or the burst's end moves the arbiter on.

@@ -164,10 +164,6 @@ module kus_xbar_src
     return port_t'(4 * SOURCE - 3) + port_t'(slot);
   endfunction
 
-  function automatic logic [4:0] min5(logic [4:0] a, logic [4:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
   assign xi = bp_r;
   assign yi = bp_r + 1'b1;
 
@@ -272,206 +268,54 @@ module kus_xbar_src
       .o_ix            (g_ix)
   );
 
-  // Pack the next beat: the oldest TLP's next segments, then the start of the next TLP of the
-  // same burst in the segments left
-  always_comb begin
-    // Only some fields of the two admissions decide the beat
-    /* verilator lint_off UNUSEDSIGNAL */
-    xb_adm_t       ax;
-    xb_adm_t       ay;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic    [4:0] n;
-    logic    [4:0] lo;
-    logic    [4:0] hi_seg;
-    logic    [4:0] need;
-    logic          last_x;
-    logic          ready;
-    logic          eq_room1;
-    logic          eq_room2;
-    logic    [4:0] off_y;
-    logic    [4:0] m;
-    logic    [4:0] need_y;
-    logic          last_y;
-    logic          ready_y;
-    last_x   = 1'b0;
-    hi_seg   = '0;
-    need     = '0;
-    ready    = 1'b0;
-    off_y    = '0;
-    m        = '0;
-    need_y   = '0;
-    last_y   = 1'b0;
-    ready_y  = 1'b0;
-    ax       = d_adm[xi];
-    ay       = d_adm[yi];
-    b_adv    = '0;
-    bseg_nxt = bseg_r;
-    cf_nxt   = cf_r;
-    b_beat   = 1'b0;
-    l_valid  = '0;
-    l_next   = '0;
-    l_seg    = '0;
-    l_fill   = '0;
-    l_null   = '0;
-    l_ca     = '1;
-    l_cb     = '1;
-    e_push   = '0;
-    e_rec    = '0;
-    b_sent   = '0;
-    b_retry  = 1'b0;
-    turn_pop = 1'b0;
-    pop_sink = ax.sink;
-    b_sink   = ax.sink;
-    eq_room1 = ((eq_cnt_r + ($clog2(EQ + 1))'(e_pend)) <= ($clog2(EQ + 1))'(EQ - 1));
-    eq_room2 = ((eq_cnt_r + ($clog2(EQ + 1))'(e_pend)) <= ($clog2(EQ + 1))'(EQ - 2));
-    for (int k = 0; k < 2; k++) begin
-      e_rec[k].result = XFER_COMMIT;
-    end
-    e_rec[0].port    = ax.port;
-    e_rec[0].cls     = ax.cls;
-    e_rec[0].data_cr = ax.data_cr;
-    e_rec[1].port    = ay.port;
-    e_rec[1].cls     = ay.cls;
-    e_rec[1].data_cr = ay.data_cr;
-    n                = '0;
-    lo               = '0;
-    if (cnt_r == '0) begin
-      // nothing open
-    end else if (ax.marker) begin
-      // A marker gives the sink to the next burst
-      if (i_turn_valid[ax.sink] && (i_turn_src[ax.sink] == 2'(SOURCE))) begin
-        turn_pop = 1'b1;
-        b_adv    = 2'd1;
-      end
-    end else if (!d_hv[xi]) begin
-      // the header entry is on its way
-    end else if (d_cancel[xi] || ((d_drop[xi] || d_retry[xi]) && !d_sent[xi])) begin
-      // Skip a TLP of which no beat was sent, once no more of its cells are coming
-      if (d_gdone[xi] && eq_room1) begin
-        b_adv             = 2'd1;
-        bseg_nxt          = '0;
-        cf_nxt            = cf_r + xb_pos_t'(d_gcnt[xi]);
-        e_push[0]         = 1'b1;
-        e_rec[0].report   = !d_cancel[xi] && !d_nore[xi];
-        e_rec[0].result   = d_retry[xi] ? XFER_RETRY : XFER_DROP;
-        e_rec[0].rel_cr   = !d_lostc[xi];
-        e_rec[0].rel_segs = d_lostf[xi] ? '0 : ax.segs;
-      end
-    end else if (d_drop[xi] || d_retry[xi]) begin
-      // Fill a started frame up to its length and nullify it
-      n = min5(5'd4, ax.segs - bseg_r);
-      if (i_turn_valid[ax.sink] && (i_turn_src[ax.sink] == 2'(SOURCE)) && eq_room1 &&
-          ((bseg_r + n != ax.segs) || d_gdone[xi])) begin
-        b_beat = 1'b1;
-        for (int l = 0; l < 4; l++) begin
-          if (5'(l) < n) begin
-            l_valid[l] = 1'b1;
-            l_seg[l]   = bseg_r + segs_t'(l);
-            l_fill[l]  = 1'b1;
-            l_null[l]  = 1'b1;
-          end
-        end
-        if (bseg_r + n == ax.segs) begin
-          b_adv             = 2'd1;
-          bseg_nxt          = '0;
-          cf_nxt            = (d_gcnt[xi] == '0) ? cf_r : d_base[xi] + xb_pos_t'(d_gcnt[xi]);
-          e_push[0]         = 1'b1;
-          e_rec[0].report   = !d_nore[xi];
-          e_rec[0].result   = d_retry[xi] ? XFER_RETRY : XFER_DROP;
-          e_rec[0].rel_cr   = !d_lostc[xi];
-          e_rec[0].rel_segs = '0;
-        end else begin
-          bseg_nxt = bseg_r + n;
-        end
-      end
-    end else if (i_turn_valid[ax.sink] && (i_turn_src[ax.sink] == 2'(SOURCE)) && eq_room2) begin
-      // Send the current TLP's next segments, holding the last one of a TLP still arriving
-      n      = min5(5'd4, ax.segs - bseg_r);
-      last_x = (bseg_r + n == ax.segs);
-      if (d_ctl[xi] && last_x) begin
-        n      = n - 5'd1;
-        last_x = 1'b0;
-      end
-      lo     = (bseg_r == '0) ? 5'd0 : bseg_r - 5'd1;
-      hi_seg = bseg_r + n - 5'd1;
-      need   = '0;
-      if ((n != '0) && (d_ncell[xi] != '0) && (lo < d_ncell[xi])) begin
-        need = min5(hi_seg, d_ncell[xi] - 5'd1) - lo + 5'd1;
-      end
-      ready = 1'b1;
-      for (int j = 0; j < 5; j++) begin
-        if ((5'(j) < need) && !win_full[j]) ready = 1'b0;
-      end
-      if ((n != '0) && !ready) begin
-        // A started frame whose next cells have not even arrived is retried
-        if (d_ctl[xi] && d_sent[xi] && (lo + need > d_arr[xi])) begin
-          b_retry = 1'b1;
-        end
-      end else if (n != '0) begin
-        b_beat    = 1'b1;
-        b_sent[0] = 1'b1;
-        for (int l = 0; l < 4; l++) begin
-          if (5'(l) < n) begin
-            l_valid[l] = 1'b1;
-            l_seg[l]   = bseg_r + segs_t'(l);
-            l_ca[l]    = (bseg_r == '0) ? 3'(l - 1) : 3'(l);
-            l_cb[l]    = (bseg_r == '0) ? 3'(l) : 3'(l + 1);
-          end
-        end
-        if (!last_x) begin
-          bseg_nxt = bseg_r + n;
-          cf_nxt   = cf_r + xb_pos_t'(n) - xb_pos_t'(bseg_r == '0);
-        end else begin
-          off_y           = d_ncell[xi] - lo;
-          e_push[0]       = 1'b1;
-          e_rec[0].report = 1'b1;
-          e_rec[0].result = XFER_COMMIT;
-          b_adv           = 2'd1;
-          bseg_nxt        = '0;
-          cf_nxt          = cf_r + xb_pos_t'(off_y);
-          // Start the next TLP of the burst in the segments left
-          m               = min5(5'd4 - n, ay.segs);
-          last_y          = (m == ay.segs);
-          if (d_ctl[yi] && last_y) begin
-            m      = m - 5'd1;
-            last_y = 1'b0;
-          end
-          need_y = '0;
-          if ((m != '0) && (d_ncell[yi] != '0)) begin
-            need_y = min5(m, d_ncell[yi]);
-          end
-          ready_y = (off_y + need_y <= 5'd5) && (!d_ctl[yi] || (need_y <= d_arr[yi]));
-          for (int j = 0; j < 5; j++) begin
-            if ((5'(j) >= off_y) && (5'(j) < off_y + need_y) && !win_full[j]) ready_y = 1'b0;
-          end
-          if ((n < 5'd4) && (bseg_r != '0) && (cnt_r >= (DW + 1)'(2)) && !ay.marker && d_hv[yi] &&
-              !d_drop[yi] && !d_retry[yi] && !d_cancel[yi] && (ay.port == ax.port) &&
-              (m != '0) && ready_y && (!last_y || d_gdone[yi])) begin
-            b_sent[1] = 1'b1;
-            for (int l = 0; l < 4; l++) begin
-              if ((5'(l) >= n) && (5'(l) < n + m)) begin
-                l_valid[l] = 1'b1;
-                l_next[l]  = 1'b1;
-                l_seg[l]   = segs_t'(5'(l) - n);
-                l_ca[l]    = 3'(off_y + 5'(l) - n - 5'd1);
-                l_cb[l]    = 3'(off_y + 5'(l) - n);
-              end
-            end
-            if (last_y) begin
-              e_push[1]       = 1'b1;
-              e_rec[1].report = 1'b1;
-              e_rec[1].result = XFER_COMMIT;
-              b_adv           = 2'd2;
-              cf_nxt          = cf_r + xb_pos_t'(off_y) + xb_pos_t'(d_ncell[yi]);
-            end else begin
-              bseg_nxt = m;
-              cf_nxt   = cf_r + xb_pos_t'(off_y) + xb_pos_t'(m) - 1'b1;
-            end
-          end
-        end
-      end
-    end
-  end
+  // Pack the next beat
+  kus_xbar_build #(
+      .SOURCE(SOURCE),
+      .D     (D),
+      .EQ    (EQ)
+  ) u_build (
+      .i_count      (cnt_r),
+      .i_seg        (bseg_r),
+      .i_cf         (cf_r),
+      .i_adm        ({d_adm[yi], d_adm[xi]}),
+      .i_hv         ({d_hv[yi], d_hv[xi]}),
+      .i_cancel     ({d_cancel[yi], d_cancel[xi]}),
+      .i_drop       ({d_drop[yi], d_drop[xi]}),
+      .i_retry      ({d_retry[yi], d_retry[xi]}),
+      .i_sent       (d_sent[xi]),
+      .i_gdone      ({d_gdone[yi], d_gdone[xi]}),
+      .i_nore       (d_nore[xi]),
+      .i_lostc      (d_lostc[xi]),
+      .i_lostf      (d_lostf[xi]),
+      .i_ctl        ({d_ctl[yi], d_ctl[xi]}),
+      .i_ncell      ({d_ncell[yi], d_ncell[xi]}),
+      .i_arr        ({d_arr[yi], d_arr[xi]}),
+      .i_gcnt       (d_gcnt[xi]),
+      .i_base       (d_base[xi]),
+      .i_win_full   (win_full),
+      .i_end_count  (eq_cnt_r),
+      .i_end_pending(e_pend),
+      .i_turn_valid (i_turn_valid),
+      .i_turn_src   (i_turn_src),
+      .o_adv        (b_adv),
+      .o_seg_nxt    (bseg_nxt),
+      .o_cf_nxt     (cf_nxt),
+      .o_beat       (b_beat),
+      .o_lane_valid (l_valid),
+      .o_lane_next  (l_next),
+      .o_lane_seg   (l_seg),
+      .o_lane_fill  (l_fill),
+      .o_lane_null  (l_null),
+      .o_lane_ca    (l_ca),
+      .o_lane_cb    (l_cb),
+      .o_end_push   (e_push),
+      .o_end        (e_rec),
+      .o_sent       (b_sent),
+      .o_retry      (b_retry),
+      .o_turn_pop   (turn_pop),
+      .o_pop_sink   (pop_sink),
+      .o_sink       (b_sink)
+  );
 
   // A marker right behind a TLP that ends now gives the sink away in the same cycle
   logic merge_marker;
@@ -668,11 +512,15 @@ module kus_xbar_src
         d_sent[wr_r]   <= 1'b0;
         d_gdone[wr_r]  <= 1'b0;
         d_gcnt[wr_r]   <= '0;
-        d_arr[wr_r]    <= i_rx_cells[push_adm.slot];
-        if (push_ct) begin
-          d_map[wr_r] <= i_rx_cellmap[push_adm.slot];
-        end
-        wr_r <= wr_r + 1'b1;
+        wr_r           <= wr_r + 1'b1;
+      end
+
+      // Load the free entry with the arriving TLP of the burst's slot in every cycle, so that
+      // the late admission does not gate these wide writes. A TLP admitted whole takes its map
+      // from its header entry instead.
+      if (!LOCAL_SRC && (cnt_r != (DW + 1)'(D))) begin
+        d_arr[wr_r] <= i_rx_cells[push_adm.slot];
+        d_map[wr_r] <= i_rx_cellmap[push_adm.slot];
       end
       cnt_r <= cnt_r + (DW + 1)'(push) - (DW + 1)'(b_adv) - (DW + 1)'(merge_marker);
     end

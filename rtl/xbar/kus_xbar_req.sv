@@ -1,0 +1,172 @@
+// Crossbar requests: every head judged for the arbiters and the admission
+
+module kus_xbar_req
+  import kus_pkg::*;
+  import kus_xbar_pkg::*;
+#(
+    parameter bit KUS_EN_CUT_THROUGH = 1'b1,
+    parameter int GUARD_ENTRIES = 2
+) (
+    input  logic                                                          i_clk,
+    input  logic                                                          i_rst_n,
+    input  logic            [NUM_SOURCES-1:0]                             i_src_up,
+    input  logic            [  NUM_DESTS-1:0]                             i_port_ok,
+    // queue heads
+    input  voq_head_valid_t [NUM_SOURCES-1:0]                             i_head_valid,
+    input  voq_heads_t      [NUM_SOURCES-1:0]                             i_head,
+    // TLPs arriving on each ingress slot
+    input  logic            [            2:0][          3:0]              i_rx_busy,
+    input  hid_t            [            2:0][          3:0]              i_rx_hid,
+    input  logic            [            2:0][          3:0][        4:0] i_rx_cells,
+    input  logic            [            2:0][          3:0]              i_rx_end,
+    input  logic            [            2:0][          3:0]              i_rx_end_bad,
+    input  bif_e            [            2:0]                             i_bif_mode,
+    input  logic                                                          i_ct_enable,
+    input  logic            [            4:0]                             i_ct_margin,
+    // room at each egress port, registered
+    input  logic            [  NUM_DESTS-1:0][  NUM_CLS-1:0]              i_hdr_ok,
+    input  logic            [  NUM_DESTS-1:0][  NUM_CLS-1:0][        7:0] i_data_avail,
+    input  logic            [  NUM_DESTS-1:0][          6:0]              i_fifo_avail,
+    // retries of the sources
+    input  logic            [NUM_SOURCES-1:0]                             i_retry,
+    input  slot_t           [NUM_SOURCES-1:0]                             i_retry_slot,
+    input  hid_t            [NUM_SOURCES-1:0]                             i_retry_hid,
+    // requests per egress port, ingress port and class: registered, and for the admission
+    output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_want,
+    output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_paid,
+    output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_cand,
+    output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_adm_ok
+);
+
+  function automatic int source_of(int port);
+    if (port == 0) return 0;
+    if (port <= 4) return 1;
+    if (port <= 8) return 2;
+    return LOCAL_SOURCE;
+  endfunction
+
+  function automatic int slot_of(int port);
+    if ((port == 0) || (port == LOCAL_PORT)) return 0;
+    if (port <= 4) return port - 1;
+    return port - 5;
+  endfunction
+
+  logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] want_nxt;
+  logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] paid_nxt;
+  logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] cand_nxt;
+  logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] adm_ok;
+
+  // Cut-through and bad TLP guards per ingress slot
+  logic [2:0][3:0] in_progress_ok_r;
+  logic [2:0][3:0] in_progress_ok_nxt;
+  logic [2:0][3:0] retried_r;
+  hid_t [2:0][3:0] retried_hid_r;
+  logic [2:0][3:0][GUARD_ENTRIES-1:0] guard_valid_r;
+  hid_t [2:0][3:0][GUARD_ENTRIES-1:0] guard_hid_r;
+  logic ct_allowed;
+
+  assign ct_allowed = KUS_EN_CUT_THROUGH && i_ct_enable;
+
+  // Credit check of one head against the registered remainders
+  function automatic logic credit_for(int port, cls_e cls, logic [7:0] data_cr);
+    logic ok;
+    ok = 1'b1;
+    if (port != LOCAL_PORT) begin
+      ok = i_hdr_ok[port][cls] && (i_data_avail[port][cls] >= data_cr);
+    end
+    return ok;
+  endfunction
+
+  // Tell whether the head's TLP may leave the ingress buffer now
+  // (the requests use this cycle's start rule, the admission last cycle's, which only grows)
+  function automatic logic ready_to_send(int source, int slot, hid_t hid, logic [2:0][3:0] ct_ok);
+    logic ok;
+    ok = 1'b1;
+    if (source != LOCAL_SOURCE) begin
+      if (i_rx_busy[source][slot] && (i_rx_hid[source][slot] == hid)) begin
+        ok = ct_allowed && ct_ok[source][slot] &&
+            !(retried_r[source][slot] && (retried_hid_r[source][slot] == hid));
+      end
+      for (int g = 0; g < GUARD_ENTRIES; g++) begin
+        if (guard_valid_r[source][slot][g] && (guard_hid_r[source][slot][g] == hid)) begin
+          ok = 1'b0;
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  // Register the requests of every ingress port to every egress port, and judge every head for
+  // the admission stage in parallel, so that an admission only selects the bits of its path.
+  // The arbiters see every head that may leave, whatever the room at its port, so that a port
+  // whose room another ingress port keeps taking still gets its turn.
+  always_comb begin
+    want_nxt = '0;
+    paid_nxt = '0;
+    cand_nxt = '0;
+    adm_ok   = '0;
+    for (int p = 0; p < NUM_DESTS; p++) begin
+      for (int i = 0; i < NUM_DESTS; i++) begin
+        for (int c = 0; c < NUM_CLS; c++) begin
+          int   s;
+          int   k;
+          logic head_ok;
+          logic credit;
+          logic room;
+          s = source_of(i);
+          k = slot_of(i);
+          head_ok = i_head_valid[s][k][p][c] && i_port_ok[p];
+          credit = credit_for(p, cls_e'(c), i_head[s][k][p][c].data_cr);
+          room = credit && (i_fifo_avail[p] >= 7'(i_head[s][k][p][c].segs));
+          want_nxt[p][i][c] = head_ok && i_src_up[s] &&
+              ready_to_send(s, k, i_head[s][k][p][c].hid, in_progress_ok_nxt);
+          paid_nxt[p][i][c] = want_nxt[p][i][c] && credit;
+          cand_nxt[p][i][c] = want_nxt[p][i][c] && room;
+          adm_ok[p][i][c] = head_ok && room &&
+              ready_to_send(s, k, i_head[s][k][p][c].hid, in_progress_ok_r);
+        end
+      end
+    end
+  end
+
+  // Cut-through start rule, retried TLPs and bad TLP guard of each ingress slot
+  kus_xbar_guard #(
+      .GUARD_ENTRIES(GUARD_ENTRIES)
+  ) u_guard (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_head_valid (i_head_valid[2:0]),
+      .i_head       (i_head[2:0]),
+      .i_rx_busy    (i_rx_busy),
+      .i_rx_hid     (i_rx_hid),
+      .i_rx_cells   (i_rx_cells),
+      .i_rx_end     (i_rx_end),
+      .i_rx_end_bad (i_rx_end_bad),
+      .i_bif_mode   (i_bif_mode),
+      .i_ct_margin  (i_ct_margin),
+      .i_retry      (i_retry),
+      .i_retry_slot (i_retry_slot),
+      .i_retry_hid  (i_retry_hid),
+      .o_ct_ok_nxt  (in_progress_ok_nxt),
+      .o_ct_ok      (in_progress_ok_r),
+      .o_retried    (retried_r),
+      .o_retried_hid(retried_hid_r),
+      .o_guard_valid(guard_valid_r),
+      .o_guard_hid  (guard_hid_r)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_want <= '0;
+      o_paid <= '0;
+      o_cand <= '0;
+    end else begin
+      o_want <= want_nxt;
+      o_paid <= paid_nxt;
+      o_cand <= cand_nxt;
+    end
+  end
+
+  assign o_adm_ok = adm_ok;
+
+endmodule
