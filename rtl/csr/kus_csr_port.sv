@@ -104,10 +104,9 @@ module kus_csr_port
   endfunction
 
   function automatic logic [15:0] count_add(logic [15:0] value, logic clear, logic [2:0] amount);
-    logic [15:0] base;
-    base = clear ? 16'd0 : value;
-    if (base > 16'hFFFF - 16'(amount)) return 16'hFFFF;
-    return base + 16'(amount);
+    logic [15:0] summed;
+    summed = (value > 16'hFFFF - 16'(amount)) ? 16'hFFFF : value + 16'(amount);
+    return clear ? 16'(amount) : summed;
   endfunction
 
   always_ff @(posedge i_clk) begin
