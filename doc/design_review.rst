@@ -271,9 +271,15 @@ crossbar, and M-1 from the protocol models.
        The filter is built as ``kus_dll_rx_filter`` but not yet connected,
        and the FIFO is not built.
      - ``dll_front_replay_w4`` sends 36-byte TLPs back to back with 45%
-       duplicates and 15% gaps through the filter alone. The data link and
-       top-level tests with Acks dropped for a whole REPLAY_TIMER period and
-       with a Nak loop are not written yet.
+       duplicates and 15% gaps through the filter alone. At the top level,
+       ``top_rx_ack_loss`` loses every Ack for a whole REPLAY_TIMER period
+       under a storm of 36-byte writes at x16, so that the partner replays
+       its whole buffer and then spends every posted credit against a
+       stalled egress, and ``top_rx_nak_loop`` runs a Nak loop under the
+       same storm. Both run in the minimum build as well. Nothing is lost or
+       duplicated, the credits return at idle and the FIFO peak is printed
+       against the bound. No data link unit test loses the Acks for a whole
+       REPLAY_TIMER period.
    * - R3-3
      - A nullified TLP X (sequence 100) is followed by Y with the same
        sequence number, as a cut-through partner sends it. A speculative
@@ -286,8 +292,9 @@ crossbar, and M-1 from the protocol models.
        same TLP with the same sequence number, on the segment-aligned receive
        stream of today. ``dll_front_nullify_w4``, ``_w2`` and ``_w1`` do the
        same on the DW-packed stream through the filter alone, at every DW
-       phase.
-       The top-level test is not written yet.
+       phase. ``top_rx_null_phase`` (x16 and x4, both builds) starts the
+       nullified TLP and the TLP that reuses its number at every pair of DWs
+       of the receive beat and requires no Nak and no replay.
    * - R3-4
      - A x16 beat can start seven TLPs (five-DW frames at DW 0, 5, ..., 30),
        not six. Two of every five beats of back-to-back minimum TLPs do.
@@ -297,8 +304,10 @@ crossbar, and M-1 from the protocol models.
        ``kus_dll_rx_dllp`` take them, and are not yet connected.
      - ``dll_front_min_storm_w4``, ``_w2`` and ``_w1`` send five-DW TLPs
        back to back at every DW phase through the filter alone, and
-       ``dll_front_dllp_storm_w4`` up to sixteen DLLPs per beat. The
-       top-level test is not written yet.
+       ``dll_front_dllp_storm_w4`` up to sixteen DLLPs per beat.
+       ``top_rx_min_phase`` (x16 and x4, both builds) sends 20-byte reads
+       back to back from every start DW of the beat, requires beats with
+       seven starts at x16, and no Nak and no replay.
    * - R3-2
      - With pipelined admissions, two 512-byte writes to a port with one
        posted header credit and 32 data credits left both passed the check

@@ -41,7 +41,9 @@ Every port has the same stack of models:
        ``o_pl_l1_exit`` or when its partner has traffic. It checks the
        transmit stream rules: segments as a prefix, no idle beat inside a
        packet while ready is high, DLLP shape, and frame length against the
-       framing DW. It also counts the egress utilization.
+       framing DW. It also counts the egress utilization. A test can have it
+       pad the receive stream so that chosen TLPs start at a chosen DW of
+       the beat.
    * - Link partner (``kus_tb_agent``)
      - Owns a ``kus_dl_ref`` data link layer from ``dv/common`` with its own
        sequence numbers, LCRC, Ack and Nak, replay, flow control, DL_Feature
@@ -50,7 +52,9 @@ Every port has the same stack of models:
        PM_Active_State_Request_L1 and PM_Enter_L1 with PM_Request_Ack. Faults
        are injected through the reference layer's knobs: corrupted LCRCs,
        dropped TLPs, Acks and UpdateFCs, nullified copies, and retrains in
-       mid-packet through the PHY.
+       mid-packet through the PHY. The agent can also lose the switch's
+       Acks, damage the LCRC of replayed frames, and send storms of Acks,
+       Naks and UpdateFCs ahead of its other packets.
    * - Endpoint or host (``kus_tb_node``)
      - A memory target over a sparse memory that returns completions, a
        requester that reads back what it wrote, and a configuration
@@ -869,6 +873,128 @@ In the ``sbr_mid`` rows the testbench records every request that port's data
 link layer takes from its egress FIFO, because a request that reached the
 card before the hot reset counts as sent and needs no UR.
 
+Receive path and replay
+=======================
+
+These tests run in ``dv/suites/top_rx.tsv`` and drive the DW-packed receive
+stream of port 1 at its line rate, with no idle DW between packets. The PHY
+model can pad the stream so that chosen TLPs start at a chosen DW of the beat,
+and it counts the TLP starts at each DW and the TLP starts of each beat. Every
+test also checks that each write arrives once, that each read completes, and
+that the credits offered at idle are back at their InitFC values. Each row
+runs x16 in the default and the minimum build, and ``rx_null_phase`` and
+``rx_min_phase`` run once more with port 1 at x4 (stack 1 in 4x4).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 62 22
+
+   * - Test
+     - What it does and checks
+     - Covers
+   * - ``rx_ack_loss``
+     - Port 1 sends 36-byte writes (a 3-DW header and 16 bytes of data) to
+       port 5 back to back while its partner loses every Ack from the switch.
+       The partner stops adding writes 200 cycles before its REPLAY_TIMER of
+       900 cycles expires. When the replay starts, port 5's transmit ready
+       is held low and the partner queues as many writes as its posted
+       credits cover, so they follow the replay at once. The partner must
+       replay every frame it held, all of them duplicates, and then spend its
+       credits. The test expects exactly one replay and no Nak from the
+       switch, and prints the receive FIFO peak of port 1 (``RX_FIFO``),
+       which must stay within the bound of ``doc/dll.rst``.
+     - R3-1
+   * - ``rx_nak_loop``
+     - The same storm for one REPLAY_TIMER period, with 3% of the new and of
+       the replayed frames sent with a damaged LCRC, so that the switch Naks
+       again and again and the partner replays from each Nak. The egress
+       stall and the credit spend follow as above. At least three Naks are
+       required, ``NAK_SENT`` of port 1 must rise by the number of Naks the
+       partner received, and the FIFO peak must stay within the bound.
+     - R3-1
+   * - ``rx_null_phase``
+     - Port 1's partner sends every write first nullified and then good with
+       the same sequence number, and the PHY model starts the nullified copy
+       at DW p of the beat. The payload (1 to 32 DW at x16) is chosen so that
+       the good TLP starts at DW q, for every pair p and q of the beat (1,024
+       writes at x16, 64 at x4). Every DW must see a nullified start and a
+       good TLP right behind one, the writes must arrive in order, and the
+       partner must receive no Nak and make no replay.
+     - R3-3
+   * - ``rx_min_phase``
+     - Port 1 sends bursts of 20-byte reads (5-DW frames) to port 5 back to
+       back, as many as its non-posted credits allow, the first of burst p at
+       DW p of the beat, for every DW. Every DW must see a 5-DW frame start,
+       some beat must carry ``(8 * W + 4) / 5`` TLP starts for a slot of
+       ``W`` segments (7 at x16, 2 at x4), and the partner must receive no
+       Nak and make no replay.
+     - R3-4
+   * - ``rx_dllp_storm``
+     - The host and port 1 exchange random reads and writes, and port 1 also
+       writes to and reads from port 5. In four rounds, port 1's partner sends
+       nothing but DLLPs for 300 cycles (about 13 per cycle at x16), then
+       queues six DLLPs per cycle for 300 cycles with TLPs in the gaps. The
+       DLLPs are Acks naming the newest TLP received or repeating the last
+       Ack, UpdateFCs of every class with the current credits, a Nak at most
+       every 48 cycles when it names a TLP beyond the last Ack or Nak, and
+       stale Acks naming the sequence number just before the last Ack or Nak.
+       A stale Ack is out of range once the DLLPs ahead of it have been
+       processed in order. ``ACKNAK_RANGE`` of port 1 must rise by the number
+       of stale Acks, ``NAK_RCVD`` by the number of Naks, and ``REPLAYS``
+       must rise. The partner's monitor checks each replay, and its data link
+       layer fails the test on any TLP beyond the credits it advertised.
+     - Transmit priority, Ack and Nak rules
+   * - ``rx_cpl_hold``
+     - Port 5's partner advertises 8 completion headers and 256 data credits
+       and releases none, and port 5 reads 32 blocks of 512 bytes from port
+       1, so that 24 reads stay unanswered with their completions held in the
+       switch. For 20,000 cycles port 1 writes to port 5 (the path of the
+       held completions) and to the host, and the host writes to port 5 and
+       port 1, with 1 to 32 DW each. Every window of 2,000 cycles must
+       deliver writes at port 5, the host and port 1, and every write must be
+       delivered before the completions are released. Every read then
+       completes.
+     - Requirement 3
+
+The figures below come from the simulator with seed 1 on the default build,
+through ``make test TEST_ARGS="--sim sim -k ROW dv/suites/top_rx.tsv"``. The
+minimum build gives the same figures in the rows it shares. ``RX_RATE`` is
+the rate at which the partner sent from the start of the replay (or the end
+of the Nak loop) to its last queued write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Row
+     - Figures
+   * - ``top_rx_ack_loss``
+     - 924 writes sent and 12 Acks lost before the replay, 924 frames
+       replayed and 288 new writes behind them at 100.1% of line rate,
+       receive FIFO peak 3,816 bytes against a bound of 8,098, one replay,
+       no Nak.
+   * - ``top_rx_nak_loop``
+     - 22 Naks and 22 replays in 900 cycles, 2,054 frames replayed of which
+       68 damaged (new or replayed), then 260 new writes at 100.2% of line
+       rate, ``NAK_SENT`` 22, FIFO peak 4,068 bytes.
+   * - ``top_rx_null_phase``
+     - 1,024 writes behind nullified copies, 32 nullified starts at every DW
+       and 31 or 32 good TLPs right behind one at every DW (x4: 64 writes, 7
+       or 8 at every DW).
+   * - ``top_rx_min_phase``
+     - 2,048 reads in 32 bursts, 49 to 131 five-DW starts at every DW, 87
+       beats with 7 TLP starts (x4: 128 reads, 16 starts at every DW, 44
+       beats with 2 starts).
+   * - ``top_rx_dllp_storm``
+     - 1,200 cycles of DLLPs alone, 8,576 Acks (5,705 of them repeats), 24
+       Naks, 2,865 stale Acks and 11,539 UpdateFCs, ``ACKNAK_RANGE`` 2,865,
+       ``NAK_RCVD`` 24, ``REPLAYS`` 23.
+   * - ``top_rx_cpl_hold``
+     - 24 of 32 reads held for 20,000 cycles, 1,145 to 1,238 writes
+       delivered at port 5, 560 to 628 at the host and 554 to 636 at port 1
+       in every window of 2,000 cycles, every write delivered 64 cycles after
+       the sources stopped.
+
 Throughput runs
 ===============
 
@@ -1034,9 +1160,6 @@ These parts of the specification have no passing top-level test:
 * The source-drop and bad-LCRC cut-through corner cases from a x16 source.
   ``top_ct_drop_x16`` and ``top_ct_badlcrc_x16`` run, but no cut-through copy
   starts from a x16 source at 32 GT/s, so the corner is not reached.
-* The DW-packed receive front end (R2-1, R3-1, R3-3 and R3-4), which is
-  tested on its own by the ``dll_front_*`` rows and is not yet connected to
-  the stack.
 * Scaled FC with more than 127 headers offered to a partner without it.
 * DR-9, DR-10 at maximum size, R2-3 and R2-6 at the top level (several have
   unit tests, see ``doc/design_review.rst``).
