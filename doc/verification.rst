@@ -958,7 +958,9 @@ runs x16 in the default and the minimum build, and ``rx_null_phase`` and
 
 The figures below come from the simulator with seed 1 on the default build,
 through ``make test TEST_ARGS="--sim sim -k ROW dv/suites/top_rx.tsv"``. The
-minimum build gives the same figures in the rows it shares. ``RX_RATE`` is
+minimum build gave the same figures in ``top_min_rx_ack_loss``,
+``top_min_rx_nak_loop``, ``top_min_rx_null_phase`` and
+``top_min_rx_min_phase``. ``RX_RATE`` is
 the rate at which the partner sent from the start of the replay (or the end
 of the Nak loop) to its last queued write.
 
