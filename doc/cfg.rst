@@ -172,11 +172,12 @@ Messages of the switch
        Enable are set. 3-DW header when the upper address is 0. Sent to
        port 0.
    * - Set_Slot_Power_Limit
-     - 64 cycles after a present downstream port's ``i_dl_up`` rises, if it
+     - 4 cycles after a present downstream port's ``i_dl_up`` rises, if it
        is still up, and after each write to Slot Capabilities while it is
-       up. Sent to that port. The wait lets the port's queues leave the
-       flush mode they keep for up to 32 decisions after link-up, which
-       would otherwise discard the message.
+       up. Sent to that port. The local port's queue for the port leaves
+       flush mode 4 cycles after ``i_dl_up`` rises and would discard the
+       message before. The message still leaves ahead of every completion
+       to the card's first requests.
    * - PME_TO_Ack
      - Once per gathering, when each downstream port that was up when the
        gathering started has sent PME_TO_Ack or gone down. Sent to port 0

@@ -94,7 +94,8 @@ module kus_cfg_bridge
   localparam logic [11:0] DLF_NEXT = ACS ? 12'h110 : 12'h000;
   localparam logic [1:0] ASPM_SUPPORT = KUS_EN_ASPM_L1 ? 2'b10 : 2'b00;
   localparam logic [7:0] SPL_VALUE_RESET = 8'h4B;
-  localparam int SPL_LINKUP_WAIT = 64;
+  localparam int SPL_LINKUP_WAIT = 4;
+  localparam int SPL_WAIT_W = $clog2(SPL_LINKUP_WAIT + 1);
 
   // Header registers
   typedef struct packed {
@@ -172,32 +173,32 @@ module kus_cfg_bridge
   localparam logic [12:0] SLOT_CTL_RESET = 13'h01C0;
   localparam logic [12:0] SLOT_CTL_RW = 13'h17FB;
 
-  hdr_regs_t        hdr_r;
-  hdr_regs_t        hdr_nxt;
-  cap_regs_t        cap_r;
-  cap_regs_t        cap_nxt;
-  logic      [31:0] rd_dw;
-  logic      [31:0] rd_data_r;
-  logic      [31:0] wr_mask;
-  logic      [31:0] wr_dw;
-  logic             d3hot;
-  logic             int_cond;
-  logic             int_cond_r;
-  logic             dl_up_r;
-  logic      [ 2:0] speed_r;
-  logic      [ 4:0] width_r;
-  logic             retrain_r;
-  logic             retrain_nxt;
-  logic             slot_written_r;
-  logic             slot_written_nxt;
-  logic             spl_write_r;
-  logic      [ 6:0] spl_wait_r;
-  logic      [ 6:0] spl_wait_nxt;
-  logic             spl_linkup;
-  logic             spl_write_nxt;
-  logic             msi_req_r;
-  logic      [ 2:0] err_req_r;
-  logic      [ 2:0] err_req_nxt;
+  hdr_regs_t                  hdr_r;
+  hdr_regs_t                  hdr_nxt;
+  cap_regs_t                  cap_r;
+  cap_regs_t                  cap_nxt;
+  logic      [          31:0] rd_dw;
+  logic      [          31:0] rd_data_r;
+  logic      [          31:0] wr_mask;
+  logic      [          31:0] wr_dw;
+  logic                       d3hot;
+  logic                       int_cond;
+  logic                       int_cond_r;
+  logic                       dl_up_r;
+  logic      [           2:0] speed_r;
+  logic      [           4:0] width_r;
+  logic                       retrain_r;
+  logic                       retrain_nxt;
+  logic                       slot_written_r;
+  logic                       slot_written_nxt;
+  logic                       spl_write_r;
+  logic      [SPL_WAIT_W-1:0] spl_wait_r;
+  logic      [SPL_WAIT_W-1:0] spl_wait_nxt;
+  logic                       spl_linkup;
+  logic                       spl_write_nxt;
+  logic                       msi_req_r;
+  logic      [           2:0] err_req_r;
+  logic      [           2:0] err_req_nxt;
 
   // Expand byte enables
   for (genvar i = 0; i < 4; i++) begin : g_mask
@@ -518,20 +519,21 @@ module kus_cfg_bridge
       || (cap_r.slot_sts[SS_CC] && cap_r.slot_ctl[4])
       || (cap_r.slot_sts[SS_DLLSC] && cap_r.slot_ctl[12]));
 
-  // Send Set_Slot_Power_Limit some cycles after DL_Active
-  // The queues keep a port in flush mode for up to 32 decisions after it
-  // comes up, so a message raised at once would be discarded as sent to a
-  // down port. Waiting 64 cycles puts it after that window.
+  // Send Set_Slot_Power_Limit a few cycles after DL_Active
+  // The local port's queue for the port leaves flush mode 4 cycles after
+  // i_dl_up rises (two port state registers and one decision cycle), and
+  // discards what reaches it before. The message is raised no earlier, and
+  // still ahead of any completion for the card's first requests.
   always_comb begin
     spl_wait_nxt = spl_wait_r;
     spl_linkup   = 1'b0;
     if (!i_dl_up) begin
       spl_wait_nxt = '0;
     end else if (!dl_up_r) begin
-      spl_wait_nxt = 7'(SPL_LINKUP_WAIT);
+      spl_wait_nxt = SPL_WAIT_W'(SPL_LINKUP_WAIT);
     end else if (spl_wait_r != '0) begin
-      spl_wait_nxt = spl_wait_r - 7'd1;
-      spl_linkup   = (spl_wait_r == 7'd1);
+      spl_wait_nxt = spl_wait_r - 1'b1;
+      spl_linkup   = (spl_wait_r == SPL_WAIT_W'(1));
     end
   end
 
