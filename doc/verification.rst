@@ -446,6 +446,16 @@ Tests
        of every bridge must show the partner's Scaled FC bit, also after a
        relink that changes it and after a link loss. Both builds.
      - Configuration space
+   * - ``linkup_first_tlps``
+     - Port 1's card is removed for 3,000 cycles and returns. In the cycle
+       its partner reaches DL_Active it sends a read and a write to the host
+       and a configuration read, and the host sends reads to port 1 every
+       other cycle until 200 cycles after the switch's DL_Up. The card's read
+       must complete, its write arrive and its configuration read end in UR.
+       Routing must open the port within 36 cycles of DL_Up, and every host
+       read that starts on the host link from then on must be forwarded.
+       Rows ``top_linkup_first_tlps`` and ``top_min_linkup_first_tlps``.
+     - Flush, hot-plug
    * - ``link_malformed``
      - With Fatal Error Reporting Enable set in bridge 1 and SERR# Enable
        in bridge 0, port 1 sends a write that crosses a 4 KB boundary amid

@@ -28,7 +28,8 @@ interface kus_tb_link_if (
   logic          hot_reset_rcvd;
   logic          recovered;
 
-  // port state that the switch's routing sees, probed for directed tests
+  // DL_Up of the port and the port state that the switch's routing sees, probed for directed tests
+  logic          dl_up;
   logic          route_up;
 
   // segments that the port's data link layer takes from its egress FIFO, probed for the removal

@@ -41,7 +41,7 @@ task automatic run_test(string name);
     "rollover_mid_replay": test_rollover_mid_replay();
     "window_rewrite": test_window_rewrite();
     "bif_timeout", "absent_device", "retrain_done", "flush_at_linkup", "pm_nak",
-        "err_msg_order", "bif_timeout_ur", "id_msg_absent":
+        "err_msg_order", "bif_timeout_ur", "id_msg_absent", "linkup_first_tlps":
     run_test_ctrl(name);
     "bif_traffic": test_bif_traffic();
     "hotplug": test_hotplug();

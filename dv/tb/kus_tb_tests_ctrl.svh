@@ -321,6 +321,125 @@ task automatic test_flush_at_linkup();
   wait_idle();
 endtask
 
+// TLPs in the first cycles after DL_Up of port 1. The card's first TLPs, sent in the cycle its
+// partner is DL_Active, are all answered or delivered, routing opens the port within 36 cycles of
+// DL_Up, and every host read sent from then on is forwarded, never answered UR.
+task automatic test_linkup_first_tlps();
+  localparam int OPEN_LIMIT = 36;
+  localparam int WINDOW = 200;
+  kus_tb_request host_reads[$];
+  int            host_ids[$];
+  kus_tb_request card_read;
+  kus_tb_request card_cfg;
+  longint        dl_up_cycle;
+  longint        open_cycle;
+  longint        active_cycle;
+  int            early_ur;
+  int            late_ur;
+  int            late_sc;
+  bring_up();
+  wait_idle();
+
+  // Port 1 goes down and its queues are flushed
+  phy[1].card_enable = 0;
+  while (phy[1].vif.route_up === 1'b1) wait_cycles(1);
+  wait_cycles(3000);
+
+  // Record DL_Up and the cycle routing opens the port
+  phy[1].card_enable = 1;
+  dl_up_cycle = -1;
+  open_cycle = -1;
+  fork
+    begin
+      while (phy[1].vif.dl_up !== 1'b1) wait_cycles(1);
+      dl_up_cycle = cycle;
+      while (phy[1].vif.route_up !== 1'b1) wait_cycles(1);
+      open_cycle = cycle;
+    end
+  join_none
+
+  // Send the card's first TLPs in the cycle its partner is DL_Active
+  while (agent[1].dl.state != REF_ACTIVE) begin
+    wait_cycles(1);
+    if (cycle > 40000) begin
+      kus_tb_log::error("port 1 never returned to DL_Active");
+      return;
+    end
+  end
+  active_cycle = cycle;
+  card_read = node[1].read_mem(node[0].slice_base(1, 0), 1, 0);
+  node[1].write_mem(node[0].slice_base(1, 0) + 64'h40, 4, 0);
+  card_cfg = node[1].cfg(0, INT_BUS, 0, 0, 12'h000, 0);
+  kus_tb_log::info($sformatf("port 1 partner DL_Active at cycle %0d, DL_Up at %0d: read, write and configuration read sent",
+                             active_cycle, dl_up_cycle));
+
+  // Send host reads to port 1 every other cycle until the window after DL_Up ends
+  while (dl_up_cycle < 0 || cycle < dl_up_cycle + WINDOW) begin
+    if (agent[0].queue_room() && node[0].outstanding.size() < 200) begin
+      host_reads.push_back(node[0].read_mem(
+                           node[1].slice_base(0, 0) + 64'(64 * (host_reads.size() % 64)), 1, 1));
+      // Judge UR or success below rather than in the node
+      host_reads[$].is_cfg = 1;
+      host_ids.push_back(agent[0].dl.tx_queue[agent[0].dl.tx_queue.size()-1].id);
+    end
+    wait_cycles(2);
+    if (cycle > active_cycle + 4000) begin
+      kus_tb_log::error("port 1 DL_Up never seen");
+      return;
+    end
+  end
+  wait_idle();
+
+  // Check the routing opening against the limit
+  if (open_cycle < 0) begin
+    kus_tb_log::error("routing never opened port 1");
+  end else begin
+    kus_tb_log::info($sformatf("DL_Up of port 1 at cycle %0d, routing opened it %0d cycles later (limit %0d)",
+                               dl_up_cycle, open_cycle - dl_up_cycle, OPEN_LIMIT));
+    if (open_cycle - dl_up_cycle > OPEN_LIMIT) begin
+      kus_tb_log::error($sformatf("routing opened port 1 %0d cycles after DL_Up, over the limit of %0d",
+                                  open_cycle - dl_up_cycle, OPEN_LIMIT));
+    end
+  end
+
+  // Check the card's first requests
+  if (!card_read.done || card_read.status != CPL_SC) begin
+    kus_tb_log::error($sformatf("card read sent at DL_Active: done %0d status %0d, expected SC",
+                                card_read.done, card_read.status));
+  end
+  if (!card_cfg.done || card_cfg.status != CPL_UR) begin
+    kus_tb_log::error($sformatf("card configuration read sent at DL_Active: done %0d status %0d, expected UR",
+                                card_cfg.done, card_cfg.status));
+  end
+
+  // Classify each host read by the cycle it started on the host link
+  early_ur = 0;
+  late_ur = 0;
+  late_sc = 0;
+  foreach (host_reads[i]) begin
+    longint start;
+    if (!agent[0].start_cycle.exists(host_ids[i]) || !host_reads[i].done) continue;
+    start = agent[0].start_cycle[host_ids[i]];
+    if (host_reads[i].status != CPL_UR) begin
+      late_sc++;
+    end else if (start < dl_up_cycle + OPEN_LIMIT) begin
+      early_ur++;
+    end else begin
+      late_ur++;
+      if (late_ur <= 5) begin
+        kus_tb_log::error($sformatf("host read tag %0d started %0d cycles after DL_Up, answered UR",
+                                    host_reads[i].tag, start - dl_up_cycle));
+      end
+    end
+  end
+  kus_tb_log::info($sformatf("%0d host reads: %0d UR within %0d cycles of DL_Up, %0d UR later, %0d completed",
+                             host_reads.size(), early_ur, OPEN_LIMIT, late_ur, late_sc));
+  if (late_sc == 0) kus_tb_log::error("no host read after DL_Up completed");
+  host_write_read(1, 16, 8);
+  wait_idle();
+  check_credits_idle();
+endtask
+
 // PM_Active_State_Nak both ways. A downstream port refuses its partner's ASPM L1 request while
 // ASPM L1 is disabled (and always in the minimum build), and port 0 leaves its own request for L0
 // without an error when the host's port refuses it.
@@ -624,6 +743,7 @@ task automatic run_test_ctrl(string name);
     "absent_device": test_absent_device();
     "retrain_done": test_retrain_done();
     "flush_at_linkup": test_flush_at_linkup();
+    "linkup_first_tlps": test_linkup_first_tlps();
     "pm_nak": test_pm_nak();
     "err_msg_order": test_err_msg_order();
     default: kus_tb_log::error({"unknown test ", name});
