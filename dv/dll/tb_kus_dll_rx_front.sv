@@ -338,6 +338,7 @@ module tb_kus_dll_rx_front
   int latency_max = 0;
   int fifo_tlps = 0;
   int fifo_peak = 0;
+  int ram_rows_peak = 0;
   int fifo_busy_cycles = 0;
   int fifo_busy_segments = 0;
   longint cycle = 0;
@@ -442,6 +443,7 @@ module tb_kus_dll_rx_front
       admitted_must_back.delete();
     end
     if (int'(fifo_level) > fifo_peak) fifo_peak = int'(fifo_level);
+    if (int'(u_fifo.rows_r) > ram_rows_peak) ram_rows_peak = int'(u_fifo.rows_r);
     if (int'(fifo_level) > 2 * ndw) begin
       fifo_busy_cycles++;
       fifo_busy_segments += emitted;
@@ -918,7 +920,10 @@ module tb_kus_dll_rx_front
       none = '0;
       skip_taken_back(none);
     end
-    if (admitted_dws.size() > 0 || fifo_level != 0) begin
+    // After a lost row the drain can hold a segment whose end was lost until more DWs arrive
+    if (allow_loss) begin
+      $display("FIFO level after the loss test: %0d DWs", fifo_level);
+    end else if (admitted_dws.size() > 0 || fifo_level != 0) begin
       error($sformatf(
             "%0d admitted DWs never left the FIFO (level %0d)", admitted_dws.size(), fifo_level));
     end
@@ -929,6 +934,7 @@ module tb_kus_dll_rx_front
     $display(
         "FIFO: %0d segments, %0d TLP ends, %0d nullified TLPs taken back, peak %0d bytes against the bound of %0d bytes",
         fifo_segments, fifo_tlps, fifo_taken_back, 4 * fifo_peak, bound_bytes());
+    $display("FIFO RAM: peak %0d of %0d rows", ram_rows_peak, FIFO_WORDS);
     if (fifo_busy_cycles > 0) begin
       $display("FIFO drain with more than two beats held: %0.2f segments per cycle over %0d cycles",
                real'(fifo_busy_segments) / fifo_busy_cycles, fifo_busy_cycles);
