@@ -484,10 +484,11 @@ Timing of the front end
        compares every lane with every expected value, runs the lower half of
        the lanes and picks one of the precomputed runs of the upper half.
    * - ``kus_dll_rx_fifo``
-     - -183 (+45 by the layout estimate)
+     - -163 (+46 by the layout estimate)
      - The drain, from the head of the ring of held rows through the window
        select and the ranks of the segment starts to the segment of each
-       lane. It still misses the clock after synthesis.
+       lane, and its loop back to the head, the held count and the
+       pointer. The other stages meet the clock.
 
 Receive FIFO size
 ~~~~~~~~~~~~~~~~~
