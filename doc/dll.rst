@@ -390,7 +390,7 @@ in it. A new row goes to the slot after the held rows, which the drain does
 not change, and the window ignores the slots past the held rows. A RAM read
 is started a cycle after the decision, again from registers, so a row reaches
 the held rows three cycles after its read is decided, and up to three reads
-are in flight. In the storm tests the drain moved 3.99 segments per cycle at
+are in flight. In the storm tests the drain moved 4.00 segments per cycle at
 x16 (``make test``, ``dll_front_storm_w4``) while the FIFO held more than two
 beats.
 
