@@ -209,7 +209,7 @@ verilator_rule() {
   [[ -f rtl/lint_waivers.vlt ]] && waivers=rtl/lint_waivers.vlt
   printf '%s:\n' "$key"
   printf '\t+@mkdir -p %s; start=$$(date +%%s); ' "$dir"
-  printf 'if timeout 2700 verilator --binary --assert --timing --timescale 1ns/1ps '
+  printf 'if timeout 7200 verilator --binary --assert --timing --timescale 1ns/1ps '
   printf '%s %s %s -f %s --top-module %s -Mdir %s -o sim >%s 2>&1; ' "$VERILATOR_OPTIONS" \
     "${VERILATOR_FLAGS:-}" "$waivers" "${build_list[$key]}" "${build_top[$key]}" "$dir" \
     "$logs/build-$key.log"
