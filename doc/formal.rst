@@ -135,10 +135,12 @@ only once, at step 5, on a sample taken at step 2 before anything could be
 released. The bounded proofs therefore never see returned credits advertised
 by the guard while the slot is up. Only the simulation rows cover that path.
 
-The bounded check runs on ``abc bmc3``, which reaches depth 8 in a tenth of
-the time of ``smtbmc yices``. On a copy of the harness in which
-``a_unspent_within_share`` was tightened to a strict bound, it failed at
-step 3, as it should.
+The bounded check runs on ``abc bmc3``. Alone on one thread of a machine
+loaded about four times beyond its cores, it reached depth 8 in 140 s of
+processor time (12 minutes), while ``smtbmc yices`` on the same machine had
+not passed step 5 after 17 minutes, when it was stopped. On a copy of the
+harness in which ``a_unspent_within_share`` was tightened to a strict bound,
+``abc bmc3`` failed at step 3, as it should.
 
 ``dv/formal/ing_credit_exact.sby`` runs the same harness with
 ``a_credits_conserved``. Each further step costs several times the one before
