@@ -286,7 +286,10 @@ the request was received. For requests, the first three cases set ``UR`` (or
 ``ACS_VIOLATION``) of that ingress port and the matching Device Status bits of
 its bridge. A completion discarded in the first case sets ``UNEXP_CPL``, and
 one discarded because its port cannot send logs nothing. The fourth case logs
-nothing, since the request itself was good.
+nothing, since the request itself was good. A configuration request for a function
+that does not exist on the internal bus (see Configuration requests) is
+completed with UR in the first case, but sets neither ``UR`` nor Unsupported
+Request Detected, because enumeration probes such functions.
 
 Ordering
 ========
