@@ -761,8 +761,9 @@ and Cpl in that order.
 ``o_purge``. An InitFC keeps a stable ``o_fc_dllp``. The UpdateFC of every type
 is built into a register each cycle, so ``o_fc_dllp`` of an UpdateFC comes from
 a register and carries ``i_fc_alloc`` of two cycles before the take. A release
-while it waits is reported by it, and only a release seen in the cycle after
-the take starts a new age count. The advertised value is that ``i_fc_alloc``
+seen before the take is reported by it. A release seen in the cycle of the take
+is a change of ``i_fc_alloc`` in the cycle before, which the UpdateFC does not
+carry, so it starts a new age count. The advertised value is that ``i_fc_alloc``
 limited to the field range above ``i_fc_rcvd`` of the same cycle. The two-cycle
 age is a change of the unit's timing at ``i_fc_alloc``: a release reaches the
 partner two cycles later than before.

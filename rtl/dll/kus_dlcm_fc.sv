@@ -303,12 +303,14 @@ module kus_dlcm_fc
 
       // Age the first release not yet reported. Start in the cycle the InitFC values are taken,
       // because they hold the counters of the cycle before and a release after that is not in
-      // them. A release seen here may already be in them, which costs one early UpdateFC.
+      // them. A release seen here may already be in them, which costs one early UpdateFC. A
+      // release seen in the cycle of a take is a change after the value that the UpdateFC
+      // carries, so it starts the next age count.
       if (init_capture || init_phase || active_phase) begin
         for (int cls = 0; cls < NUM_CLS; cls++) begin
           if (taken[cls]) begin
-            unreported_r[cls] <= 1'b0;
-            age_r[cls] <= '0;
+            unreported_r[cls] <= released[cls];
+            age_r[cls] <= released[cls] ? 16'd1 : 16'd0;
           end else if (unreported_r[cls]) begin
             if (age_r[cls] != '1) begin
               age_r[cls] <= age_r[cls] + 1'b1;
