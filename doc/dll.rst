@@ -757,6 +757,13 @@ every type is also requested when 16 times ``fc_update_period`` cycles have
 passed since the last one of that type. Urgent types go first, otherwise P, NP
 and Cpl in that order.
 
+A busy port does not wait for the period. An UpdateFC is requested, at the
+normal priority, as soon as the credits it would offer beyond the last one
+sent exceed a sixteenth of the InitFC offer of the type, in headers or in data
+(20 headers or 128 data credits of the x16 posted share). The difference is
+compared from registers, two cycles behind a take, so the compare is ignored
+for two cycles after each take.
+
 ``o_fc_req`` is held until ``i_fc_sent``, and falls in the cycle of
 ``o_purge``. An InitFC keeps a stable ``o_fc_dllp``. The UpdateFC of every type
 is built into a register each cycle, so ``o_fc_dllp`` of an UpdateFC comes from

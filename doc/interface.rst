@@ -464,8 +464,11 @@ Initialization and updates:
   and ``FC_UPDATE_PERIOD`` cycles have passed since the first release not yet
   reported. It is sent at once, at the urgent priority, when before the
   release the partner had less than one header or less than 32 data credits
-  of that type (one maximum TLP). It is also sent when 16 periods pass
-  without one. Each UpdateFC carries the current limit.
+  of that type (one maximum TLP). It is sent without waiting for the period
+  once the credits released since the last one exceed a sixteenth of the
+  InitFC offer of the type (20 headers or 128 data credits of the x16 posted
+  share). It is also sent when 16 periods pass without one. Each UpdateFC
+  carries the current limit.
 * UpdateFCs for a type that the partner made infinite are ignored.
 * A transmitted TLP consumes the partner's credits of its class: one header
   and ceil(payload DW / 4) data credits. A TLP is sent only when the

@@ -344,7 +344,8 @@ that cycle.
      - 60
      - 100 ns
      - Latest time from a credit release to its UpdateFC, and one sixteenth
-       of the longest gap between UpdateFCs of a finite type.
+       of the longest gap between UpdateFCs of a finite type. An UpdateFC
+       goes out earlier once a sixteenth of the InitFC offer is released.
    * - 0x0030
      - ``L1_IDLE``
      - 6000

@@ -299,6 +299,7 @@ module tb_kus_dll
           if (s == 0) watch_updatefc_sent(dllp);
         end
         DK_INITFC1: begin
+          if (s == 0) watch_initfc_sent(dllp);
           if (dllp.fc_cls == CLS_P) begin
             if (last_initfc1[s] >= 0 && cycle - last_initfc1[s] > gap_initfc1_max[s]) begin
               gap_initfc1_max[s] = int'(cycle - last_initfc1[s]);
@@ -657,9 +658,11 @@ module tb_kus_dll
 
   // UpdateFC timing of slot 0. An UpdateFC must follow a release within FC_UPDATE_PERIOD (with
   // slack for the transmit queue), and one that comes before the period without urgency is
-  // counted, not failed, since the register description makes the period a latest time. The
-  // transmitter takes an UpdateFC a few cycles before it is seen here, so a release in between is
-  // not in its value. Each release is kept with its credit value until an UpdateFC reports it.
+  // counted, not failed, since the register description makes the period a latest time. An
+  // UpdateFC that reports more than a sixteenth of the InitFC offer since the last FC DLLP of its
+  // type is due at once and is not counted. The transmitter takes an UpdateFC a few cycles before
+  // it is seen here, so a release in between is not in its value. Each release is kept with its
+  // credit value until an UpdateFC reports it.
   bit fc_pending[NUM_CLS];
   bit fc_urgent[NUM_CLS];
   longint fc_pending_since[NUM_CLS];
@@ -670,6 +673,10 @@ module tb_kus_dll
   fc_set_t fc_alloc_q;
   int fc_early;
   int fc_late;
+  int fc_batch_hdr[NUM_CLS];
+  int fc_batch_data[NUM_CLS];
+  int fc_field_hdr[NUM_CLS];
+  int fc_field_data[NUM_CLS];
   int fc_sent_total;
   bit fc_late_check;  // only without faults, since replays and retraining delay UpdateFCs
 
@@ -736,12 +743,35 @@ module tb_kus_dll
     fc_rel_update(c);
   endfunction
 
+  // Take the batch of a type from its InitFC1 offer, which is also the first field value
+  function automatic void watch_initfc_sent(kus_dllp dllp);
+    cls_e c = dllp.fc_cls;
+    fc_batch_hdr[c] = (int'(dllp.hdr_fc) << scale_shift(dllp.hdr_scale)) >> 4;
+    fc_batch_data[c] = (int'(dllp.data_fc) << scale_shift(dllp.data_scale)) >> 4;
+    fc_field_hdr[c] = int'(dllp.hdr_fc);
+    fc_field_data[c] = int'(dllp.data_fc);
+  endfunction
+
+  // Credits an UpdateFC adds to the last FC DLLP of its type. One scale unit is added because the
+  // fields round the offered values down.
+  function automatic bit fc_batch_reached(kus_dllp dllp);
+    cls_e c = dllp.fc_cls;
+    int   hdr_step = ((int'(dllp.hdr_fc) - fc_field_hdr[c]) & 8'hFF) + 1;
+    int   data_step = ((int'(dllp.data_fc) - fc_field_data[c]) & 12'hFFF) + 1;
+    return (hdr_step << scale_shift(dllp.hdr_scale)) > fc_batch_hdr[c] ||
+        (data_step << scale_shift(dllp.data_scale)) > fc_batch_data[c];
+  endfunction
+
   function automatic void watch_updatefc_sent(kus_dllp dllp);
     int period = (csr.fc_update_period == 0) ? 1 : int'(csr.fc_update_period);
     cls_e c = dllp.fc_cls;
+    bit batch = fc_batch_reached(dllp);
+    fc_field_hdr[c] = int'(dllp.hdr_fc);
+    fc_field_data[c] = int'(dllp.data_fc);
     if (B2B || partner.state != REF_ACTIVE) return;
     fc_sent_total++;
-    if (!fc_urgent[c] && !(fc_pending[c] && cycle - fc_pending_since[c] >= period - 16) &&
+    if (!fc_urgent[c] && !batch &&
+        !(fc_pending[c] && cycle - fc_pending_since[c] >= period - 16) &&
         !(cycle - fc_last[c] >= 16 * period - 16)) begin
       fc_early++;
       if (fc_early <= 3 && verbose) begin
@@ -1421,8 +1451,8 @@ module tb_kus_dll
     endcase
   endfunction
 
-  // UpdateFC pacing: without urgency an UpdateFC waits FC_UPDATE_PERIOD after the first release
-  // it reports
+  // UpdateFC pacing: without urgency or a batch of credits an UpdateFC waits FC_UPDATE_PERIOD
+  // after the first release it reports
   task automatic test_updatefc();
     bring_up();
     run_traffic(10000);
@@ -1494,6 +1524,10 @@ module tb_kus_dll
     fc_early = 0;
     fc_late = 0;
     fc_sent_total = 0;
+    fc_batch_hdr = '{default: 0};
+    fc_batch_data = '{default: 0};
+    fc_field_hdr = '{default: 0};
+    fc_field_data = '{default: 0};
     fc_alloc_q = '0;
     fc_late_check = base_name inside {"random", "updatefc", "wrap", "scaled_fc", "no_scaled_fc",
                                       "infinite", "small_reads"};

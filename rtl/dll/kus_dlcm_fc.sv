@@ -199,6 +199,11 @@ module kus_dlcm_fc
   // Init sets resent every period, UpdateFCs after a release and as keepalive
   localparam int KEEP_W = 20;
 
+  // An UpdateFC is also requested once the credits released since the last one exceed this
+  // fraction (a right shift) of the InitFC offer, so that a busy partner does not wait for the
+  // period. At the x16 reset shares that is 20 headers or 128 data credits of P.
+  localparam int BATCH_SHIFT = 4;
+
   logic      [NUM_CLS-1:0]             pending_r;
   logic      [NUM_CLS-1:0]             urgent_r;
   fc_set_t                             last_adv_r;
@@ -252,10 +257,18 @@ module kus_dlcm_fc
   end
 
   // Find releases, and a partner short of credits before them
-  logic [NUM_CLS-1:0] released;
-  logic [NUM_CLS-1:0] starved;
-  logic [NUM_CLS-1:0] taken;
-  logic [ KEEP_W-1:0] keep_limit;
+  logic    [NUM_CLS-1:0]      released;
+  logic    [NUM_CLS-1:0]      starved;
+  logic    [NUM_CLS-1:0]      taken;
+  logic    [ KEEP_W-1:0]      keep_limit;
+
+  // Credits offered beyond the last UpdateFC, and whether they exceed the batch. The difference
+  // lags a take by two cycles, so the compare is ignored for two cycles after one.
+  fc_set_t                    unsent_r;
+  fc_set_t                    batch_r;
+  logic    [NUM_CLS-1:0]      plenty_r;
+  logic    [NUM_CLS-1:0][1:0] settle_r;
+  logic    [NUM_CLS-1:0]      batch_due;
 
   assign keep_limit = {i_update_period, 4'd0};
 
@@ -265,6 +278,35 @@ module kus_dlcm_fc
       starved[cls] = ((last_adv_r[cls].hdr - rcvd_q_r[cls].hdr) < FC_HDR_W'(1)) ||
                      ((last_adv_r[cls].data - rcvd_q_r[cls].data) < FC_DATA_W'(32));
       taken[cls] = req_r && req_update_r && i_fc_sent && req_cls_r == 2'(cls);
+    end
+  end
+
+  // Measure the unsent credits against the batch
+  always_ff @(posedge i_clk) begin
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      batch_r[cls].hdr   <= init_value_r[cls].hdr >> BATCH_SHIFT;
+      batch_r[cls].data  <= init_value_r[cls].data >> BATCH_SHIFT;
+      unsent_r[cls].hdr  <= update_adv_r[cls].hdr - last_adv_r[cls].hdr;
+      unsent_r[cls].data <= update_adv_r[cls].data - last_adv_r[cls].data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      plenty_r <= '0;
+      settle_r <= '0;
+    end else begin
+      for (int cls = 0; cls < NUM_CLS; cls++) begin
+        plenty_r[cls] <= (unsent_r[cls].hdr > batch_r[cls].hdr)
+                      || (unsent_r[cls].data > batch_r[cls].data);
+        settle_r[cls] <= {settle_r[cls][0], taken[cls]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      batch_due[cls] = plenty_r[cls] && unreported_r[cls] && settle_r[cls] == 2'b00;
     end
   end
 
@@ -339,7 +381,7 @@ module kus_dlcm_fc
 
           // Request after the period, at once for a starved partner, and as keepalive
           if (!(req_r && req_cls_r == 2'(cls)) || taken[cls]) begin
-            if (((unreported_r[cls] && age_r[cls] >= i_update_period) ||
+            if (((unreported_r[cls] && age_r[cls] >= i_update_period) || batch_due[cls] ||
                  keep_r[cls] >= keep_limit) && !taken[cls]) begin
               pending_r[cls] <= 1'b1;
             end
