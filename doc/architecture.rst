@@ -357,11 +357,15 @@ Egress FIFOs
 ~~~~~~~~~~~~
 
 Each egress port has a FIFO in ``kus_stack`` that drains at the port's width
-into its ``kus_dll_tx``. Its depth is one maximum TLP frame plus what the
-port drains during the loop from FIFO space to eligibility, grant, RAM read
-and FIFO write: 64 segments for slot 0 and 34 for the others. Two maximum
-frames would allow only a five-cycle loop and give 64% to 85% utilization
-with 512-byte TLPs.
+into its ``kus_dll_tx``. The crossbar reserves the space of a whole TLP when
+it admits it and gets it back when ``kus_dll_tx`` reads it, so the depth is
+one maximum TLP frame plus what the port drains during the loop from
+admission through the source pipeline, the FIFO write, the read and the
+return: 120 segments for slot 0 and 34 for the others. With 64 segments at
+slot 0, ``top_utilization`` found on average 50 segments of an x16 port
+reserved while the FIFO itself held 14, and the port left about 15% of its
+segments empty while its link partners waited for ingress credits. Each bank of the slot 0
+FIFO holds 30 words, one macro deep in the RAM wrapper.
 
 At DL_Down the stack drains the port's FIFO. Every non-posted request whose
 transmission has not started is passed, header only, to the local port,

@@ -123,9 +123,10 @@ crossbar, and M-1 from the protocol models.
      - An x16 egress FIFO of two maximum TLPs allowed only a five-cycle
        grant loop for 512-byte TLPs, giving 64% to 85% utilization.
      - Performance
-     - The slot 0 FIFO holds one maximum TLP plus the loop, 64 segments.
-     - ``top_utilization``, a random mix of sizes. It misses the 90%
-       target, which is a known issue.
+     - The slot 0 FIFO holds one maximum TLP plus the loop, 120 segments.
+       At 64 segments the loop from admission to the FIFO read held most of
+       the space, and the port idled with its ingress buffers full.
+     - ``top_utilization``, a random mix of sizes.
    * - DR-11
      - One routing decision per cycle matches x16 only for TLPs of 105 link
        bytes or more, and 256 header credits over a 500 ns loop allowed only
@@ -314,9 +315,9 @@ crossbar, and M-1 from the protocol models.
        cycle that the credits reserved and consumed stay within the
        advertised ones.
      - ``xbar_unit``: the partner's credits cover exactly one maximum TLP,
-       then the FIFO space of port 0 covers exactly one (47 of 64 segments
-       held), while two 512-byte writes of one queue and one of another
-       source compete; exactly one is admitted in each case, the FIFO never
+       then the FIFO space of port 0 covers exactly one (103 of 120
+       segments held), while two 512-byte writes of one queue and one of
+       another source compete; exactly one is admitted in each case, the FIFO never
        overfills and the credits at idle equal those delivered. The
        top-level test is ``top_model_r3_2``.
    * - R3-5

@@ -281,7 +281,7 @@ Parameters: ``STACK`` (0 to 2), ``KUS_EN_ASPM_L1``, ``RB_BANK_WORDS``. One
 per stack. It contains the slots' ``kus_dll_rx``, ``kus_dll_tx`` and
 ``kus_dlcm`` (each built at the slot's maximum width: 4, 1, 2, 1 segments for
 slots 0 to 3), the four replay RAM banks (``RB_BANK_WORDS`` words of 256 bits,
-single port), the egress FIFOs (64 segments for slot 0, 34 for slots 1 to 3)
+single port), the egress FIFOs (120 segments for slot 0, 34 for slots 1 to 3)
 and the re-bifurcation sequencer. Stack 0 builds slot 0 only and ties the
 outputs of slots 1 to 3 to zero.
 
@@ -348,7 +348,7 @@ outputs of slots 1 to 3 to zero.
 ``o_ing_beat`` carries the slots' received TLP frames in the slots' segment
 positions, delayed equally for every slot. DLLPs never appear on it.
 ``o_eg_ret`` returns the FIFO space that the crossbar consumed: after reset
-the crossbar owns 64 segments of slot 0 and 34 of each other slot.
+the crossbar owns 120 segments of slot 0 and 34 of each other slot.
 
 kus_dll_rx
 ~~~~~~~~~~

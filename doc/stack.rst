@@ -98,7 +98,7 @@ The crossbar writes one beat per cycle for one slot, with its valid segments
 in a prefix from segment 0. The beat is registered and written to the RAM in
 the next cycle, so a segment written in cycle *n* can reach ``kus_dll_tx`` in
 cycle *n+3* at the earliest. After reset and after every stack reset the
-crossbar owns 64 segments of slot 0 and 34 of each other slot.
+crossbar owns 120 segments of slot 0 and 34 of each other slot.
 ``o_eg_ret[k]`` returns, one cycle after the read, the number of segments
 that were read from slot *k*'s RAM in that cycle, either toward
 ``kus_dll_tx`` or by the drain described below.

@@ -504,7 +504,7 @@ pipeline allows: admission, header two cycles later, cell reads from the
 arriving header, data two cycles after the read and packed in the cycle it
 lands, the beat registered, the stack's input register, the FIFO.
 The credit counts are cleared while ``i_fc_limit_valid`` is low and the FIFO
-space is set back to its initial value (64 segments for slot 0, 34 for other
+space is set back to its initial value (120 segments for slot 0, 34 for other
 slots and ``LOC_FIFO_SEGS`` for the local sink) while the sink's stack is in
 reset; a TLP admitted before either event releases nothing afterwards. An
 assertion checks every cycle that the credits reserved and consumed never

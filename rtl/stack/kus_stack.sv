@@ -71,7 +71,7 @@ module kus_stack
 
   localparam int NUM_SLOTS = (STACK == 0) ? 1 : STACK_SLOTS;
   localparam int RB_ADDR_W = $clog2(RB_BANK_WORDS);
-  localparam int SLOT0_SEGS = 64;
+  localparam int SLOT0_SEGS = 120;
   localparam int SLOTN_SEGS = 34;
 
   // Mode, resets and sequencer

@@ -54,7 +54,7 @@ module kus_xbar_credit
 
   function automatic fifo_cr_t fifo_init(int port);
     if (port == LOCAL_PORT) return fifo_cr_t'(LOC_FIFO_SEGS);
-    if (slot_of(port) == 0) return fifo_cr_t'(64);
+    if (slot_of(port) == 0) return fifo_cr_t'(120);
     return fifo_cr_t'(34);
   endfunction
 

@@ -9,6 +9,8 @@ module tb_kus_xbar;
   localparam int CELLS = 2048;
   localparam int HIDS = 1024;
   localparam int MAX_TLPS = 4096;
+  localparam int SLOT0_FIFO_SEGS = 120;
+  localparam int MAX_FRAME_SEGS = 17;
 
   logic                                                      clk;
   logic                                                      rst_n;
@@ -980,7 +982,7 @@ module tb_kus_xbar;
     for (int p = 0; p < NUM_DESTS; p++) begin
       fifo_fill[p]  = 0;
       in_frame[p]   = 1'b0;
-      fifo_size[p]  = (p == 9) ? 32 : ((port_slot(p) == 0) ? 64 : 34);
+      fifo_size[p]  = (p == 9) ? 32 : ((port_slot(p) == 0) ? SLOT0_FIFO_SEGS : 34);
       drain_rate[p] = (p == 0) ? 4 : ((p <= 4) ? 2 : 1);
       if (p == 9) drain_rate[p] = 4;
       port_state[p] = '0;
@@ -1298,31 +1300,41 @@ module tb_kus_xbar;
     // R3-2: the FIFO space of port 0 covers exactly one maximum TLP while the same three compete
     $display("[%0d] R3-2: FIFO space for one maximum TLP", cycle);
     begin
+      int fill;
       inf_port[0]   = 1'b1;
       stall_port[0] = 1'b1;
       clear_port_counts();
       force_pay = 128;
       void'(make_tlp(0, 0, 9, CLS_P, 1'b0, 1'b0));
-      void'(make_tlp(1, 0, 0, CLS_P, 1'b0, 1'b0));
-      void'(make_tlp(1, 0, 0, CLS_P, 1'b0, 1'b0));
-      force_pay = 96;
-      void'(make_tlp(1, 0, 0, CLS_P, 1'b0, 1'b0));
+
+      // Fill port 0 to one maximum frame below its size. A write of 8n-8 DWs takes n segments
+      // with any header and digest, and no frame is left with a single segment.
+      fill = SLOT0_FIFO_SEGS - MAX_FRAME_SEGS;
+      while (fill > 0) begin
+        int take;
+        take = (fill > MAX_FRAME_SEGS) ? MAX_FRAME_SEGS : fill;
+        if (fill - take == 1) take = take - 1;
+        force_pay = (take == MAX_FRAME_SEGS) ? 128 : 8 * take - 8;
+        void'(make_tlp(1, 0, 0, CLS_P, 1'b0, 1'b0));
+        fill -= take;
+      end
       force_pay = 0;
       run(100);
-      if (fifo_fill[0] != 47)
-        fail($sformatf("port 0 FIFO holds %0d segments, expected 47", fifo_fill[0]));
+      if (fifo_fill[0] != SLOT0_FIFO_SEGS - MAX_FRAME_SEGS)
+        fail($sformatf("port 0 FIFO holds %0d segments, expected %0d", fifo_fill[0],
+                       SLOT0_FIFO_SEGS - MAX_FRAME_SEGS));
       force_pay = 128;
       void'(make_tlp(1, 0, 0, CLS_P, 1'b0, 1'b0));
       void'(make_tlp(1, 0, 0, CLS_P, 1'b0, 1'b0));
       void'(make_tlp(2, 0, 0, CLS_P, 1'b0, 1'b0));
       force_pay = 0;
       run(200);
-      if (fifo_fill[0] != 64) begin
-        fail($sformatf(
-             "port 0 FIFO holds %0d segments, expected one more maximum TLP (64)", fifo_fill[0]));
+      if (fifo_fill[0] != SLOT0_FIFO_SEGS) begin
+        fail($sformatf("port 0 FIFO holds %0d segments, expected one more maximum TLP (%0d)",
+                       fifo_fill[0], SLOT0_FIFO_SEGS));
       end else begin
-        $display("[%0d] R3-2 FIFO space: one of three maximum TLPs admitted, FIFO full at 64",
-                 cycle);
+        $display("[%0d] R3-2 FIFO space: one of three maximum TLPs admitted, FIFO full at %0d",
+                 cycle, SLOT0_FIFO_SEGS);
       end
       stall_port[0] = 1'b0;
       wait_idle("R3-2 FIFO space");
