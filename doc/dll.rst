@@ -844,13 +844,21 @@ every type is also requested when 16 times ``fc_update_period`` cycles have
 passed since the last one of that type. Urgent types go first, otherwise P, NP
 and Cpl in that order.
 
+A busy port does not wait for the period. An UpdateFC is requested, at the
+normal priority, as soon as the credits it would offer beyond the last one
+sent exceed a sixteenth of the InitFC offer of the type, in headers or in data
+(20 headers or 128 data credits of the x16 posted share). The difference is
+compared from registers, two cycles behind a take, so the compare is ignored
+for two cycles after each take.
+
 ``o_fc_req`` is held until ``i_fc_sent``, and falls in the cycle of
 ``o_purge``. An InitFC keeps a stable ``o_fc_dllp``. The UpdateFC of every type
 is built into a register each cycle, so ``o_fc_dllp`` of an UpdateFC comes from
 a register and carries ``i_fc_alloc`` of two cycles before the take. A release
 seen before the take is reported by it. A release seen in the cycle of the
-take is not in the DLLP, so it starts a new age count. The advertised value is that ``i_fc_alloc``
-limited to the field range above ``i_fc_rcvd`` of the same cycle. The two-cycle
+take is not in the DLLP, so it starts a new age count. The advertised value
+is that ``i_fc_alloc`` limited to the field range above ``i_fc_rcvd`` of the
+same cycle. The two-cycle
 age is a change of the unit's timing at ``i_fc_alloc``: a release reaches the
 partner two cycles later than before.
 
