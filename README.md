@@ -101,10 +101,10 @@ run one unit at a time (see Known issues for what that leaves out).
 
 | Figure | Target | Measured | Make target or test |
 |---|---|---|---|
-| Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 49 cycles, default and minimum build: missed | `top_latency`, `top_min_latency` |
-| Egress beat utilization, writes of 0 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 85.3% (85.3%, 85.9%, 86.4%): missed | `top_utilization` |
-| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes), worst port | at least 90% | 57.5%: missed (reported by the test, not asserted); not analysed since the crossbar changes | `top_utilization_mix` |
-| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | fails: posted writes reordered and lost (below); 77.1% to 77.5% on ports 6 to 8 on the arbiter branch alone, 85.5% before this tree's merges | `top_perf_p2p_x4` |
+| Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 48 cycles, default and minimum build: met | `top_latency`, `top_min_latency` |
+| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 90.0% (91.7%, 90.0%, 90.4%), met with no margin; TLP beats alone 88.5% | `top_utilization` |
+| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes), worst port | at least 90% | 54.2%: missed (reported by the test, not asserted); the sources wait for their open reads, not for credits | `top_utilization_mix` |
+| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | 628 of 628 writes delivered in order on seeds 1 to 4; worst port 89.1% on seed 1 (missed, reported and not asserted), 94.1%, 94.9% and 94.9% on seeds 2 to 4 | `top_perf_p2p_x4` |
 | Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, no loss from the Ack delay | port 1 99.7% and 86.3%, port 3 64.6% and 68.1% as the test prints them, no replay; under 90% and not analysed | `top_perf_x8_acks` |
 | TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; read requests of 0 to 128 bytes 0.57 to 0.66; writes of 128 to 512 bytes at the line bound | `top_perf_size` |
 | TLPs sent beyond the partner's credits, one maximum TLP of credit, two sources | none | none | `top_perf_one_credit`, `top_model_r3_2` |
@@ -115,11 +115,15 @@ run one unit at a time (see Known issues for what that leaves out).
 | Re-bifurcation with an egress stalled past `BIF_DRAIN_LIMIT` | no hang | stack back 3,128 cycles after a 3,072-cycle limit | `top_bif_timeout` |
 | Receive storms at line rate, 20/24/36/52-byte TLPs spending every header credit against a stalled egress, FIFO peak at x16/x8/x4 | no loss, within the bound of `doc/dll.rst` (8,098/4,049/2,025 bytes) | no loss, credits restored; 36-byte peaks 3,816/2,016/1,144 bytes | `top_rx_storm_x16`, `_x8`, `_x4` |
 | Receive front end alone, 36-byte storm and 16 DLLPs and 7 TLP starts per x16 beat at every DW phase | within the bound | 8,064/4,032/2,016 bytes | `dll_front_*` |
+| Receive FIFO peak with every Ack lost for one REPLAY_TIMER period under a 36-byte storm, then every credit spent, x16 (R3-1) | within 8,098 bytes, no loss | 3,816 bytes, one replay of 924 frames, no loss | `top_rx_ack_loss` |
+| Receive FIFO peak in a Nak loop under a 36-byte storm, x16 (R3-1) | within 8,098 bytes, no loss | 4,068 bytes, 22 Naks and 22 replays, no loss | `top_rx_nak_loop` |
+| Posted writes while 24 completions toward port 5 are held for 20,000 cycles | every write delivered | every write delivered within 64 cycles of the sources stopping | `top_rx_cpl_hold`, `top_min_rx_cpl_hold` |
+| Routing open for a downstream port after DL_Up | within 36 cycles | 35 cycles | `top_linkup_first_tlps` |
 | UR for requests left in a stack at the re-bifurcation drain timeout | within 4,096 cycles | 48 of 48 reads answered, the last 74 cycles after the links went down | `top_bif_timeout_ur` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +41.0, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +9.9; missed: `kus_dll_rx_fifo` -2,821, `kus_xbar` -1,080, `kus_voq` -798, `kus_dll_tx` -674, `kus_ing` -579.6, `kus_dll_rx` -141. Units changed since their figure was taken (`kus_hpc`, `kus_stack`, `kus_stack_bif`, `kus_stack_slot`, `kus_xbar`, `kus_voq`, `kus_dll_rx`) have not been measured again | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,283.5, `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -579.6, `kus_dll_rx_fifo` -163.0 (from -2,821), `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`) have not been measured again | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
-| Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded); `ing_banks` undecided | `make formal` |
+| Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
 | Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 62 s; commit pipeline 132,834 states in 55 s; 9 of 9 planted faults caught; 2,081 s in all with the model builds, at load 30 to 50 | `make model` |
 | CI time on 8 cores | about 10 minutes | 2,728 s (45 minutes) on the CI machine for the previous tree: missed. A local run on a clean clone of the tree before its last testbench fix and listings, with other runs on the machine: 4,037 s (67 minutes), test step 4,033 s, lint 830 s, elab 79 s, formal 2,079 s, mutants 768 s beside it; its Verilator build of the top level took 1,656 s | `.ci/run` |
 
@@ -167,25 +171,28 @@ Each line names the issue and its reason. Tests listed in
 `dv/known_failures.txt` are marked with their test name.
 
 Receive path and data link layer
-- The unloaded 64-byte read takes 49 cycles against the 48-cycle limit
-  (`top_latency`, `top_min_latency`): the sequence filter takes 5 cycles and
-  the empty receive FIFO 4 with its RAM bypassed. With one filter stage
-  removed the read took 48 cycles, but `dll_random_w4` seed 1 (an UpdateFC 61
-  cycles late after the final drain) and `dll_b2b_linkdown` (a segment sent
-  without a start 240 cycles after a link drop, and a TLP from before the
-  DL_Down delivered after it) then failed. Those two failures were not
-  analysed and the stage was kept.
+- The unloaded 64-byte read meets the 48-cycle limit with no cycle to spare.
+  The receive FIFO's RAM path, used once a backlog forms, is two cycles
+  longer than its bypass because the RAM is written and read from registers.
 - The receive FIFO drops no FIFO tail behind a TLP whose LCRC fails; those
-  TLPs reach the sequence stage and are discarded there as a gap. Its
-  overflow counter and the credit-release guard that keeps the size bound of
-  `doc/dll.rst` are not built, and a filter rewind drops TLPs inside the
-  filter (the unit test rewinds only when idle).
-- The acknowledge and Nak loop tests of review row R3-1 under a 36-byte storm
-  are not written at the top level.
-- In Verilator, `dll_b2b_linkdown` fires `kus_dll_tx` `a_start_after_close`
-  (a segment sent without a start) about 240 cycles after the link returns
-  from a drop; it passes in the simulator. The same assertion fired when the
-  receive filter was one stage shorter. Not analysed.
+  TLPs reach the sequence stage and are discarded there as a gap. The
+  credit-release guard that keeps the size bound of `doc/dll.rst` is not
+  built, so the bound holds only if the partner does not spend credits
+  returned while a backlog drains. The bound is a smooth-flow estimate plus
+  one beat: the storm tests come within 5 to 34 bytes of it, and a backlog of
+  padded rows is not analysed. The overflow count (`o_overflow_count`, every
+  lost row counted) is not yet readable through a register, and after an
+  overflow the drain can hold a segment whose end was lost until more DWs
+  arrive. A filter rewind drops TLPs inside the filter (the unit test rewinds
+  only when idle).
+- TLPs that a partner sends from its FC_INIT2 before this port has entered
+  DL_Init2 are dropped by the sequence filter, which is flushed while TLPs
+  are refused. The partner recovers them by a Nak or its replay timer.
+- The top-level DLLP storm (`top_rx_dllp_storm`) sends UpdateFCs that all
+  carry the current credits, so the order of several UpdateFCs in one beat is
+  checked only by the data link front-end tests.
+- The new receive and replay tests (`dv/suites/top_rx.tsv`) run in the
+  simulator only and at seed 1.
 - In Verilator, `top_window_rewrite` does not get its writes held for
   credits, so its precondition fails; it passes in the simulator.
 - The DLLP intake logs the first out-of-range Ack or Nak of a beat, as the log
@@ -204,17 +211,15 @@ Receive path and data link layer
   model the ingress at a relink.
 
 Crossbar, queues, ingress and cut-through
-- In 4x4 peer-to-peer with 512-byte writes at line rate, posted writes from
-  port 1 to port 5 leave ahead of earlier ones and a few are lost
-  (`top_perf_p2p_x4`: ordering errors, 621 of 628 delivered). It passes with
-  the crossbar end-match fix alone and on the arbiter branch alone, and fails
-  once the end-match fix is combined with the arbiter change or with the
-  receive FIFO bypass and drain-timeout changes. The cause was not found.
-- Egress utilization misses the 90% target: 84.1% on the worst port of the
-  write mix (`top_utilization`), with the partners held for switch credits in
-  1,770 to 1,980 of 20,000 cycles; the cause has not been found. On the tray
-  mix the worst port reaches 57.5% (`top_utilization_mix`), last analysed
-  before the crossbar changes.
+- Egress utilization of the write mix meets 90% with no margin (90.0% on the
+  worst port, 88.5% counting TLP beats alone), measured at seed 1 only. The
+  egress FIFO of a x16 port was deepened from 64 to 120 segments because the
+  crossbar holds space reserved for about 36 segments in flight, and an
+  UpdateFC now also leaves once a sixteenth of the InitFC offer has been
+  released. The two changes were not measured apart. The tray mix reaches
+  54.2% (`top_utilization_mix`), where the sources wait for their open reads.
+- `top_perf_p2p_x4` delivers every write in order, but its worst port reaches
+  89.1% on seed 1 against the 90% it reports.
 - No cut-through copy starts from a x16 source at 32 GT/s: the header of a
   512-byte write reaches the crossbar queue head after its last cell has
   arrived, so the x16 source-drop and bad-LCRC corner cases are not reached
@@ -236,20 +241,15 @@ Crossbar, queues, ingress and cut-through
 - The ingress tracker offers its free entries from a register a cycle ahead,
   so it needs 8 free entries of 32 where 4 were enough. No bound on its
   occupancy is proved; only its assertions check it.
-- `kus_voq.sv` (610 lines of logic), `kus_xbar_src.sv` (about 630),
-  `kus_csr.sv` (657) and `kus_route.sv` (656) are slightly over the 600-line
-  split rule.
 
 Configuration, hot-plug and containment
 - After a re-bifurcation drain timeout the stack waits for its UR channel to
   empty before its reset. The local port's UR completions need credits from
   the requester's port, so a port that returns no credits can hold the stack
   in quiesce past the limit. No test covers this case.
-- `top_absent_device` sends one completion (completer 0238, requester 0000,
-  tag 0, 4 bytes) that the switch model does not predict, after the
-  absent-function probes across x16, 4x4 and back to x16, in both builds
-  (`top_absent_device`, `top_min_absent_device`). It first fails with the
-  DW-packed receive path connected; the cause was not found.
+- The switch model learns of a TLP only when the switch acknowledges it, so
+  its stack-apply helpers wait for the Acks of every TLP sent before an apply
+  before they give the model the new mode.
 - The switch model lets a local TLP made within 400 ns of a slot-event MSI
   leave ahead of it, because it cannot know when the switch made the MSI. A
   real passing within that window is not caught.
@@ -260,17 +260,22 @@ Configuration, hot-plug and containment
 
 Timing, synthesis and layout
 - Missed at 600 MHz after two attempts each (`make synth`, one unit at a
-  time): `kus_dll_rx_fifo` (-2,821 ps, the drain finds, checks and moves
-  segment starts in one stage), `kus_xbar` (-1,080 ps, the admission takes
-  queue heads that arrive at 40% of the cycle and feeds the source table, DRR
-  deficits and credits in one cycle), `kus_voq` (-798 ps, measured before its
-  node RAM writes were registered: the queue start decided late in the
-  crossbar runs through the pop into the node RAM read address), `kus_dll_tx`
-  (-674 ps, the beat arbiter decides from the egress input in one cycle, and
-  the purge, retry index and replay buffer address paths are long), `kus_ing`
-  (-579.6 ps, the tracker's oldest-first retire choice and the read of the
-  leaving entry) and `kus_dll_rx` (-141 ps, measured before the receive front
-  end was connected, not measured since).
+  time): `kus_xbar` (-1,283.5 ps, from a source's oldest open TLP through the
+  packing decision and the pop of a burst marker into the sink order queue in
+  52 logic levels, and from the queue heads and ingress TLP numbers through
+  the admission; synthesis relaxes the whole clock at this miss, so the
+  figure moves between runs), `kus_dll_tx` (-688.6 ps, from `i_tlp` at its
+  40% input delay through the beat arbiter, and the retry index read from the
+  received Ack sequence), `kus_voq` (-681.9 ps: each node RAM read-address
+  bit drives 18 macro pins over one net that the netlist leaves unbuffered;
+  the estimate with the buffers layout adds is +35 ps), `kus_ing` (-579.6 ps,
+  the tracker's oldest-first retire choice into the header RAM write
+  address), `kus_dll_rx_fifo` (-163.0 ps, the drain's one-cycle loop from the
+  held-row head through the window select back to the head) and `kus_dll_rx`
+  (-93.2 ps, from the segment valids through the nullify chain to the
+  speculative NEXT_RCV_SEQ).
+- The deeper egress FIFO of slot 0 (120 segments) has not been synthesized;
+  its banks use the same macro shape as before by the RAM wrapper's choice.
 - The whole switch in one flat run (`make synth-top`, about 9 GB and 40
   minutes) misses by 1,558 ps, led by paths from `kus_ing` into `kus_voq` and
   inside `kus_voq`. It was measured before the queue, crossbar, ingress and
@@ -308,11 +313,19 @@ Verification and CI
   formal and mutants run beside the tests. The top-level Verilator build is
   still the longest single step, and the minimum build and 47 default-build
   rows run in the simulator only to keep the run shorter.
-- A simulator batch reports its rows only when the whole batch ends, so a
-  batch of long rows shows no progress for many minutes.
+- The top-level Verilator build is slow: the receive FIFO's packing stage
+  alone compiles into one C++ function of several MB. Functions are now split
+  at 2,000 statements and compiled in 48 groups, with start-up code at -O0;
+  on the loaded machine no clean before and after time of that build was
+  taken, and its time limit was raised to two hours.
 - `top_dr14` and `top_dr8` failed in Verilator once, before the queue and
   crossbar changes, and have passed in both simulators since. The cause was
   not found. `top_dr14` holds the host's posted credit through a release delay
   drawn at random, so a short draw (about 0.5% of seeds) would let the write
   and the completion through legally and the test would flag it.
-- `make coverage` has not been run on the top level.
+- `make coverage` has not completed on the top level: the only merged run
+  covers three unit rows (hpc lines 52.3%, lib lines 62.3%), and none of the
+  28 covergroups was collected in it.
+- `dv/mutants/mutants.tsv` keeps the line numbers of each row at its draw;
+  splits of `kus_xbar_src` and `kus_route` have moved several of them, and the
+  rows are found by their text.
