@@ -440,6 +440,11 @@ interface must stay within 48 cycles. The allotment is:
    * - Total
      - 39
 
+The allotment predates the DW-packed receive front end, whose sequence
+filter and receive FIFO take 9 cycles in front of the segment pipeline when
+the FIFO is empty. The measured read takes 48 cycles in both builds
+(``top_latency``, ``top_min_latency``).
+
 At the ASAP7 slow corner a 32-bit add takes 1.1 ns of the 1.67 ns cycle, so
 each stage holds about one add or compare and its mux. Window compares, LCRC
 and CRC16 trees, credit arithmetic, the bank guard and the deficit round

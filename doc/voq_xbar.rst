@@ -581,8 +581,8 @@ without payload leaves the source's output register five cycles after its
 admission (header entry, capture, packing, assembly), and one with payload
 seven (header entry, cell read, data, packing, assembly), so the egress stack
 sees its first beat eight or ten cycles after the head became valid. The
-unloaded 64-byte read of ``top_latency`` takes 39 cycles against the
-48-cycle limit.
+unloaded 64-byte read of ``top_latency`` takes 48 cycles from PHY to PHY,
+at the 48-cycle limit.
 
 Resets and idle
 ~~~~~~~~~~~~~~~
@@ -664,13 +664,14 @@ port 0 takes 3.20 segments per cycle from four-segment writes with equal
 weights of 16 segments, one admission cycle being lost at each change of
 source. 33 one-segment reads of one queue start in 33 consecutive cycles
 in ``xbar_unit``, and eight pops of one queue take eight consecutive cycles in
-``voq_unit``. ``top_utilization`` (writes of 0 to 128 bytes, all stacks x16)
-gives 85.3% egress utilization on the worst port (85.3%, 85.9%, 86.4%)
-against the 90% target, while the link partners send 93.6% to 94.6% of their
-line rate and hold new TLPs for switch credits in 1,731 to 2,047 of 20,000
-cycles. A register between the admission and the source's table, tried for
-timing, gave 78.2% in the same run and was removed. ``top_latency`` and
-``top_min_latency`` give 39 cycles against the 48-cycle limit.
+``voq_unit``. ``top_utilization`` (writes of 4 to 512 bytes, all stacks x16)
+gives 90.0% egress utilization on the worst port (91.7%, 90.0%, 90.4%) with
+the x16 egress FIFO at 120 segments. With 64 segments it gave 85.2%, because
+about 36 segments of FIFO space are reserved for TLPs still in the source
+pipeline, so the egress ran dry while every queue held TLPs for it. A
+register between the admission and the source's table, tried for timing,
+gave 78.2% in an earlier run and was removed. ``top_latency`` and
+``top_min_latency`` give 48 cycles against the 48-cycle limit.
 
 Both units miss 600 MHz at the ASAP7 slow corner in ``make synth``, each
 synthesized alone. The inputs ``i_xfer_slot``, ``i_xfer_dest``,
