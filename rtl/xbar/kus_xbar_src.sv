@@ -517,10 +517,12 @@ module kus_xbar_src
 
       // Load the free entry with the arriving TLP of the burst's slot in every cycle, so that
       // the late admission does not gate these wide writes. A TLP admitted whole takes its map
-      // from its header entry instead.
-      if (!LOCAL_SRC && (cnt_r != (DW + 1)'(D))) begin
+      // from its header entry instead. The local source has no arrivals and loads zero cells.
+      if (cnt_r != (DW + 1)'(D)) begin
         d_arr[wr_r] <= i_rx_cells[push_adm.slot];
-        d_map[wr_r] <= i_rx_cellmap[push_adm.slot];
+        if (!LOCAL_SRC) begin
+          d_map[wr_r] <= i_rx_cellmap[push_adm.slot];
+        end
       end
       cnt_r <= cnt_r + (DW + 1)'(push) - (DW + 1)'(b_adv) - (DW + 1)'(merge_marker);
     end
