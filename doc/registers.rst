@@ -410,15 +410,7 @@ link partner that does not answer the link disable, leaves Recovery at the
 latest when Recovery.RcvrLock times out after the specification's 24 ms. 32 ms
 covers that timeout with the drain behind it and a third in reserve.
 
-Values of ``FC_INIT_PERIOD`` above 20,400 break the 34 us resend limit. The
-hardware does not clamp them.
-
-``BIF_DRAIN_LIMIT`` (0x0034) counts in units of 1,024 cycles (1.707 us), so
-bits 15:0 reach 111 ms. Its reset value of 18,750 units is 32 ms. It bounds
-the quiesce step of the re-bifurcation sequence, and at its expiry the stack
-is reset with whatever it still holds, as ``doc/stack.rst`` describes under
-Drain timeout. A value of 0 expires at once.
- No table at hand gives this
+*L1 entry idle time, 6,000 cycles (10 us).* No table at hand gives this
 time either, so it is derived from the L1 exit latency that the upstream port
 reports in Link Capabilities (2 us to 4 us). The idle time is 2.5 times the
 upper end of that range, so a link enters L1 only after it has been idle much
