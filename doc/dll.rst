@@ -430,7 +430,9 @@ only by reset. The size bound below says that this cannot happen, so
 After a lost row the level can miss DWs that no segment takes, so it restarts
 from zero whenever the FIFO is empty, and the drain can hold a segment whose
 end was lost until more DWs arrive. The segments around a lost row fail the
-LCRC check and are replayed. No register reads the count yet.
+LCRC check and are replayed. ``o_overflow`` leaves ``kus_dll_rx`` as
+``o_ev_fifo_overflow``, and the register block counts each lost row in
+``PORTp_RX_FIFO_LOST`` (``doc/registers.rst``).
 
 .. list-table:: Receive FIFO assertions
    :header-rows: 1
@@ -580,7 +582,8 @@ storm tests spend them all against a stalled egress with no idle DW between
 the TLPs (``make test TEST_ARGS="--sim sim -k top_rx_storm dv/suites/top.tsv"``). The
 PHY model banks up to 256 bytes of line budget while the link is quiet, so a
 storm starts above the line rate and the tests print 101% to 132% of it,
-measured from the first TLP start to the last.
+measured from the first TLP start to the last. After the storms every
+``PORTp_RX_FIFO_LOST`` must read 0.
 
 .. list-table:: Receive FIFO peak in the top-level storms (bytes)
    :header-rows: 1

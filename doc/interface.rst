@@ -627,6 +627,12 @@ further errors of that class there send no second message.
      - Discard the TLP. It consumes and returns no credits.
      - ``RX_OVERFLOW``, fatal
      - ERR_FATAL
+   * - Receive FIFO overflow
+     - Receiving port
+     - Lose the row. The TLPs around it fail the LCRC check and are
+       replayed.
+     - ``PORTp_RX_FIFO_LOST`` only
+     - None
    * - Malformed TLP
      - Receiving port
      - Discard the TLP and return its credits. A cut-through copy is

@@ -325,6 +325,7 @@ outputs of slots 1 to 3 to zero.
    output logic [3:0]              o_as_nak_send,      // as kus_dlcm, for each slot
    input  logic [3:0]              i_as_nak_rcvd,      // as kus_dlcm, for each slot
    output dl_ev_t [3:0]            o_dl_ev,
+   output logic [3:0]              o_rx_overflow,      // receive FIFO lost a row, a pulse
    output logic [3:0][1:0]         o_remote_feature,   // as kus_dlcm, low while the slot is in reset
    // ingress
    output beat_t                   o_ing_beat,
@@ -388,7 +389,8 @@ rows per bank, 64). ``DWS`` is ``8 * WIDTH``, ``CNT_W`` is ``$clog2(DWS / 2 +
    input  logic                    i_acknak_sent,
    output logic [LEVEL_W-1:0]      o_fifo_level,       // DWs held in the receive FIFO
    output logic                    o_ev_bad_tlp,
-   output logic                    o_ev_bad_dllp
+   output logic                    o_ev_bad_dllp,
+   output logic                    o_ev_fifo_overflow  // receive FIFO lost a row, a pulse
 
 kus_dll_tx
 ~~~~~~~~~~
@@ -801,6 +803,7 @@ back in the ``BUILD`` register).
    input  logic [7:0]                             i_surprise_down,
    input  dl_ev_t [NUM_PORTS-1:0]                 i_dl_ev,
    input  tl_ev_t [NUM_PORTS-1:0]                 i_tl_ev,
+   input  logic [NUM_PORTS-1:0]                   i_rx_overflow,  // registered at the top
    output logic                                   o_irq
 
 ``o_csr_stack[s].bif_apply`` is a one-cycle pulse. ``kus_csr`` refuses a

@@ -195,9 +195,12 @@ Per-port registers exist for ports 0 to 8 at ``0x0400 + 0x10 * p``.
      - ``PORTp_NAK_COUNT``
      - 0
      - Naks sent and received by port p
+   * - 0x040C + 0x10p
+     - ``PORTp_RX_FIFO_LOST``
+     - 0
+     - Rows lost by the receive FIFO of port p
 
-Offsets 0x040C + 0x10p are unmapped. The value in parentheses is the reset
-value of the minimum build.
+The value in parentheses is the reset value of the minimum build.
 
 Identification
 --------------
@@ -462,7 +465,7 @@ cycle later.
 Counters
 --------
 
-Each port has four 16-bit counters. They saturate at 0xFFFF and are read
+Each port has five 16-bit counters. They saturate at 0xFFFF and are read
 only. A write of any value, with any strobes, to ``CNT_CLEAR`` (0x0050) sets
 every counter of every port to 0. An event in the same cycle as the clear is
 counted after it, so that counter reads 1. ``CNT_CLEAR`` reads 0.
@@ -514,6 +517,33 @@ counted after it, so that counter reads 1. ``CNT_CLEAR`` reads 0.
      - 0
      - Nak DLLPs received with a good CRC and a sequence number inside the
        outstanding range.
+
+``PORTp_RX_FIFO_LOST`` (0x040C + 0x10p)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Bits
+     - Field
+     - Type
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``ROWS``
+     - RO
+     - 0
+     - Rows of the data link receive FIFO that found its RAM full and were
+       lost.
+
+Bits 31:16 are reserved. The receive FIFO of a port cannot overflow while the
+link partner keeps to the credits that the port advertises, because every
+credit split that the stack registers accept fits in the FIFO
+(``doc/dll.rst``, Receive FIFO). A count other than 0 therefore means that the
+partner sent TLPs beyond its credits. The TLPs around a lost row fail the LCRC
+check and are replayed. A lost row is counted three cycles after it finds the
+RAM full, and the count keeps its value through a re-bifurcation of the stack,
+which resets the FIFO.
 
 Out-of-range Ack and Nak log
 ----------------------------

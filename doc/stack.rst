@@ -178,6 +178,8 @@ Output                       Source
                              the replay, Nak and out-of-range events from
                              ``kus_dll_tx``, ``dl_protocol`` and ``dl_down``
                              from ``kus_dlcm``
+``o_rx_overflow``            ``o_ev_fifo_overflow`` of ``kus_dll_rx``, low
+                             for a slot that the stack does not build
 ============================ ===============================================
 
 Re-bifurcation

@@ -365,7 +365,8 @@ Tests
    * - ``x16_basic``
      - Posted writes of 1 to 128 DW and read-back in both directions between
        port 0 and port 1 (stack 1 at x16), then random reads and writes both
-       ways. Every write once, every read correct, credits back at idle.
+       ways. Every write once, every read correct, credits back at idle,
+       and every ``PORTp_RX_FIFO_LOST`` reads 0.
      - Requirement 1
    * - ``multi_port``
      - Random traffic between the host, port 1 (NVMe) and port 5 (GPU)

@@ -140,6 +140,7 @@
 #define KUS_PORT_ERR_STATUS(p)          (KUS_PORT_BASE(p) + 0x0u)
 #define KUS_PORT_REPLAY_COUNT(p)        (KUS_PORT_BASE(p) + 0x4u)
 #define KUS_PORT_NAK_COUNT(p)           (KUS_PORT_BASE(p) + 0x8u)
+#define KUS_PORT_RX_FIFO_LOST(p)        (KUS_PORT_BASE(p) + 0xCu)
 
 #define KUS_ERR_BAD_TLP                 (1u << 0)
 #define KUS_ERR_BAD_DLLP                (1u << 1)
@@ -162,6 +163,8 @@
 #define KUS_NAK_SENT_MASK               0x0000FFFFu
 #define KUS_NAK_RCVD_SHIFT              16u
 #define KUS_NAK_RCVD_MASK               0xFFFF0000u
+#define KUS_RX_FIFO_LOST_ROWS_SHIFT     0u
+#define KUS_RX_FIFO_LOST_ROWS_MASK      0x0000FFFFu
 
 /* Counts */
 #define KUS_NUM_PORTS                   9u

@@ -118,6 +118,7 @@ task automatic test_reset_apb();
   apb.expect_read(16'h0128, 32'h0800_0140, "STACK1_P_CREDIT");
   apb.expect_read(16'h014C, 32'h0480_0140, "STACK2_CPL_CREDIT");
   for (int p = 0; p < NUM_PORTS; p++) apb.expect_read(16'(16'h0404 + 16 * p), 0, "REPLAY_COUNT");
+  for (int p = 0; p < NUM_PORTS; p++) apb.expect_read(16'(16'h040C + 16 * p), 0, "RX_FIFO_LOST");
 
   // Byte strobes
   apb.write(16'h0020, 32'h0000_1234, 4'h1);
@@ -129,8 +130,13 @@ task automatic test_reset_apb();
   if (!slverr || data != 0) kus_tb_log::error("unmapped read without PSLVERR");
   apb.transfer(0, 16'h0022, 0, 0, data, slverr);
   if (!slverr) kus_tb_log::error("misaligned read without PSLVERR");
-  apb.transfer(1, 16'h040C, 32'hFFFF_FFFF, 4'hF, data, slverr);
+  apb.transfer(1, 16'h0490, 32'hFFFF_FFFF, 4'hF, data, slverr);
   if (!slverr) kus_tb_log::error("unmapped write without PSLVERR");
+
+  // Read-only counter
+  apb.transfer(1, 16'h040C, 32'hFFFF_FFFF, 4'hF, data, slverr);
+  if (slverr) kus_tb_log::error("write to PORT0_RX_FIFO_LOST answered PSLVERR");
+  apb.expect_read(16'h040C, 0, "PORT0_RX_FIFO_LOST after a write");
 
   // Read-only register
   apb.transfer(1, 16'h0000, 32'h0, 4'hF, data, slverr);
@@ -231,6 +237,15 @@ task automatic test_x16_basic();
   wait_generated(200000);
   wait_idle();
   check_credits_idle();
+  check_fifo_lost_zero("after the traffic");
+endtask
+
+// Read every port's count of receive FIFO rows lost and expect none
+task automatic check_fifo_lost_zero(string when);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    apb.expect_read(16'(16'h040C + 16 * p), 0, $sformatf("PORT%0d_RX_FIFO_LOST %s", p, when));
+  end
+  kus_tb_log::info($sformatf("receive FIFO rows lost read 0 on every port %s", when));
 endtask
 
 // Several ports: host, GPU on port 5 and NVMe on port 1, with peer-to-peer

@@ -113,4 +113,5 @@ task automatic test_rx_storm();
   bring_up_modes();
   wait_idle();
   foreach (sizes[i]) storm_round(1, 5, sizes[i]);
+  check_fifo_lost_zero("after the storms");
 endtask

@@ -35,6 +35,7 @@ module kus_csr
     input  logic       [NUM_DS_PORTS-1:0]      i_surprise_down,
     input  dl_ev_t     [   NUM_PORTS-1:0]      i_dl_ev,
     input  tl_ev_t     [   NUM_PORTS-1:0]      i_tl_ev,
+    input  logic       [   NUM_PORTS-1:0]      i_rx_overflow,
     output logic                               o_irq
 );
 
@@ -75,6 +76,7 @@ module kus_csr
   localparam logic [3:0] PORT_ERR_STATUS = 4'h0;
   localparam logic [3:0] PORT_REPLAY_COUNT = 4'h4;
   localparam logic [3:0] PORT_NAK_COUNT = 4'h8;
+  localparam logic [3:0] PORT_RX_FIFO_LOST = 4'hC;
 
   // Reset values
   localparam logic [31:0] ID_VALUE = 32'h4B55_0100;
@@ -165,7 +167,7 @@ module kus_csr
   };
 
   localparam logic [CSR_PORT_REGS-1:0][3:0] PORT_OFFSET = {
-    PORT_NAK_COUNT, PORT_REPLAY_COUNT, PORT_ERR_STATUS
+    PORT_RX_FIFO_LOST, PORT_NAK_COUNT, PORT_REPLAY_COUNT, PORT_ERR_STATUS
   };
 
   // Address decode, one-hot per register
@@ -525,7 +527,8 @@ module kus_csr
       .o_port_err     (irq_port_err),
       .i_surprise_down(i_surprise_down),
       .i_dl_ev        (i_dl_ev),
-      .i_tl_ev        (i_tl_ev)
+      .i_tl_ev        (i_tl_ev),
+      .i_rx_overflow  (i_rx_overflow)
   );
 
   // Interrupt sources

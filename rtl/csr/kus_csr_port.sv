@@ -21,7 +21,8 @@ module kus_csr_port
     output logic   [    NUM_PORTS-1:0] o_port_err,
     input  logic   [ NUM_DS_PORTS-1:0] i_surprise_down,
     input  dl_ev_t [    NUM_PORTS-1:0] i_dl_ev,
-    input  tl_ev_t [    NUM_PORTS-1:0] i_tl_ev
+    input  tl_ev_t [    NUM_PORTS-1:0] i_tl_ev,
+    input  logic   [    NUM_PORTS-1:0] i_rx_overflow
 );
 
   logic [NUM_PORTS-1:0][CSR_ERR_BITS-1:0] err_r;
@@ -29,6 +30,7 @@ module kus_csr_port
   logic [NUM_PORTS-1:0][            15:0] oor_count_r;
   logic [NUM_PORTS-1:0][            15:0] nak_sent_r;
   logic [NUM_PORTS-1:0][            15:0] nak_rcvd_r;
+  logic [NUM_PORTS-1:0][            15:0] fifo_lost_r;
   logic [         11:0]                   log_seq_r;
   logic                                   log_nak_r;
   logic [          3:0]                   log_port_r;
@@ -115,12 +117,14 @@ module kus_csr_port
       oor_count_r <= '0;
       nak_sent_r <= '0;
       nak_rcvd_r <= '0;
+      fifo_lost_r <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         replay_count_r[port] <= count_up(replay_count_r[port], i_cnt_clear, i_dl_ev[port].replay);
         oor_count_r[port] <= count_add(oor_count_r[port], i_cnt_clear, i_dl_ev[port].oor_count);
         nak_sent_r[port] <= count_up(nak_sent_r[port], i_cnt_clear, i_dl_ev[port].nak_sent);
         nak_rcvd_r[port] <= count_up(nak_rcvd_r[port], i_cnt_clear, i_dl_ev[port].nak_rcvd);
+        fifo_lost_r[port] <= count_up(fifo_lost_r[port], i_cnt_clear, i_rx_overflow[port]);
       end
     end
   end
@@ -160,6 +164,7 @@ module kus_csr_port
       port_data[0] = {20'd0, err_r[port]};
       port_data[1] = {oor_count_r[port], replay_count_r[port]};
       port_data[2] = {nak_rcvd_r[port], nak_sent_r[port]};
+      port_data[3] = {16'd0, fifo_lost_r[port]};
       for (int r = 0; r < CSR_PORT_REGS; r++) begin
         o_rd_data = o_rd_data | ({32{i_port_hit[port] && i_port_reg[r]}} & port_data[r]);
       end
@@ -178,5 +183,13 @@ module kus_csr_port
   // Assertions
   a_log_valid_on_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) oor_any |=> log_valid_r);
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_assert
+    a_fifo_lost_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_cnt_clear |=> fifo_lost_r[port] >= $past(
+        fifo_lost_r[port]
+    ));
+  end
 
 endmodule

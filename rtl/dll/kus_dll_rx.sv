@@ -37,7 +37,8 @@ module kus_dll_rx
     input  logic                               i_acknak_sent,
     output logic   [ LEVEL_W-1:0]              o_fifo_level,
     output logic                               o_ev_bad_tlp,
-    output logic                               o_ev_bad_dllp
+    output logic                               o_ev_bad_dllp,
+    output logic                               o_ev_fifo_overflow
 );
 
   localparam int STAGES = 4;
@@ -149,7 +150,7 @@ module kus_dll_rx
   // Expand the admitted TLPs into segments
   seg_t [WIDTH-1:0] fifo_seg;
   logic             fifo_overflow;
-  // No register reads the count of rows lost yet
+  // The register block counts the overflow pulses, so the FIFO's own count is for its testbench
   /* verilator lint_off UNUSEDSIGNAL */
   logic [     15:0] fifo_overflow_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -168,6 +169,8 @@ module kus_dll_rx
       .o_overflow      (fifo_overflow),
       .o_overflow_count(fifo_overflow_count)
   );
+
+  assign o_ev_fifo_overflow = fifo_overflow;
 
   // Take the segments of the FIFO
   rx_seg_t [WIDTH-1:0] in_seg;

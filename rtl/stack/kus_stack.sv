@@ -48,6 +48,7 @@ module kus_stack
     input  logic        [STACK_SLOTS-1:0]      i_as_nak_rcvd,
     input  logic        [STACK_SLOTS-1:0]      i_tx_pending,
     output dl_ev_t      [STACK_SLOTS-1:0]      o_dl_ev,
+    output logic        [STACK_SLOTS-1:0]      o_rx_overflow,
     output logic        [STACK_SLOTS-1:0][1:0] o_remote_feature,
     // ingress
     output beat_t                              o_ing_beat,
@@ -231,6 +232,7 @@ module kus_stack
           .i_as_nak_rcvd   (i_as_nak_rcvd[k]),
           .i_tx_pending    (i_tx_pending[k]),
           .o_dl_ev         (o_dl_ev[k]),
+          .o_ev_rx_overflow(o_rx_overflow[k]),
           .o_remote_feature(slot_remote_feature[k]),
           .o_tlp           (slot_tlp[k][W-1:0]),
           .i_fc_alloc      (i_fc_alloc[k]),
@@ -283,6 +285,7 @@ module kus_stack
       assign o_l1_block[k] = 1'b0;
       assign o_as_nak_send[k] = 1'b0;
       assign o_dl_ev[k] = '0;
+      assign o_rx_overflow[k] = 1'b0;
       assign slot_remote_feature[k] = '0;
       assign o_fc_limit[k] = '0;
       assign slot_limit_valid[k] = 1'b0;

@@ -34,6 +34,7 @@ module kus_stack_slot
     input  logic                                           i_as_nak_rcvd,
     input  logic                                           i_tx_pending,
     output dl_ev_t                                         o_dl_ev,
+    output logic                                           o_ev_rx_overflow,
     output logic        [              1:0]                o_remote_feature,
     // ingress
     output seg_t        [        WIDTH-1:0]                o_tlp,
@@ -149,7 +150,8 @@ module kus_stack_slot
       .i_acknak_sent       (acknak_sent),
       .o_fifo_level        (rx_fifo_level),
       .o_ev_bad_tlp        (ev_bad_tlp),
-      .o_ev_bad_dllp       (ev_bad_dllp)
+      .o_ev_bad_dllp       (ev_bad_dllp),
+      .o_ev_fifo_overflow  (o_ev_rx_overflow)
   );
 
   kus_dll_tx #(

@@ -87,6 +87,8 @@ module kus_top
   logic [NUM_PORTS-1:0] port_drained;
   logic [NUM_PORTS-1:0] link_disable;
   dl_ev_t [NUM_PORTS-1:0] port_dl_ev;
+  logic [NUM_PORTS-1:0] port_rx_overflow;
+  logic [NUM_PORTS-1:0] port_rx_overflow_r;
   logic [NUM_PORTS-1:0][1:0] port_remote_feature;
   tl_ev_t [NUM_PORTS-1:0] port_tl_ev;
   fc_lim_set_t [NUM_PORTS-1:0] port_fc_limit;
@@ -111,6 +113,7 @@ module kus_top
   logic [NUM_STACKS-1:0][3:0] slot_dl_up;
   logic [NUM_STACKS-1:0][3:0] slot_l1_block;
   dl_ev_t [NUM_STACKS-1:0][3:0] slot_dl_ev;
+  logic [NUM_STACKS-1:0][3:0] slot_rx_overflow;
   logic [NUM_STACKS-1:0][3:0][1:0] slot_remote_feature;
   fc_lim_set_t [NUM_STACKS-1:0][3:0] slot_fc_limit;
   logic [NUM_STACKS-1:0][3:0] slot_fc_limit_valid;
@@ -238,6 +241,7 @@ module kus_top
     port_l1_block = '0;
     port_as_nak_send = '0;
     port_dl_ev = '0;
+    port_rx_overflow = '0;
     port_remote_feature = '0;
     port_tl_ev = '0;
     port_fc_limit = '0;
@@ -254,6 +258,7 @@ module kus_top
           port_l1_block[stack_slot_port(stack, slot)] = slot_l1_block[stack][slot];
           port_as_nak_send[stack_slot_port(stack, slot)] = slot_as_nak_send[stack][slot];
           port_dl_ev[stack_slot_port(stack, slot)] = slot_dl_ev[stack][slot];
+          port_rx_overflow[stack_slot_port(stack, slot)] = slot_rx_overflow[stack][slot];
           port_remote_feature[stack_slot_port(stack, slot)] = slot_remote_feature[stack][slot];
           port_tl_ev[stack_slot_port(stack, slot)] = ing_tl_ev[stack][slot] |
               route_tl_ev[stack][slot];
@@ -326,6 +331,7 @@ module kus_top
         .o_as_nak_send    (slot_as_nak_send[stack]),
         .i_as_nak_rcvd    (slot_as_nak_rcvd[stack]),
         .o_dl_ev          (slot_dl_ev[stack]),
+        .o_rx_overflow    (slot_rx_overflow[stack]),
         .o_remote_feature (slot_remote_feature[stack]),
         .o_ing_beat       (ing_beat[stack]),
         .i_fc_alloc       (fc_alloc[stack]),
@@ -587,6 +593,15 @@ module kus_top
       .o_route_state(route_port_state)
   );
 
+  // Register the receive FIFO overflows on their way across the chip to the register block
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_rx_overflow_r <= '0;
+    end else begin
+      port_rx_overflow_r <= port_rx_overflow;
+    end
+  end
+
   // Register block
   kus_csr #(
       .KUS_EN_ACS        (KUS_EN_ACS),
@@ -621,6 +636,7 @@ module kus_top
       .i_surprise_down  (surprise_down),
       .i_dl_ev          (port_dl_ev),
       .i_tl_ev          (port_tl_ev),
+      .i_rx_overflow    (port_rx_overflow_r),
       .o_irq            (o_irq)
   );
 
