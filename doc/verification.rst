@@ -354,6 +354,15 @@ Tests
        misaligned addresses, writes to read-only registers, and during reset:
        PREADY low, no PHY request, slot power off, no transmit beat.
      - Resets, register map
+   * - ``rx_fifo_lost``
+     - Forces the receive FIFO overflow pulse of ports 0, 1, 6 and 8 for a
+       known number of cycles and reads every ``PORTp_RX_FIFO_LOST``, which
+       must equal those counts, then counts on, ignores a write and reads 0
+       after ``CNT_CLEAR``. The pulse is forced because a partner that keeps
+       to the credits cannot overflow the FIFO and the partner model has no
+       way to exceed them. The FIFO's own loss of rows is tested in
+       ``dll_front_overflow_*``. Runs in the simulator only.
+     - Register map
    * - ``enum``
      - Reads every bridge's IDs, class, header type and capabilities,
        expects UR for absent bridges, other functions and devices 8 to 31,

@@ -16,6 +16,8 @@ interface kus_tb_link_if (
   rx_dw_t  [RX_BEAT_DWS-1:0] rx;
   // DWs held in the slot's receive FIFO, probed for the storm tests
   int            rx_fifo_level;
+  // forces the slot's receive FIFO overflow pulse while set
+  bit            rx_fifo_lost_inject;
   // transmit stream from the switch
   seg_t    [3:0] tx;
   logic          tx_ready;

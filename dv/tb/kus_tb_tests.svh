@@ -66,6 +66,7 @@ task automatic run_test(string name);
     "sbr_mid": test_sbr_mid();
     "perf_size", "perf_p2p_x4", "perf_x8_acks", "perf_one_credit": run_test_perf(name);
     "rx_storm": test_rx_storm();
+    "rx_fifo_lost": test_rx_fifo_lost();
     "rx_ack_loss", "rx_nak_loop", "rx_null_phase", "rx_min_phase", "rx_dllp_storm", "rx_cpl_hold":
     run_test_rx(name);
     "spec_slot_gates", "spec_acs_rewrite", "spec_reset_rx", "spec_retrain_exact",
@@ -246,6 +247,53 @@ task automatic check_fifo_lost_zero(string when);
     apb.expect_read(16'(16'h040C + 16 * p), 0, $sformatf("PORT%0d_RX_FIFO_LOST %s", p, when));
   end
   kus_tb_log::info($sformatf("receive FIFO rows lost read 0 on every port %s", when));
+endtask
+
+// Force the receive FIFO overflow pulse of one port for a number of cycles
+task automatic inject_fifo_lost(int port, int rows);
+  kus_tb_log::info($sformatf("port %0d: %0d receive FIFO rows lost by force", port, rows));
+  phy[port].vif.rx_fifo_lost_inject = 1'b1;
+  wait_cycles(rows);
+  phy[port].vif.rx_fifo_lost_inject = 1'b0;
+endtask
+
+task automatic expect_fifo_lost(int expected[NUM_PORTS], string when);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    apb.expect_read(16'(16'h040C + 16 * p), 32'(expected[p]),
+                    $sformatf("PORT%0d_RX_FIFO_LOST %s", p, when));
+  end
+  kus_tb_log::info($sformatf("receive FIFO rows lost read back %s", when));
+endtask
+
+// Per-port counts of receive FIFO rows lost, from a forced overflow pulse of each slot to the
+// register, with the read-only write and the counter clear
+task automatic test_rx_fifo_lost();
+  int expected[NUM_PORTS] = '{default: 0};
+  bring_up(0);
+  check_fifo_lost_zero("after link-up");
+
+  // Pulses in ports of all three stacks, present in the mode in force or not
+  inject_fifo_lost(0, 1);
+  inject_fifo_lost(1, 3);
+  inject_fifo_lost(6, 2);
+  inject_fifo_lost(8, 5);
+  wait_cycles(8);
+  expected[0] = 1;
+  expected[1] = 3;
+  expected[6] = 2;
+  expected[8] = 5;
+  expect_fifo_lost(expected, "after the first pulses");
+
+  // Count on from the value held, and ignore a write to the counter
+  inject_fifo_lost(1, 4);
+  wait_cycles(8);
+  apb.write(16'h041C, 32'hFFFF_FFFF);
+  expected[1] = 7;
+  expect_fifo_lost(expected, "after more pulses and a write");
+
+  // Clear every counter
+  apb.write(16'h0050, 32'h0, 4'h0);
+  check_fifo_lost_zero("after CNT_CLEAR");
 endtask
 
 // Several ports: host, GPU on port 5 and NVMe on port 1, with peer-to-peer

@@ -147,6 +147,19 @@ module tb_kus_top;
     assign link_if[p].route_up = u_dut.route_port_state[p].dl_up;
     assign link_if[p].rx_fifo_level =
         int'(u_dut.g_stack[STACK].u_stack.g_slot[SLOT].g_on.u_slot.rx_fifo_level);
+
+    // Force the slot's receive FIFO overflow pulse, which a partner that keeps to the credits
+    // cannot cause. Verilator builds leave it out, as forcing a port of a generated instance has
+    // not been tried there, so the test that uses it runs in the simulator only.
+`ifndef VERILATOR
+    always @(link_if[p].rx_fifo_lost_inject) begin
+      if (link_if[p].rx_fifo_lost_inject) begin
+        force u_dut.g_stack[STACK].u_stack.g_slot[SLOT].g_on.u_slot.o_ev_rx_overflow = 1'b1;
+      end else begin
+        release u_dut.g_stack[STACK].u_stack.g_slot[SLOT].g_on.u_slot.o_ev_rx_overflow;
+      end
+    end
+`endif
     assign link_if[p].dl_tx_take =
         u_dut.g_stack[STACK].u_stack.g_slot[SLOT].g_on.u_slot.eg_tlp_valid &&
         u_dut.g_stack[STACK].u_stack.g_slot[SLOT].g_on.u_slot.eg_tlp_ready;
