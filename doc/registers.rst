@@ -195,9 +195,12 @@ Per-port registers exist for ports 0 to 8 at ``0x0400 + 0x10 * p``.
      - ``PORTp_NAK_COUNT``
      - 0
      - Naks sent and received by port p
+   * - 0x040C + 0x10p
+     - ``PORTp_RX_FIFO_LOST``
+     - 0
+     - Rows lost by the receive FIFO of port p
 
-Offsets 0x040C + 0x10p are unmapped. The value in parentheses is the reset
-value of the minimum build.
+The value in parentheses is the reset value of the minimum build.
 
 Identification
 --------------
@@ -410,15 +413,7 @@ link partner that does not answer the link disable, leaves Recovery at the
 latest when Recovery.RcvrLock times out after the specification's 24 ms. 32 ms
 covers that timeout with the drain behind it and a third in reserve.
 
-Values of ``FC_INIT_PERIOD`` above 20,400 break the 34 us resend limit. The
-hardware does not clamp them.
-
-``BIF_DRAIN_LIMIT`` (0x0034) counts in units of 1,024 cycles (1.707 us), so
-bits 15:0 reach 111 ms. Its reset value of 18,750 units is 32 ms. It bounds
-the quiesce step of the re-bifurcation sequence, and at its expiry the stack
-is reset with whatever it still holds, as ``doc/stack.rst`` describes under
-Drain timeout. A value of 0 expires at once.
- No table at hand gives this
+*L1 entry idle time, 6,000 cycles (10 us).* No table at hand gives this
 time either, so it is derived from the L1 exit latency that the upstream port
 reports in Link Capabilities (2 us to 4 us). The idle time is 2.5 times the
 upper end of that range, so a link enters L1 only after it has been idle much
@@ -470,7 +465,7 @@ cycle later.
 Counters
 --------
 
-Each port has four 16-bit counters. They saturate at 0xFFFF and are read
+Each port has five 16-bit counters. They saturate at 0xFFFF and are read
 only. A write of any value, with any strobes, to ``CNT_CLEAR`` (0x0050) sets
 every counter of every port to 0. An event in the same cycle as the clear is
 counted after it, so that counter reads 1. ``CNT_CLEAR`` reads 0.
@@ -522,6 +517,33 @@ counted after it, so that counter reads 1. ``CNT_CLEAR`` reads 0.
      - 0
      - Nak DLLPs received with a good CRC and a sequence number inside the
        outstanding range.
+
+``PORTp_RX_FIFO_LOST`` (0x040C + 0x10p)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Bits
+     - Field
+     - Type
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``ROWS``
+     - RO
+     - 0
+     - Rows of the data link receive FIFO that found its RAM full and were
+       lost.
+
+Bits 31:16 are reserved. The receive FIFO of a port cannot overflow while the
+link partner keeps to the credits that the port advertises, because every
+credit split that the stack registers accept fits in the FIFO
+(``doc/dll.rst``, Receive FIFO). A count other than 0 therefore means that the
+partner sent TLPs beyond its credits. The TLPs around a lost row fail the LCRC
+check and are replayed. A lost row is counted three cycles after it finds the
+RAM full, and the count keeps its value through a re-bifurcation of the stack,
+which resets the FIFO.
 
 Out-of-range Ack and Nak log
 ----------------------------
