@@ -1537,11 +1537,21 @@ task automatic test_window_rewrite();
   node[1].log_order = 1;
   node[1].order_log.delete();
 
-  // Spend the partner's posted credit, then queue writes for the upper half of the window
-  agent[1].dl.release_delay_max = 1000000;
-  hdrs = agent[1].dl.advertised[CLS_P].hdr - agent[1].dl.received[CLS_P].hdr;
-  datas = agent[1].dl.advertised[CLS_P].data - agent[1].dl.received[CLS_P].data;
-  count = int'((hdrs < datas / 2) ? hdrs : datas / 2);
+  // Freeze the partner's posted credit
+  // Releases already scheduled and an UpdateFC not yet sent still raise the switch's limit to
+  // the partner's current offer, so the writes that fit are counted against that offer.
+  agent[1].dl.hold_release[CLS_P] = 1;
+  if (!agent[1].dl.scaled_active) kus_tb_log::error("port 1 link without Scaled FC");
+  hdrs = agent[1].dl.offer_hdr(CLS_P) - agent[1].dl.received[CLS_P].hdr;
+  datas = agent[1].dl.offer_data(CLS_P) - agent[1].dl.received[CLS_P].data;
+  count = int'((hdrs < datas / data_credits(2)) ? hdrs : datas / data_credits(2));
+  kus_tb_log::info($sformatf("partner offers %0d headers, %0d data credits, %0d releases pending",
+                             hdrs, datas, agent[1].dl.release_when.size()));
+  kus_tb_log::info($sformatf("its last FC DLLP gave %0d headers, %0d data credits",
+                             agent[1].dl.advertised[CLS_P].hdr - agent[1].dl.received[CLS_P].hdr,
+                             agent[1].dl.advertised[CLS_P].data - agent[1].dl.received[CLS_P].data));
+
+  // Spend that credit, then queue writes for the upper half of the window
   for (int i = 0; i < count; i++) begin
     while (!agent[0].queue_room()) wait_cycles(1);
     node[0].write_mem(node[1].slice_base(0, 0) + 64'(512 * (i % 128)) + 64'h8000 * (i / 128), 8, 1);
@@ -1584,7 +1594,7 @@ task automatic test_window_rewrite();
   end
 
   // Return the credits: the queued writes reach port 1, the later upper ones never do
-  agent[1].dl.release_delay_max = 40;
+  agent[1].dl.hold_release[CLS_P] = 0;
   foreach (agent[1].dl.release_when[i]) agent[1].dl.release_when[i] = 0;
   wait_idle(60000);
   foreach (after_upper[key]) begin
