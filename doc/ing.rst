@@ -178,12 +178,14 @@ hold more cells for one bank than a bank can write (a TLP that ends can
 complete two cells in its last segment). A cell takes its cell number when it
 is written, not when it is queued. A TLP's entry in the tracker collects its
 cell numbers and its digest. When the TLP has ended and all its cells are
-written, the tracker writes the complete header entry and a release record,
-and frees the tracker entry. Each header bank writes one entry a cycle. When
-several TLPs of one bank are ready, the oldest goes first, so a TLP waits at
-most for the older TLPs of its bank. A TLP that continues past its first beat
-is ready only once every older such TLP of its slot has left. While a TLP is
-in the tracker, a header read of its entry is answered from the tracker, so
+written, the tracker chooses it to leave. The choice is registered, and in the
+next cycle the tracker writes the complete header entry and a release record
+and frees the tracker entry. An entry is left out of the choice in the cycle
+of its write. Each header bank writes one entry a cycle. When several TLPs of
+one bank are ready, the oldest is chosen first, so a TLP waits at most for the
+older TLPs of its bank. A TLP that continues past its first beat is ready only
+once every older such TLP of its slot has been chosen. While a TLP is in the
+tracker, a header read of its entry is answered from the tracker, so
 ``o_hdr_rd_data`` is never older than the TLP.
 
 The tracker entries and the cell queues are registers, not RAMs. Every entry
@@ -228,8 +230,10 @@ from cycle 4 until it leaves the tracker. ``o_rx_cells`` counts the cells from
 cell 0 that are written, and ``o_rx_cellmap`` holds their numbers. If a slot
 has more than one such TLP in the tracker (the first one still waiting for a
 cell write), the oldest is shown. ``o_rx_end`` pulses in the cycle after the
-shown TLP leaves the tracker, that is after its last cell and its header entry
-are written, and ``o_rx_end_bad`` with it when the TLP ended bad. A TLP that
+shown TLP is chosen to leave the tracker, after its last cell is written, and
+``o_rx_end_bad`` with it when the TLP ended bad. The header entry is written at
+the end of that cycle, and a header read until then is answered from the
+tracker. A TLP that
 starts and ends in one beat is never shown. Its header entry is complete
 within a few cycles of its end, and before that a header read of it is
 answered from the tracker.
@@ -527,8 +531,10 @@ Known limits
   eight free entries of its 32, and only an assertion checks that it has them.
 * ``NUM_SLOTS`` = 1 is linted but not simulated by the unit testbench.
 * The block misses 600 MHz at the slow corner. Synthesized on its own by
-  ``make synth`` (unit ``kus_ing``), its worst setup slack is -579.6 ps, with
-  12,710 failing endpoints. The worst path runs from a tracker entry through
-  the choice of the oldest ready entry of a bank to the mux that reads the
-  leaving entry. The acceptance of a start and its cell pushes into the bank
-  queues miss by up to 270 ps, and the route queue write by up to 253 ps.
+  ``make synth`` (unit ``kus_ing``), its worst setup slack is -183.8 ps, with
+  11,386 failing endpoints. The worst paths run from a registered start
+  through its acceptance to the cell pushes into the bank queues (-183.8 ps),
+  the header bank lists (-179.7 ps) and the tracker's age matrix (-130.4 ps).
+  The route queue write misses by 158.3 ps, the credit counters by 118.5 ps
+  and the free entry offer by 79.1 ps. The retire choice meets the clock with
+  30.1 ps to spare.

@@ -75,11 +75,12 @@ module kus_ing_track
 
   entry_t [TC_ENTRIES-1:0] tc_r;
   logic [TC_ENTRIES-1:0] ready;
-  logic [3:0] retire;
-  logic [3:0][TC_ENTRIES-1:0] retire_sel;
+  logic [TC_ENTRIES-1:0] chosen;
+  logic [3:0][TC_ENTRIES-1:0] choice;
+  logic [3:0] retire_r;
+  logic [3:0][TC_ENTRIES-1:0] retire_sel_r;
   logic [TC_ENTRIES-1:0][TC_ENTRIES-1:0] older_r;
   logic [3:0][TC_ENTRIES-1:0] bank_valid;
-  logic [TC_ENTRIES-1:0] oldest;
   tc_t [ING_LANES-1:0] offer_r;
   logic [TC_ENTRIES-1:0] offered;
   entry_t [3:0] leaving_entry;
@@ -164,37 +165,53 @@ module kus_ing_track
 
   assign o_free_tc = offer_r;
 
-  // Find entries ready to leave: ended, every cell written, and first of their slot
+  // Find entries ready to leave: ended, every cell written, and first of their slot. An entry
+  // chosen in the cycle before is still valid while it retires, so it is left out.
   always_comb begin
     for (int i = 0; i < TC_ENTRIES; i++) begin
       ready[i] = tc_r[i].valid && tc_r[i].ended && cells_complete(tc_r[i].mask, tc_r[i].total) &&
-          (!tc_r[i].multi || head_r[i]);
+          (!tc_r[i].multi || head_r[i]) && !retiring[i];
     end
   end
 
-  // Retire the oldest ready entry of each bank. A bank can take a new header every cycle, so a
+  // Choose the oldest ready entry of each bank. A bank can take a new header every cycle, so a
   // fixed order by entry number would let a stream of short TLPs, which take the lowest free
   // entries, hold an older TLP back for good.
   always_comb begin
-    retiring = '0;
     for (int i = 0; i < TC_ENTRIES; i++) begin
-      oldest[i] = ready[i] && ((ready & older_r[i]) == '0);
+      chosen[i] = ready[i] && ((ready & older_r[i]) == '0);
     end
     for (int b = 0; b < 4; b++) begin
       for (int i = 0; i < TC_ENTRIES; i++) begin
-        retire_sel[b][i] = oldest[i] && tc_r[i].hid[1:0] == 2'(b);
+        choice[b][i] = chosen[i] && tc_r[i].hid[1:0] == 2'(b);
       end
-      retire[b] = retire_sel[b] != '0;
-      retiring  = retiring | retire_sel[b];
     end
   end
 
-  // Read the chosen entry of each bank through an AND-OR tree
+  // Retire the chosen entries a cycle later. The choice and the read of the leaving entries do
+  // not fit in one cycle together.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_sel_r <= '0;
+    end else begin
+      retire_sel_r <= choice;
+    end
+  end
+
+  always_comb begin
+    retiring = '0;
+    for (int b = 0; b < 4; b++) begin
+      retire_r[b] = retire_sel_r[b] != '0;
+      retiring = retiring | retire_sel_r[b];
+    end
+  end
+
+  // Read the retiring entry of each bank through an AND-OR tree
   always_comb begin
     for (int b = 0; b < 4; b++) begin
       leaving_entry[b] = '0;
       for (int i = 0; i < TC_ENTRIES; i++) begin
-        leaving_entry[b] = leaving_entry[b] | (tc_r[i] & {$bits(entry_t) {retire_sel[b][i]}});
+        leaving_entry[b] = leaving_entry[b] | (tc_r[i] & {$bits(entry_t) {retire_sel_r[b][i]}});
       end
     end
   end
@@ -320,7 +337,7 @@ module kus_ing_track
     ) u_hdr_ram (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_wr_en  (retire[b]),
+        .i_wr_en  (retire_r[b]),
         .i_wr_addr(wr_row[b]),
         .i_wr_data(hdr_wr_data[b]),
         .i_rd_en  (hdr_rd_en_r && hdr_rd_hid_r[1:0] == 2'(b)),
@@ -334,7 +351,7 @@ module kus_ing_track
     ) u_rel_ram (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_wr_en  (retire[b]),
+        .i_wr_en  (retire_r[b]),
         .i_wr_addr(wr_row[b]),
         .i_wr_data(rel_wr_data[b]),
         .i_rd_en  (rel_rd_en_r && rel_rd_hid_r[1:0] == 2'(b)),
@@ -381,11 +398,15 @@ module kus_ing_track
   assign o_hdr_rd_data = bypass_hit_r ? bypass_r : hdr_rd_data[hdr_bank_r2];
   assign o_rel_data = rel_rd_data[rel_bank_r2];
 
-  // Show the oldest TLP of each slot that spans beats. Only the head of a slot's list can
-  // retire among its TLPs that span beats, so its retiring bit pops the list.
+  // Show the oldest TLP of each slot that spans beats. Only the flagged head of a slot's list
+  // can be chosen among its TLPs that span beats, so its choice pops the list. The list moves
+  // on the choice rather than the retirement to keep one such TLP per cycle.
   always_comb begin
-    for (int s = 0; s < STACK_SLOTS; s++) begin
-      show_pop[s] = (show_count_r[s] != '0) && retiring[show_r[s][0]];
+    show_pop = '0;
+    for (int i = 0; i < TC_ENTRIES; i++) begin
+      if (chosen[i] && head_r[i]) begin
+        show_pop[tc_r[i].slot] = 1'b1;
+      end
     end
   end
 
@@ -432,7 +453,7 @@ module kus_ing_track
     if (!i_rst_n) begin
       head_r <= '0;
     end else begin
-      head_r <= (head_r & ~retiring) | head_set;
+      head_r <= (head_r & ~chosen) | head_set;
     end
   end
 
@@ -485,12 +506,12 @@ module kus_ing_track
   assign o_rx_end_bad = end_bad_r;
 
   // Register the retirees of each bank, so that the bad list and the unclaimed cells are packed
-  // a cycle after the retire choice
+  // a cycle after the retirement
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retired_r <= '0;
     end else begin
-      retired_r <= retire;
+      retired_r <= retire_r;
     end
   end
 
@@ -604,7 +625,19 @@ module kus_ing_track
 
   for (genvar b = 0; b < 4; b++) begin : g_retire_checks
     a_retire_one_per_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_sel[b]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(choice[b]));
+  end
+
+  for (genvar i = 0; i < TC_ENTRIES; i++) begin : g_retiring_checks
+    a_retiring_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) retiring[i] |-> tc_r[i].valid);
+
+    a_retiring_not_chosen :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) retiring[i] |-> !chosen[i]);
+
+    a_release_after_retire :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rel_rd_en_r |-> !(tc_r[i].valid && tc_r[i].hid == rel_rd_hid_r));
   end
 
   for (genvar i = 0; i < TC_ENTRIES; i++) begin : g_age_checks
