@@ -102,7 +102,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Figure | Target | Measured | Make target or test |
 |---|---|---|---|
 | Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 48 cycles, default and minimum build: met | `top_latency`, `top_min_latency` |
-| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 90.0% (91.7%, 90.0%, 90.4%), met with no margin; TLP beats alone 88.5% | `top_utilization` |
+| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 88.5% on the merged tree (ports 0, 1 and 5: 90.5%, 88.5%, 89.7%): missed; 90.0% (TLP beats alone 88.5%) on the branch that deepened the egress FIFO, before the other fixes were merged | `top_utilization` |
 | Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes), worst port | at least 90% | 54.2%: missed (reported by the test, not asserted); the sources wait for their open reads, not for credits | `top_utilization_mix` |
 | Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | 628 of 628 writes delivered in order on seeds 1 to 4; worst port 89.1% on seed 1 (missed, reported and not asserted), 94.1%, 94.9% and 94.9% on seeds 2 to 4 | `top_perf_p2p_x4` |
 | Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, no loss from the Ack delay | port 1 99.7% and 86.3%, port 3 64.6% and 68.1% as the test prints them, no replay; under 90% and not analysed | `top_perf_x8_acks` |
@@ -120,7 +120,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Posted writes while 24 completions toward port 5 are held for 20,000 cycles | every write delivered | every write delivered within 64 cycles of the sources stopping | `top_rx_cpl_hold`, `top_min_rx_cpl_hold` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 35 cycles | `top_linkup_first_tlps` |
 | UR for requests left in a stack at the re-bifurcation drain timeout | within 4,096 cycles | 48 of 48 reads answered, the last 74 cycles after the links went down | `top_bif_timeout_ur` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,283.5, `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -579.6, `kus_dll_rx_fifo` -163.0 (from -2,821), `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`) have not been measured again | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,283.5, `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -163.0 (from -2,821), `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`) have not been measured again | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
@@ -180,10 +180,11 @@ Receive path and data link layer
   built, so the bound holds only if the partner does not spend credits
   returned while a backlog drains. The bound is a smooth-flow estimate plus
   one beat: the storm tests come within 5 to 34 bytes of it, and a backlog of
-  padded rows is not analysed. The overflow count (`o_overflow_count`, every
-  lost row counted) is not yet readable through a register, and after an
-  overflow the drain can hold a segment whose end was lost until more DWs
-  arrive. A filter rewind drops TLPs inside the filter (the unit test rewinds
+  padded rows is not analysed. Rows lost to an overflow are counted per port
+  in `PORTp_RX_FIFO_LOST`; at the top level that count is tested only by
+  forcing the overflow pulse (`top_rx_fifo_lost`, simulator only), because
+  the partner model cannot send beyond its credits. After an overflow the
+  drain can hold a segment whose end was lost until more DWs arrive. A filter rewind drops TLPs inside the filter (the unit test rewinds
   only when idle).
 - TLPs that a partner sends from its FC_INIT2 before this port has entered
   DL_Init2 are dropped by the sequence filter, which is flushed while TLPs
@@ -193,8 +194,6 @@ Receive path and data link layer
   checked only by the data link front-end tests.
 - The new receive and replay tests (`dv/suites/top_rx.tsv`) run in the
   simulator only and at seed 1.
-- In Verilator, `top_window_rewrite` does not get its writes held for
-  credits, so its precondition fails; it passes in the simulator.
 - The DLLP intake logs the first out-of-range Ack or Nak of a beat, as the log
   register captures the first, and counts every one.
 - A Nak during a replay schedules one more replay after the one in progress
@@ -211,12 +210,13 @@ Receive path and data link layer
   model the ingress at a relink.
 
 Crossbar, queues, ingress and cut-through
-- Egress utilization of the write mix meets 90% with no margin (90.0% on the
-  worst port, 88.5% counting TLP beats alone), measured at seed 1 only. The
-  egress FIFO of a x16 port was deepened from 64 to 120 segments because the
-  crossbar holds space reserved for about 36 segments in flight, and an
-  UpdateFC now also leaves once a sixteenth of the InitFC offer has been
-  released. The two changes were not measured apart. The tray mix reaches
+- Egress utilization of the write mix misses 90%: 88.5% on the worst port of
+  the merged tree (`top_utilization`, listed). The egress FIFO of a x16 port
+  was deepened from 64 to 120 segments because the crossbar holds space
+  reserved for about 36 segments in flight, and an UpdateFC now also leaves
+  once a sixteenth of the InitFC offer has been released; on their own branch
+  the two gave 90.0% (88.5% counting TLP beats alone). They were not measured
+  apart, and the drop on the merged tree was not analysed. The tray mix reaches
   54.2% (`top_utilization_mix`), where the sources wait for their open reads.
 - `top_perf_p2p_x4` delivers every write in order, but its worst port reaches
   89.1% on seed 1 against the 90% it reports.
@@ -269,8 +269,9 @@ Timing, synthesis and layout
   received Ack sequence), `kus_voq` (-681.9 ps: each node RAM read-address
   bit drives 18 macro pins over one net that the netlist leaves unbuffered;
   the estimate with the buffers layout adds is +35 ps), `kus_ing` (-579.6 ps,
-  the tracker's oldest-first retire choice into the header RAM write
-  address), `kus_dll_rx_fifo` (-163.0 ps, the drain's one-cycle loop from the
+  from the registered start through the cell bank queues, header lists and
+  age matrix, which accept a start and push its cells in one cycle; the
+  retire choice is now registered and meets), `kus_dll_rx_fifo` (-163.0 ps, the drain's one-cycle loop from the
   held-row head through the window select back to the head) and `kus_dll_rx`
   (-93.2 ps, from the segment valids through the nullify chain to the
   speculative NEXT_RCV_SEQ).
