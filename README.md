@@ -120,7 +120,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Posted writes while 24 completions toward port 5 are held for 20,000 cycles | every write delivered | every write delivered within 64 cycles of the sources stopping | `top_rx_cpl_hold`, `top_min_rx_cpl_hold` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 35 cycles | `top_linkup_first_tlps` |
 | UR for requests left in a stack at the re-bifurcation drain timeout | within 4,096 cycles | 48 of 48 reads answered, the last 74 cycles after the links went down | `top_bif_timeout_ur` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,283.5, `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -163.0 (from -2,821), `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`, and `kus_csr` with its loss counters) have not been measured again | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,283.5, `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -2,821, `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`, and `kus_csr` with its loss counters) have not been measured again | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
@@ -172,19 +172,24 @@ Each line names the issue and its reason. Tests listed in
 
 Receive path and data link layer
 - The unloaded 64-byte read meets the 48-cycle limit with no cycle to spare.
-  The receive FIFO's RAM path, used once a backlog forms, is two cycles
-  longer than its bypass because the RAM is written and read from registers.
+- A pipelined receive FIFO (gather, staging and RAM, drain stages; -163 ps
+  against the -2,821 ps of the FIFO in the tree, nullified TLPs giving their
+  space back, lost rows counted) was built and taken out again before it
+  landed: with it, `cocotb_enum` failed. Port 1's FIFO fired `a_level_empty`,
+  and about 37 cycles later the copy forwarded to port 0 carried X bytes and
+  an idle segment inside its frame (`kus_dll_tx_arb` `a_input_in_packet`).
+  The same test passes on the tree without it. The SystemVerilog PHY model's
+  packing did not show the fault in any top-level test; the cause was not
+  analysed.
 - The receive FIFO drops no FIFO tail behind a TLP whose LCRC fails; those
   TLPs reach the sequence stage and are discarded there as a gap. The
   credit-release guard that keeps the size bound of `doc/dll.rst` is not
   built, so the bound holds only if the partner does not spend credits
-  returned while a backlog drains. The bound is a smooth-flow estimate plus
-  one beat: the storm tests come within 5 to 34 bytes of it, and a backlog of
-  padded rows is not analysed. Rows lost to an overflow are counted per port
+  returned while a backlog drains. A nullified TLP does not give back its
+  FIFO space. Rows lost to an overflow are counted per port
   in `PORTp_RX_FIFO_LOST`; at the top level that count is tested only by
   forcing the overflow pulse (`top_rx_fifo_lost`, simulator only), because
-  the partner model cannot send beyond its credits. After an overflow the
-  drain can hold a segment whose end was lost until more DWs arrive. A filter rewind drops TLPs inside the filter (the unit test rewinds
+  the partner model cannot send beyond its credits. A filter rewind drops TLPs inside the filter (the unit test rewinds
   only when idle).
 - TLPs that a partner sends from its FC_INIT2 before this port has entered
   DL_Init2 are dropped by the sequence filter, which is flushed while TLPs
@@ -268,11 +273,12 @@ Timing, synthesis and layout
   40% input delay through the beat arbiter, and the retry index read from the
   received Ack sequence), `kus_voq` (-681.9 ps: each node RAM read-address
   bit drives 18 macro pins over one net that the netlist leaves unbuffered;
-  the estimate with the buffers layout adds is +35 ps), `kus_ing` (-579.6 ps,
+  the estimate with the buffers layout adds is +35 ps), `kus_ing` (-183.8 ps,
   from the registered start through the cell bank queues, header lists and
   age matrix, which accept a start and push its cells in one cycle; the
-  retire choice is now registered and meets), `kus_dll_rx_fifo` (-163.0 ps, the drain's one-cycle loop from the
-  held-row head through the window select back to the head) and `kus_dll_rx`
+  retire choice is now registered and meets), `kus_dll_rx_fifo` (-2,821 ps,
+  the drain finds, checks and moves segment starts in one stage) and
+  `kus_dll_rx`
   (-93.2 ps, from the segment valids through the nullify chain to the
   speculative NEXT_RCV_SEQ).
 - The deeper egress FIFO of slot 0 (120 segments) has not been synthesized;
