@@ -360,8 +360,8 @@ Tests
        must equal those counts, then counts on, ignores a write and reads 0
        after ``CNT_CLEAR``. The pulse is forced because a partner that keeps
        to the credits cannot overflow the FIFO and the partner model has no
-       way to exceed them. The FIFO's own loss of rows is tested in
-       ``dll_front_overflow_*``. Runs in the simulator only.
+       way to exceed them. No test makes the FIFO itself lose a row. Runs in
+       the simulator only.
      - Register map
    * - ``enum``
      - Reads every bridge's IDs, class, header type and capabilities,
