@@ -125,7 +125,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
 | Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 62 s; commit pipeline 132,834 states in 55 s; 9 of 9 planted faults caught; 2,081 s in all with the model builds, at load 30 to 50 | `make model` |
-| CI time on 8 cores | about 10 minutes | 2,728 s (45 minutes) on the CI machine for the previous tree: missed. A local run on a clean clone of the tree before its last testbench fix and listings, with other runs on the machine: 4,037 s (67 minutes), test step 4,033 s, lint 830 s, elab 79 s, formal 2,079 s, mutants 768 s beside it; its Verilator build of the top level took 1,656 s | `.ci/run` |
+| CI time on 8 cores | about 10 minutes | missed: 3,649 s on the CI machine for the previous tree, whose test step failed on a full disk. Local runs of this tree on the loaded machine (load 25 to 70) were stopped unfinished: one after 74 minutes (lint 3,412 s, formal 1,813 s, mutants 1,131 s), one after 80 minutes with 83 of 323 runs done. Peak build folder 3.3 GB | `.ci/run` |
 
 ## Timer reset values
 
