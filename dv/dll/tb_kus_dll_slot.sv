@@ -139,7 +139,8 @@ module tb_kus_dll_slot
       .i_acknak_sent (acknak_sent),
       .o_fifo_level  (),
       .o_ev_bad_tlp  (o_ev_bad_tlp),
-      .o_ev_bad_dllp (o_ev_bad_dllp)
+      .o_ev_bad_dllp (o_ev_bad_dllp),
+      .o_ev_fifo_overflow()
   );
 
   kus_dll_tx #(
