@@ -47,10 +47,19 @@ module kus_dll_rx_filter
     end
   end
 
+  // Keep the DWs of the slot's lanes
+  logic [DWS-1:0] in_valid;
+
+  always_comb begin
+    for (int pos = 0; pos < DWS; pos++) begin
+      in_valid[pos] = i_rx[pos].valid && (pos < SEG_DWS * int'(i_lanes));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int pos = 0; pos < DWS; pos++) begin
       in_r[pos] <= i_rx[pos];
-      in_r[pos].valid <= i_rx[pos].valid && (pos < SEG_DWS * int'(i_lanes));
+      in_r[pos].valid <= in_valid[pos];
     end
   end
 
@@ -66,10 +75,9 @@ module kus_dll_rx_filter
       eop0_r   <= '0;
     end else begin
       for (int pos = 0; pos < DWS; pos++) begin
-        start0_r[pos] <= i_rx[pos].valid && (pos < SEG_DWS * int'(i_lanes)) && i_rx[pos].tlp;
-        frame0_r[pos] <= i_rx[pos].valid && (pos < SEG_DWS * int'(i_lanes)) &&
-            (i_rx[pos].tlp || i_rx[pos].dllp);
-        eop0_r[pos] <= i_rx[pos].valid && (pos < SEG_DWS * int'(i_lanes)) && i_rx[pos].eop;
+        start0_r[pos] <= in_valid[pos] && i_rx[pos].tlp;
+        frame0_r[pos] <= in_valid[pos] && (i_rx[pos].tlp || i_rx[pos].dllp);
+        eop0_r[pos]   <= in_valid[pos] && i_rx[pos].eop;
       end
     end
   end

@@ -61,13 +61,6 @@ module kus_xbar
   localparam int NUM_SINKS = 4;
   localparam int LOCAL_SINK = 3;
 
-  function automatic int source_of(int port);
-    if (port == 0) return 0;
-    if (port <= 4) return 1;
-    if (port <= 8) return 2;
-    return LOCAL_SOURCE;
-  endfunction
-
   logic    [NUM_SOURCES-1:0]                   src_up;
   logic    [  NUM_DESTS-1:0]                   sink_up;
   logic    [  NUM_DESTS-1:0]                   port_ok;
@@ -110,7 +103,7 @@ module kus_xbar
       src_up[s] = (s == LOCAL_SOURCE) ? 1'b1 : i_stack_rst_n[s];
     end
     for (int p = 0; p < NUM_DESTS; p++) begin
-      sink_up[p] = (p == LOCAL_PORT) ? 1'b1 : i_stack_rst_n[source_of(p)];
+      sink_up[p] = (p == LOCAL_PORT) ? 1'b1 : i_stack_rst_n[xb_source_of(p)];
       if (p == LOCAL_PORT) begin
         port_ok[p]  = 1'b1;
         fc_valid[p] = 1'b1;

@@ -56,10 +56,6 @@ module kus_xbar_build
     output logic    [             1:0]      o_sink
 );
 
-  function automatic logic [4:0] min5(logic [4:0] a, logic [4:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
   // Pack the next beat: the oldest TLP's next segments, then the start of the next TLP of the
   // same burst in the segments left
   always_comb begin
@@ -147,7 +143,7 @@ module kus_xbar_build
       end
     end else if (i_drop[0] || i_retry[0]) begin
       // Fill a started frame up to its length and nullify it
-      n = min5(5'd4, ax.segs - i_seg);
+      n = xb_min5(5'd4, ax.segs - i_seg);
       if (i_turn_valid[ax.sink] && (i_turn_src[ax.sink] == 2'(SOURCE)) && eq_room1 &&
           ((i_seg + n != ax.segs) || i_gdone[0])) begin
         o_beat = 1'b1;
@@ -174,7 +170,7 @@ module kus_xbar_build
       end
     end else if (i_turn_valid[ax.sink] && (i_turn_src[ax.sink] == 2'(SOURCE)) && eq_room2) begin
       // Send the current TLP's next segments, holding the last one of a TLP still arriving
-      n      = min5(5'd4, ax.segs - i_seg);
+      n      = xb_min5(5'd4, ax.segs - i_seg);
       last_x = (i_seg + n == ax.segs);
       if (i_ctl[0] && last_x) begin
         n      = n - 5'd1;
@@ -184,7 +180,7 @@ module kus_xbar_build
       hi_seg = i_seg + n - 5'd1;
       need   = '0;
       if ((n != '0) && (i_ncell[0] != '0) && (lo < i_ncell[0])) begin
-        need = min5(hi_seg, i_ncell[0] - 5'd1) - lo + 5'd1;
+        need = xb_min5(hi_seg, i_ncell[0] - 5'd1) - lo + 5'd1;
       end
       ready = 1'b1;
       for (int j = 0; j < 5; j++) begin
@@ -218,7 +214,7 @@ module kus_xbar_build
           o_seg_nxt       = '0;
           o_cf_nxt        = i_cf + xb_pos_t'(off_y);
           // Start the next TLP of the burst in the segments left
-          m               = min5(5'd4 - n, ay.segs);
+          m               = xb_min5(5'd4 - n, ay.segs);
           last_y          = (m == ay.segs);
           if (i_ctl[1] && last_y) begin
             m      = m - 5'd1;
@@ -226,7 +222,7 @@ module kus_xbar_build
           end
           need_y = '0;
           if ((m != '0) && (i_ncell[1] != '0)) begin
-            need_y = min5(m, i_ncell[1]);
+            need_y = xb_min5(m, i_ncell[1]);
           end
           ready_y = (off_y + need_y <= 5'd5) && (!i_ctl[1] || (need_y <= i_arr[1]));
           for (int j = 0; j < 5; j++) begin

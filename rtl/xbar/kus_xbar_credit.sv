@@ -46,15 +46,9 @@ module kus_xbar_credit
     return 2;
   endfunction
 
-  function automatic int slot_of(int port);
-    if ((port == 0) || (port == LOCAL_PORT)) return 0;
-    if (port <= 4) return port - 1;
-    return port - 5;
-  endfunction
-
   function automatic fifo_cr_t fifo_init(int port);
     if (port == LOCAL_PORT) return fifo_cr_t'(LOC_FIFO_SEGS);
-    if (slot_of(port) == 0) return fifo_cr_t'(120);
+    if (xb_slot_of(port) == 0) return fifo_cr_t'(120);
     return fifo_cr_t'(34);
   endfunction
 
@@ -105,7 +99,7 @@ module kus_xbar_credit
       if (p == LOCAL_PORT) begin
         ret = fifo_cr_t'(i_loc_ret);
       end else begin
-        ret = fifo_cr_t'(i_eg_ret[stack_of(p)][slot_of(p)]);
+        ret = fifo_cr_t'(i_eg_ret[stack_of(p)][xb_slot_of(p)]);
       end
       fifo_base[p] = (fifo_r[p] + ret) + ((fifo_rel[0] + fifo_rel[1]) + (fifo_rel[2] + fifo_rel[3]));
       any_take[p] = |i_take[p];

@@ -52,10 +52,6 @@ module kus_xbar_gen
 
   typedef logic [DW-1:0] dix_t;
 
-  function automatic logic [4:0] min5(logic [4:0] a, logic [4:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
   // Generate the cell numbers of the open TLPs in order, from two TLPs a cycle at most
   always_comb begin
     logic [4:0] budget;
@@ -92,8 +88,8 @@ module kus_xbar_gen
         if (i_adm[e].marker || i_gdone[e]) begin
           o_done[t] = 1'b1;
         end else begin
-          avail      = i_stop[e] ? from : (i_ctl[e] ? min5(i_arr[e], ncell) : ncell);
-          n          = min5(budget - 5'(used), (avail > from) ? avail - from : 5'd0);
+          avail      = i_stop[e] ? from : (i_ctl[e] ? xb_min5(i_arr[e], ncell) : ncell);
+          n          = xb_min5(budget - 5'(used), (avail > from) ? avail - from : 5'd0);
           o_touch[t] = 1'b1;
           o_base[t]  = (from == '0) ? i_wp + xb_pos_t'(used) : i_base[e];
           o_cnt[t]   = from + n;

@@ -82,4 +82,23 @@ package kus_xbar_pkg;
     logic group;
   } voq_node_t;
 
+  // Crossbar source and ingress slot of a port
+  function automatic int xb_source_of(int port);
+    if (port == 0) return 0;
+    if (port <= 4) return 1;
+    if (port <= 8) return 2;
+    return LOCAL_SOURCE;
+  endfunction
+
+  function automatic int xb_slot_of(int port);
+    if ((port == 0) || (port == LOCAL_PORT)) return 0;
+    if (port <= 4) return port - 1;
+    return port - 5;
+  endfunction
+
+  // Smaller of two cell counts
+  function automatic logic [4:0] xb_min5(logic [4:0] a, logic [4:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
 endpackage

@@ -38,19 +38,6 @@ module kus_xbar_req
     output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_adm_ok
 );
 
-  function automatic int source_of(int port);
-    if (port == 0) return 0;
-    if (port <= 4) return 1;
-    if (port <= 8) return 2;
-    return LOCAL_SOURCE;
-  endfunction
-
-  function automatic int slot_of(int port);
-    if ((port == 0) || (port == LOCAL_PORT)) return 0;
-    if (port <= 4) return port - 1;
-    return port - 5;
-  endfunction
-
   logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] want_nxt;
   logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] paid_nxt;
   logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] cand_nxt;
@@ -113,8 +100,8 @@ module kus_xbar_req
           logic head_ok;
           logic credit;
           logic room;
-          s = source_of(i);
-          k = slot_of(i);
+          s = xb_source_of(i);
+          k = xb_slot_of(i);
           head_ok = i_head_valid[s][k][p][c] && i_port_ok[p];
           credit = credit_for(p, cls_e'(c), i_head[s][k][p][c].data_cr);
           room = credit && (i_fifo_avail[p] >= 7'(i_head[s][k][p][c].segs));

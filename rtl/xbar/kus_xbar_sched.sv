@@ -64,19 +64,6 @@ module kus_xbar_sched
 
   typedef logic [IN_W-1:0] in_idx_t;
 
-  function automatic int source_of(int port);
-    if (port == 0) return 0;
-    if (port <= 4) return 1;
-    if (port <= 8) return 2;
-    return LOCAL_SOURCE;
-  endfunction
-
-  function automatic int slot_of(int port);
-    if ((port == 0) || (port == LOCAL_PORT)) return 0;
-    if (port <= 4) return port - 1;
-    return port - 5;
-  endfunction
-
   function automatic int port_at(int stack, int slot);
     if (stack == 0) return 0;
     if (stack == LOCAL_SOURCE) return LOCAL_PORT;
@@ -227,8 +214,8 @@ module kus_xbar_sched
         i = int'(drr_owner[p]);
         if (((e != 0) && (e != LOCAL_SINK)) || (k == 0)) begin
           sink_req[e][k] = (!sink_bound_r[e] || sink_handover[e]) &&
-              (turn_cnt_r[e] < 3'(TURN_DEPTH)) && drr_valid[p] && !bound_r[source_of(i)] &&
-              i_src_room[source_of(i)] && !i_src_hold[source_of(i)] && (|cand_r[p][i]);
+              (turn_cnt_r[e] < 3'(TURN_DEPTH)) && drr_valid[p] && !bound_r[xb_source_of(i)] &&
+              i_src_room[xb_source_of(i)] && !i_src_hold[xb_source_of(i)] && (|cand_r[p][i]);
         end
       end
     end
@@ -252,7 +239,7 @@ module kus_xbar_sched
     src_req = '0;
     for (int e = 0; e < NUM_SINKS; e++) begin
       if (|sink_grant[e]) begin
-        src_req[source_of(int'(drr_owner[port_at(e, int'(sink_grant_idx[e]))]))][e] = 1'b1;
+        src_req[xb_source_of(int'(drr_owner[port_at(e, int'(sink_grant_idx[e]))]))][e] = 1'b1;
       end
     end
   end
@@ -385,7 +372,7 @@ module kus_xbar_sched
         p = port_at(e, k);
         i = int'(drr_owner[p]);
         if ((((e != 0) && (e != LOCAL_SINK)) || (k == 0)) && !sink_bound_r[e] &&
-            drr_valid[p] && bound_r[source_of(
+            drr_valid[p] && bound_r[xb_source_of(
                 i
             )] && ((drr_req[p] & ~(NUM_DESTS'(1) << i)) != '0)) begin
           drr_end[p] = 1'b1;
@@ -402,7 +389,7 @@ module kus_xbar_sched
       for (int j = 0; j < NUM_DESTS; j++) begin
         others[j] = (j != i) && (|cand_r[p][j]);
       end
-      owner_stuck[p] = drr_valid[p] && !bound_r[source_of(i)] && !(|paid_r[p][i]) && (|others);
+      owner_stuck[p] = drr_valid[p] && !bound_r[xb_source_of(i)] && !(|paid_r[p][i]) && (|others);
       if (owner_stuck[p] && (stuck_r[p] == WAIT_MAX)) begin
         drr_end[p] = 1'b1;
       end
@@ -467,7 +454,7 @@ module kus_xbar_sched
           bound_r[s]                 <= 1'b1;
           bsink_r[s]                 <= bind_sink[s];
           bport_r[s]                 <= bind_port[s];
-          bslot_r[s]                 <= slot_t'(slot_of(int'(drr_owner[bind_port[s]])));
+          bslot_r[s]                 <= slot_t'(xb_slot_of(int'(drr_owner[bind_port[s]])));
           sink_bound_r[bind_sink[s]] <= 1'b1;
         end
         if (admit[s]) begin
