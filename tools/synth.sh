@@ -6,7 +6,8 @@
 # Each unit is synthesized as its own top with tools/synth.tcl, with the other units inside it
 # kept as black boxes. The settings come from the environment (see tools/synth.tcl), and
 # SYN_JOBS sets how many runs go at once. The log of a unit is OUT_DIR/UNIT/synth.log, and its
-# exit status and run time go to OUT_DIR/UNIT/status.
+# exit status and run time go to OUT_DIR/UNIT/status. SYN_ONLY, a list of unit names, runs only
+# those units, still with every other unit of the list kept as a black box.
 set -u
 
 out=$1
@@ -50,9 +51,20 @@ export -f run_unit
 export out here
 export NAMES_LIST="${names[*]}"
 
+selected=()
+for entry in "${units[@]}"; do
+  if [[ -z ${SYN_ONLY:-} || " ${SYN_ONLY} " == *" ${entry%%:*} "* ]]; then
+    selected+=("$entry")
+  fi
+done
+if [[ ${#selected[@]} -eq 0 ]]; then
+  echo "synth: no unit of the list is named in SYN_ONLY (${SYN_ONLY:-})"
+  exit 1
+fi
+
 failures=0
 running=0
-for entry in "${units[@]}"; do
+for entry in "${selected[@]}"; do
   run_unit "$entry" &
   running=$((running + 1))
   if [[ $running -ge $jobs ]]; then
@@ -62,7 +74,8 @@ for entry in "${units[@]}"; do
 done
 wait
 
-for name in "${names[@]}"; do
+for entry in "${selected[@]}"; do
+  name=${entry%%:*}
   read -r status seconds <"$out/$name/status" || status=1
   [[ $status -ne 0 ]] && failures=$((failures + 1))
 done
