@@ -6,7 +6,8 @@ module fv_voq_order
 #(
     parameter int HDR = 8,
     parameter int PRESENT_AGE = 4,
-    parameter int QUIET_CYCLES = 12
+    parameter int QUIET_CYCLES = 12,
+    parameter bit REMOTE = 1'b1
 ) (
     input logic                     i_clk,
     input logic                     i_dec_valid,
@@ -48,7 +49,8 @@ module fv_voq_order
   end
 
   // Decisions from slot 0 toward the local port and port 0, every port up. The remote ports leave
-  // reset in flush mode, so decisions go to port 0 only once its flush has ended.
+  // reset in flush mode, so decisions go to port 0 only once its flush has ended. Without REMOTE
+  // every decision goes to the local port.
   rt_dec_t                         dec;
   port_state_t     [NUM_DESTS-1:0] port_state;
   logic                            dec_ready;
@@ -58,9 +60,11 @@ module fv_voq_order
   voq_heads_t                      head;
   port_t                           start_port;
   logic            [NUM_DESTS-1:0] dest_flush;
+  logic                            dec_remote;
+  logic                            start_remote;
 
   function automatic port_t port_of(logic dest);
-    return dest ? port_t'(0) : port_t'(LOCAL_PORT);
+    return (REMOTE && dest) ? port_t'(0) : port_t'(LOCAL_PORT);
   endfunction
 
   always_comb begin
@@ -81,6 +85,8 @@ module fv_voq_order
   end
 
   assign start_port = port_of(i_start_dest);
+  assign dec_remote = REMOTE && i_dec_dest;
+  assign start_remote = REMOTE && i_start_dest;
 
   kus_voq #(
       .NUM_SLOTS  (1),
@@ -191,7 +197,7 @@ module fv_voq_order
       if (dec_take) begin
         state_r[i_dec_hid] <= ENTRY_QUEUED;
         stamp_r[i_dec_hid] <= arrivals_r;
-        dest_r[i_dec_hid]  <= i_dec_dest;
+        dest_r[i_dec_hid]  <= dec_remote;
         cls_r[i_dec_hid]   <= i_dec_cls;
         ro_r[i_dec_hid]    <= i_dec_ro;
         ido_r[i_dec_hid]   <= i_dec_ido;
@@ -224,11 +230,15 @@ module fv_voq_order
   logic   [HDR-1:0] older;
   logic   [HDR-1:0] blocks_start;
   logic [HDR-1:0] older_in_queue;
+  logic [HDR-1:0] older_posted;
+  logic [HDR-1:0] older_waiting;
   logic [1:0]     posted_due;
 
   always_comb begin
     blocks_start = '0;
     older_in_queue = '0;
+    older_posted = '0;
+    older_waiting = '0;
     posted_due = '0;
     for (int entry = 0; entry < HDR; entry++) begin
       distance[entry] = arrivals_r - stamp_r[entry];
@@ -240,6 +250,14 @@ module fv_voq_order
           older[entry] && !(cls_r[start_id] == CLS_CPL && ro_r[start_id]) &&
           !(ido_r[start_id] && id_r[entry] != id_r[start_id])) begin
         blocks_start[entry] = 1'b1;
+      end
+      if ((state_r[entry] == ENTRY_QUEUED || state_r[entry] == ENTRY_OPEN) &&
+          cls_r[entry] == CLS_P && dest_r[entry] == dest_r[start_id] && older[entry]) begin
+        older_posted[entry] = 1'b1;
+      end
+      if (state_r[entry] == ENTRY_QUEUED && cls_r[entry] != CLS_P &&
+          dest_r[entry] == dest_r[start_id] && older[entry]) begin
+        older_waiting[entry] = 1'b1;
       end
       if (state_r[entry] == ENTRY_QUEUED && dest_r[entry] == dest_r[start_id] &&
           cls_r[entry] == cls_r[start_id] && older[entry]) begin
@@ -260,7 +278,7 @@ module fv_voq_order
 
   a_start_own_queue :
   assert property (@(posedge i_clk) !rst_n_r || !i_start ||
-                   (dest_r[start_id] == i_start_dest && cls_r[start_id] == i_start_cls));
+                   (dest_r[start_id] == start_remote && cls_r[start_id] == i_start_cls));
 
   a_start_oldest_in_queue :
   assert property (@(posedge i_clk) !rst_n_r || !i_start || older_in_queue == '0);
@@ -281,5 +299,15 @@ module fv_voq_order
     assert property (@(posedge i_clk) !rst_n_r || !posted_due[dest] || retry ||
                      quiet_r < 5'(QUIET_CYCLES) || head_valid[0][port_of(1'(dest))][CLS_P]);
   end
+
+  // Reach: an NP or Cpl that RO or IDO lets pass a posted entry, and a posted entry passing a
+  // waiting NP or Cpl
+  c_allowed_pass :
+  cover property (@(posedge i_clk) rst_n_r && i_start && cls_r[start_id] != CLS_P &&
+                  older_posted != '0);
+
+  c_posted_passes :
+  cover property (@(posedge i_clk) rst_n_r && i_start && cls_r[start_id] == CLS_P &&
+                  older_waiting != '0);
 
 endmodule
