@@ -11,13 +11,13 @@ module fv_dll_replay
     parameter bit CHECK_COUNTS = 1'b1,
     parameter bit CHECK_ORDER = 1'b1
 ) (
-    input logic                 i_clk,
-    input logic                 i_phy_ready,
-    input logic                 i_offer,
-    input logic [TAG_BITS-1:0]  i_tag,
-    input logic                 i_ack_valid,
-    input logic                 i_ack_nak,
-    input seq_t                 i_ack_seq
+    input logic                i_clk,
+    input logic                i_phy_ready,
+    input logic                i_offer,
+    input logic [TAG_BITS-1:0] i_tag,
+    input logic                i_ack_valid,
+    input logic                i_ack_nak,
+    input seq_t                i_ack_seq
 );
 
   localparam int TAG_LSB = 32;
@@ -31,9 +31,9 @@ module fv_dll_replay
 
   // Stored part of a buffer word: sequence number, frame length and tag
   typedef struct packed {
-    logic [11:0]   seq;
-    logic [7:0]    len;
-    tag_t          tag;
+    logic [11:0] seq;
+    logic [7:0]  len;
+    tag_t        tag;
   } word_t;
 
   logic started_r = 1'b0;
@@ -46,18 +46,18 @@ module fv_dll_replay
   end
 
   // Reference model counts, kept below
-  seq_t                 nts_m;
-  seq_t                 ackd_m;
+  seq_t       nts_m;
+  seq_t       ackd_m;
 
   // Frame source
-  logic                 src_valid_r;
-  logic [          4:0] src_seg_r;
-  tag_t                 src_tag_r;
-  seg_t                 src_beat;
-  logic                 tlp_ready;
-  logic                 src_taken;
-  logic                 src_first;
-  logic                 src_last;
+  logic       src_valid_r;
+  logic [4:0] src_seg_r;
+  tag_t       src_tag_r;
+  seg_t       src_beat;
+  logic       tlp_ready;
+  logic       src_taken;
+  logic       src_first;
+  logic       src_last;
 
   assign src_first = src_seg_r == '0;
   assign src_last  = src_seg_r == 5'(FRAME_SEGS - 1);
@@ -78,8 +78,7 @@ module fv_dll_replay
   // Offer a frame when asked and room is left, and hold every segment until it is taken
   logic room;
 
-  assign room = 13'(seq_t'(nts_m - ackd_m - 1'b1)) + 13'(src_taken && src_first) <
-      13'(MAX_FRAMES);
+  assign room = 13'(seq_t'(nts_m - ackd_m - 1'b1)) + 13'(src_taken && src_first) < 13'(MAX_FRAMES);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
@@ -96,13 +95,13 @@ module fv_dll_replay
   end
 
   // Replay RAM, keeping only the fields that the checks read
-  logic   [        0:0]              rb_en;
-  logic   [        0:0]              rb_we;
-  logic   [        0:0][ADDR_W-1:0]  rb_addr;
-  logic   [        0:0][SEG_BITS-1:0] rb_wdata;
-  logic   [        0:0][SEG_BITS-1:0] rb_rdata;
-  word_t                             mem_r      [RB_WORDS];
-  word_t                             rd_word_r;
+  logic  [0:0]               rb_en;
+  logic  [0:0]               rb_we;
+  logic  [0:0][  ADDR_W-1:0] rb_addr;
+  logic  [0:0][SEG_BITS-1:0] rb_wdata;
+  logic  [0:0][SEG_BITS-1:0] rb_rdata;
+  word_t                     mem_r     [RB_WORDS];
+  word_t                     rd_word_r;
 
   always_ff @(posedge i_clk) begin
     if (rb_en[0] && rb_we[0]) begin
@@ -181,9 +180,9 @@ module fv_dll_replay
   );
 
   // Reference model: numbers given, tags by number, and the last Ack
-  seq_t                     ackd_prev_m;
-  tag_t [MODEL_FRAMES-1:0]  tag_m;
-  logic                     src_open;
+  seq_t                    ackd_prev_m;
+  tag_t [MODEL_FRAMES-1:0] tag_m;
+  logic                    src_open;
 
   assign src_open = src_valid_r && !src_first;
 
@@ -212,12 +211,12 @@ module fv_dll_replay
   tag_t take_tag;
   seg_t take_seg;
 
-  assign take_seg   = u_tx.u_arb.o_beat[0];
+  assign take_seg = u_tx.u_arb.o_beat[0];
   assign take_start = i_phy_ready && u_tx.u_arb.o_any_put && take_seg.valid && take_seg.sop &&
                       !take_seg.dllp;
-  assign take_new   = u_tx.u_arb.o_beat_new[0];
-  assign take_seq   = take_new ? u_tx.u_arb.o_beat_seq[0] : take_seg.data[11:0];
-  assign take_tag   = take_seg.data[TAG_LSB+:TAG_BITS];
+  assign take_new = u_tx.u_arb.o_beat_new[0];
+  assign take_seq = take_new ? u_tx.u_arb.o_beat_seq[0] : take_seg.data[11:0];
+  assign take_tag = take_seg.data[TAG_LSB+:TAG_BITS];
 
   // Expected next start: the frame after the last one, or the replay's first frame
   seq_t expect_r;

@@ -9,19 +9,19 @@ module fv_voq_order
     parameter int QUIET_CYCLES = 12,
     parameter bit REMOTE = 1'b1
 ) (
-    input logic                     i_clk,
-    input logic                     i_dec_valid,
-    input logic [$clog2(HDR)-1:0]   i_dec_hid,
-    input logic                     i_dec_dest,
-    input cls_e                     i_dec_cls,
-    input logic                     i_dec_ro,
-    input logic                     i_dec_ido,
-    input logic                     i_dec_id,
-    input logic                     i_start,
-    input logic                     i_start_dest,
-    input cls_e                     i_start_cls,
-    input logic                     i_end,
-    input xfer_end_e                i_result
+    input logic                        i_clk,
+    input logic                        i_dec_valid,
+    input logic      [$clog2(HDR)-1:0] i_dec_hid,
+    input logic                        i_dec_dest,
+    input cls_e                        i_dec_cls,
+    input logic                        i_dec_ro,
+    input logic                        i_dec_ido,
+    input logic                        i_dec_id,
+    input logic                        i_start,
+    input logic                        i_start_dest,
+    input cls_e                        i_start_cls,
+    input logic                        i_end,
+    input xfer_end_e                   i_result
 );
 
   localparam int HID_W = $clog2(HDR);
@@ -79,13 +79,18 @@ module fv_voq_order
     dec.data_cr = 8'd1;
     dec.segs = 5'd2;
     for (int port = 0; port < NUM_DESTS; port++) begin
-      port_state[port] = '{present: 1'b1, dl_up: 1'b1, contained: 1'b0, l1_block: 1'b0,
-                           flush: 1'b0};
+      port_state[port] = '{
+          present: 1'b1,
+          dl_up: 1'b1,
+          contained: 1'b0,
+          l1_block: 1'b0,
+          flush: 1'b0
+      };
     end
   end
 
-  assign start_port = port_of(i_start_dest);
-  assign dec_remote = REMOTE && i_dec_dest;
+  assign start_port   = port_of(i_start_dest);
+  assign dec_remote   = REMOTE && i_dec_dest;
   assign start_remote = REMOTE && i_start_dest;
 
   kus_voq #(
@@ -115,24 +120,24 @@ module fv_voq_order
   );
 
   // Reference model: state, arrival stamp and fields of every header entry, and the open FIFO
-  entry_e [HDR-1:0]                 state_r;
-  stamp_t [HDR-1:0]                 stamp_r;
-  logic   [HDR-1:0]                 dest_r;
-  cls_e   [HDR-1:0]                 cls_r;
-  logic   [HDR-1:0]                 ro_r;
-  logic   [HDR-1:0]                 ido_r;
-  logic   [HDR-1:0]                 id_r;
-  logic   [HDR-1:0][2:0]            age_r;
-  stamp_t                           arrivals_r;
-  id_t    [XFER_OPEN_MAX-1:0]       open_r;
-  logic   [OPEN_W-1:0]              open_count_r;
-  logic   [4:0]                     quiet_r;
+  entry_e [          HDR-1:0]      state_r;
+  stamp_t [          HDR-1:0]      stamp_r;
+  logic   [          HDR-1:0]      dest_r;
+  cls_e   [          HDR-1:0]      cls_r;
+  logic   [          HDR-1:0]      ro_r;
+  logic   [          HDR-1:0]      ido_r;
+  logic   [          HDR-1:0]      id_r;
+  logic   [          HDR-1:0][2:0] age_r;
+  stamp_t                          arrivals_r;
+  id_t    [XFER_OPEN_MAX-1:0]      open_r;
+  logic   [       OPEN_W-1:0]      open_count_r;
+  logic   [              4:0]      quiet_r;
 
-  logic dec_take;
-  logic retry;
-  logic finish;
-  id_t  start_id;
-  id_t  oldest_id;
+  logic                            dec_take;
+  logic                            retry;
+  logic                            finish;
+  id_t                             start_id;
+  id_t                             oldest_id;
 
   assign dec_take  = i_dec_valid && dec_ready;
   assign retry     = i_end && i_result == XFER_RETRY;
@@ -184,7 +189,7 @@ module fv_voq_order
       end
       if (i_start) begin
         state_r[start_id] <= ENTRY_OPEN;
-        open_r[OPEN_W'(open_count_r) - OPEN_W'(finish)] <= start_id;
+        open_r[OPEN_W'(open_count_r)-OPEN_W'(finish)] <= start_id;
       end
       if (retry) begin
         open_count_r <= '0;
@@ -212,7 +217,9 @@ module fv_voq_order
   m_dec_free_entry :
   assume property (@(posedge i_clk) !i_dec_valid || (rst_n_r && state_r[i_dec_hid] == ENTRY_FREE
                                                      && i_dec_cls != cls_e'(2'd3)
-                                                     && !dest_flush[port_of(i_dec_dest)]));
+                                                     && !dest_flush[port_of(
+      i_dec_dest
+  )]));
 
   m_start_presented :
   assume property (@(posedge i_clk) !i_start || (rst_n_r && i_start_cls != cls_e'(2'd3)
@@ -229,10 +236,10 @@ module fv_voq_order
   stamp_t [HDR-1:0] distance;
   logic   [HDR-1:0] older;
   logic   [HDR-1:0] blocks_start;
-  logic [HDR-1:0] older_in_queue;
-  logic [HDR-1:0] older_posted;
-  logic [HDR-1:0] older_waiting;
-  logic [1:0]     posted_due;
+  logic   [HDR-1:0] older_in_queue;
+  logic   [HDR-1:0] older_posted;
+  logic   [HDR-1:0] older_waiting;
+  logic   [    1:0] posted_due;
 
   always_comb begin
     blocks_start = '0;
@@ -297,7 +304,9 @@ module fv_voq_order
   for (genvar dest = 0; dest < 2; dest++) begin : g_posted
     a_posted_not_held :
     assert property (@(posedge i_clk) !rst_n_r || !posted_due[dest] || retry ||
-                     quiet_r < 5'(QUIET_CYCLES) || head_valid[0][port_of(1'(dest))][CLS_P]);
+                     quiet_r < 5'(QUIET_CYCLES) || head_valid[0][port_of(
+        1'(dest)
+    )][CLS_P]);
   end
 
   // Reach: an NP or Cpl that RO or IDO lets pass a posted entry, and a posted entry passing a

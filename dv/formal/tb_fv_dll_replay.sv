@@ -76,8 +76,8 @@ module tb_fv_dll_replay_bench #(
       @(negedge clk);
       if (cycle % 1000 == 0) begin
         ready_pct = 60 + 10 * $urandom_range(4);
-        ack_pct = 5 + 10 * $urandom_range(3);
-        nak_pct = 5 * $urandom_range(3);
+        ack_pct   = 5 + 10 * $urandom_range(3);
+        nak_pct   = 5 * $urandom_range(3);
       end
       nts_before = u_dut.nts_m;
       draw();
@@ -91,8 +91,8 @@ module tb_fv_dll_replay_bench #(
       #1;
       if (u_dut.nts_m < nts_before) wraps++;
       if (cycle % 10000 == 9999) begin
-        $display("tb_fv_dll_replay: %0d cycles, %0d new, %0d replayed in %0d replays",
-                 cycle + 1, new_frames, replayed_frames, replays);
+        $display("tb_fv_dll_replay: %0d cycles, %0d new, %0d replayed in %0d replays", cycle + 1,
+                 new_frames, replayed_frames, replays);
         $display("tb_fv_dll_replay: %0d Acks, %0d Naks, %0d sequence wraps", acks, naks, wraps);
       end
     end

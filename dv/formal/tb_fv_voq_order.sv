@@ -7,6 +7,7 @@ module tb_fv_voq_order;
   localparam int CYCLES = 40000;
   localparam int HDR = 8;
   localparam int TRIES = 20;
+  localparam int DRAIN_CYCLES = 500;
 
   logic clk = 1'b0;
   logic dec_valid;
@@ -31,6 +32,7 @@ module tb_fv_voq_order;
   int start_pct;
   int end_pct;
   int retry_pct;
+  int left;
 
   fv_voq_order u_dut (
       .i_clk       (clk),
@@ -71,17 +73,19 @@ module tb_fv_voq_order;
   // End the oldest open transfer, then start a presented head unless a retry ends them all
   task automatic draw_transfer();
     xfer_end = u_dut.rst_n_r && u_dut.open_count_r != '0 && $urandom_range(99) < end_pct;
-    result = ($urandom_range(99) < retry_pct) ? XFER_RETRY :
-        ($urandom_range(9) == 0) ? XFER_DROP : XFER_COMMIT;
+    result = ($urandom_range(99) < retry_pct) ?
+        XFER_RETRY : ($urandom_range(9) == 0) ? XFER_DROP : XFER_COMMIT;
     start = 1'b0;
     start_dest = 1'($urandom_range(1));
     start_cls = cls_e'($urandom_range(2));
     if (u_dut.rst_n_r && !(xfer_end && result == XFER_RETRY) &&
-        u_dut.open_count_r < 4'(XFER_OPEN_MAX) && $urandom_range(99) < start_pct) begin
+        u_dut.open_count_r < 4'(XFER_OPEN_MAX) && $urandom_range(
+            99
+        ) < start_pct) begin
       for (int attempt = 0; attempt < TRIES && !start; attempt++) begin
         start_dest = 1'($urandom_range(1));
         start_cls = cls_e'($urandom_range(2));
-        start = u_dut.head_valid[0][(start_dest ? port_t'(0) : port_t'(LOCAL_PORT))][start_cls];
+        start = u_dut.head_valid[0][(start_dest?port_t'(0) : port_t'(LOCAL_PORT))][start_cls];
       end
     end
   endtask
@@ -116,9 +120,9 @@ module tb_fv_voq_order;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       if (cycle % 2000 == 0) begin
-        dec_pct = 20 + 20 * $urandom_range(3);
+        dec_pct   = 20 + 20 * $urandom_range(3);
         start_pct = 10 + 20 * $urandom_range(4);
-        end_pct = 20 + 20 * $urandom_range(3);
+        end_pct   = 20 + 20 * $urandom_range(3);
         retry_pct = 2 * $urandom_range(5);
       end
       draw_decision();
@@ -142,18 +146,42 @@ module tb_fv_voq_order;
         end
       end
       if (cycle % 10000 == 9999) begin
-        $display("tb_fv_voq_order: %0d cycles, %0d decisions, %0d starts, %0d ends",
-                 cycle + 1, decisions, starts, commits);
+        $display("tb_fv_voq_order: %0d cycles, %0d decisions, %0d starts, %0d ends", cycle + 1,
+                 decisions, starts, commits);
         $display("tb_fv_voq_order: %0d retries, %0d allowed passes of posted entries", retries,
                  passes);
       end
     end
 
-    if (decisions < 5000 || starts < 5000 || retries < 100 || passes < 100) begin
-      $display("TEST FAILED: too little traffic (%0d decisions, %0d starts, %0d retries, %0d passes)",
-               decisions, starts, retries, passes);
+    // Stop new decisions and retries: every header entry must leave and be freed
+    $display("tb_fv_voq_order: draining");
+    dec_pct   = 0;
+    start_pct = 100;
+    end_pct   = 100;
+    retry_pct = 0;
+    for (int cycle = 0; cycle < DRAIN_CYCLES; cycle++) begin
+      @(negedge clk);
+      draw_decision();
+      draw_transfer();
+    end
+    @(negedge clk);
+    left = 0;
+    for (int entry = 0; entry < HDR; entry++) begin
+      if (u_dut.state_r[entry] != u_dut.ENTRY_FREE) begin
+        $display("tb_fv_voq_order: header entry %0d still in state %0d after the drain", entry,
+                 u_dut.state_r[entry]);
+        left++;
+      end
+    end
+
+    if (left != 0) begin
+      $display("TEST FAILED: %0d header entries were not freed after the drain", left);
+    end else if (decisions < 5000 || starts < 5000 || retries < 100 || passes < 100) begin
+      $display(
+          "TEST FAILED: too little traffic (%0d decisions, %0d starts, %0d retries, %0d passes)",
+          decisions, starts, retries, passes);
     end else begin
-      $display("tb_fv_voq_order: every start in order within its queue and against posted entries");
+      $display("tb_fv_voq_order: every start in order, every entry freed after the drain");
       $display("TEST PASSED");
     end
     $finish;
