@@ -4,13 +4,15 @@ Formal proofs
 
 The proofs check, at small sizes, the properties that random simulation
 reaches least easily: that a bank or a credit counter never overflows, that
-placement spreads the cells of a beat as the bank argument needs, and that
-credits are neither lost nor created. Each proof runs SymbiYosys on a harness
-in ``dv/formal`` that instantiates the RTL block unchanged. The harness gives
-every proved property as an immediate assertion or as a clocked
-``assert property`` of one expression, because the formal front end reads
-only those. The same harness runs in the simulator with random stimulus, where
-the same assertions are evaluated as concurrent SVA.
+placement spreads the cells of a beat as the bank argument needs, that
+credits are neither lost nor created, that the replay buffer resends exactly
+the unacknowledged frames in order, and that the ordering queues let no
+non-posted request or completion pass an earlier posted entry. Each proof runs
+SymbiYosys on a harness in ``dv/formal`` that instantiates the RTL block
+unchanged. The harness gives every proved property as an immediate assertion
+or as a clocked ``assert property`` of one expression, because the formal
+front end reads only those. The same harness runs in the simulator with random
+stimulus, where the same assertions are evaluated as concurrent SVA.
 
 Running the proofs
 ==================
@@ -33,7 +35,9 @@ cycles, so that it also stays down for less than one guard round.
 Block assertions written with implication or ``$past`` cannot be read by the
 formal front end. ``ing_credit`` therefore deletes the assertion block at the
 end of ``kus_ing_credit`` from its private copy before reading it, and those
-assertions are checked in simulation only.
+assertions are checked in simulation only. The replay and ordering proofs do
+the same with every labelled assertion statement of the blocks they read, and
+the simulation rows check those.
 
 Proofs
 ======
@@ -69,6 +73,20 @@ Proofs
      - cell bank space loop at 8 cells a bank (see ``doc/ing.rst``)
      - ``abc pdr``, limit 120 s
      - undecided after 122 s, listed in ``dv/known_failures.txt``
+   * - ``dll_replay_counts``
+     - ``kus_dll_tx`` at one lane, 32 buffer words a lane, frames of one
+       segment, at most 8 frames unacknowledged
+     - ``abc pdr``, unbounded
+     - pass, 10 s at a load average near 30
+   * - ``dll_replay``
+     - As ``dll_replay_counts``
+     - ``abc bmc3``, bounded, depth 21
+     - pass (bounded), 121 s at a load average near 30
+   * - ``voq_order``
+     - ``kus_voq`` with one slot and 8 header entries, the package cut to two
+       ports, every decision to the local port
+     - ``abc bmc3``, bounded, depth 9
+     - pass (bounded), 66 s at a load average near 30
 
 ``ing_place``
 -------------
@@ -272,6 +290,136 @@ with the auxiliary assertions, at 5 and 6 cells, had not converged after
 near 100. The harness and ``ing_banks.sby`` are unchanged, and the proof
 stays undecided and listed.
 
+``dll_replay`` and ``dll_replay_counts``
+---------------------------------------
+
+The harness ``fv_dll_replay`` drives the whole transmitter ``kus_dll_tx`` at
+one lane (``WIDTH`` 1, ``RB_BANK_WORDS`` 32) and plays the replay RAM and the
+link partner. The source offers frames of one segment, each with a 3-bit tag
+in its header, and holds every segment until it is taken. It offers a new
+frame only while fewer than 8 frames are unacknowledged, so the buffer holds
+8 entries at most. The RAM keeps only the fields the checks read: the
+sequence number written in place, the frame length and the tag. The partner
+sends an Ack or a Nak in any cycle, naming any frame from the last one
+acknowledged to the newest frame sent whole, which is the range that the
+receive path passes on. The PHY may stall in any cycle, and REPLAY_TIMER
+expires after 12 cycles. Purge, retraining, DLLPs and nullified frames are
+tied off.
+
+The harness keeps a reference model: the next sequence number, the last Ack,
+and the tag of each number given out. It watches the frame starts that the
+arbiter takes, new or replayed, because every beat taken leaves through the
+LCRC pipeline unchanged in order. A replay is expected to begin with the frame
+after the Ack in force when the reader is started.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``a_numbers_match``
+     - NEXT_TRANSMIT_SEQ and ACKD_SEQ equal the model's
+   * - ``a_ack_frees_acknowledged``
+     - The outstanding count is the model's, so an Ack frees exactly the
+       frames it names
+   * - ``a_new_gets_next_number``
+     - A new frame takes the next number, so none is skipped or given twice
+   * - ``a_start_in_order``
+     - Every frame start taken is the one after the previous start, or the
+       first frame of the replay that was started last
+   * - ``a_replay_within_sent``
+     - A replayed frame lies between the first frame of its replay and the
+       newest frame sent
+   * - ``a_replay_same_frame``
+     - A replayed frame carries the tag it was sent with
+   * - ``a_replay_reaches_newest``
+     - When a replay ends, it has resent every frame up to the newest
+   * - ``a_tail_at_oldest``
+     - The buffer tail is at the oldest unacknowledged frame, or one Ack
+       behind while the index read of the new tail is in flight
+
+Together the ordering assertions say that a replay resends exactly the
+unacknowledged frames, in order, with their own content, and that new frames
+resume after the newest one, so nothing is lost or duplicated.
+
+``dll_replay_counts`` proves the first three without a bound, with
+``abc pdr`` in 10 s. The other five are not decided by ``abc pdr``.
+Given all eight, it had proved only the first three when it was stopped after
+15 minutes (frames of two segments) and after 10 minutes (frames of one
+segment). ``dll_replay`` therefore checks the five to depth 21, and reset
+takes the first two of those cycles. Covers in the harness show what the
+bound reaches. A replay after an Ack that resends three frames is first
+reached at step 16, and a second replay at step 18. With only the five
+assertions, ``abc bmc3`` finished step 20 after 85 s and step 21 after 226 s
+at a load average near 35, so each further step costs about twice the one
+before.
+
+The bounded proof starts from reset, so it never sees the sequence numbers
+wrap. The unbounded proof covers the numbers at every value. The simulation
+rows ``formal_sim_replay`` (the proof's sizes) and ``formal_sim_replay_full``
+(frames of two segments with no limit but the buffer's own, so it fills) run
+60,000 cycles a seed with at least two wraps of the 12-bit numbers.
+
+``voq_order``
+-------------
+
+The harness ``fv_voq_order`` drives ``kus_voq`` built with one slot and 8
+header entries (``HDR_ENTRIES``), every port up. It takes the crossbar's
+place: it starts only a head that is presented while fewer than
+``XFER_OPEN_MAX`` transfers are open, and ends the oldest open transfer with
+commit, drop or retry, never starting in the cycle of a retry. Decisions carry
+any class, RO, IDO and one of two ordering IDs, and name a header entry that
+the model holds free. Bad reports and broadcasts are tied off.
+
+The reference model keeps, for every header entry, its state (free, queued,
+open or waiting for its free), its class, path, RO, IDO, ordering ID and
+arrival number, the open transfers in order, and its age while queued. A
+retry returns every open entry to the queued state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``a_start_queued``
+     - A started head names a queued entry, so nothing is sent twice
+   * - ``a_start_own_queue``
+     - The started entry was queued with the path and class of the start
+   * - ``a_start_oldest_in_queue``
+     - No older entry of the same queue is still queued
+   * - ``a_no_pass_of_posted``
+     - An NP or Cpl starts only when no older posted entry of its path is
+       queued or open, unless it is a Cpl with RO or has IDO and that posted
+       entry's ordering ID differs from its own
+   * - ``a_free_once``
+     - A header entry is freed only after its transfer ended in commit or
+       drop, and only once
+   * - ``a_posted_not_held``
+     - A posted entry queued for 4 cycles has its queue's head presented,
+       outside the 12 cycles after a retry, whatever the NP and Cpl entries
+       of its path do
+
+For the proof, the harness reads a private copy of ``kus_pkg`` with
+``NUM_DESTS`` 2 (port 0 and the local port as port 1). The queue logic is
+written for any port count. With the ten ports of the product, the
+conversion of the queue arrays for ``abc bmc3`` had not finished after 12
+minutes, and ``smtbmc yices`` took more than a minute for step 3. The remote port leaves reset in flush mode for 32 cycles, beyond the
+bound, so the proof sends every decision to the local port (``REMOTE`` 0)
+and checks one path. The covers ``c_posted_passes`` (a posted entry starts
+ahead of a waiting NP or Cpl) and ``c_allowed_pass`` (RO or IDO lets an NP
+or Cpl pass a posted entry) are first reached at steps 6 and 7, within the
+bound of 9. ``abc bmc3`` finished step 8 after 47 s at a load average near
+35. Step 9 had not finished two minutes later, when the run was stopped.
+
+The simulation row ``formal_sim_voq_order`` runs the harness with the ten
+ports of the product and both paths, 40,000 cycles a seed, and fails unless
+it sees at least 100 retries and 100 allowed passes of posted entries. It
+then stops new decisions and retries for 500 cycles and fails unless every
+header entry has been freed, which checks that no queued entry is lost. The
+proof has no such check.
+
 Showing that the proofs can fail
 ================================
 
@@ -298,6 +446,25 @@ test faults, never part of the design:
      - While the slot is down, ``kus_ing_credit`` gives the waiting returns
        to ``o_fc_alloc`` but drops the credits released in the same cycle
      - ``a_credits_conserved`` fails at step 6
+   * - ``dll_replay_counts``
+     - ``kus_dll_tx_retry`` takes ACKD_SEQ from an Ack only, not from a Nak
+     - ``a_numbers_match`` fails at step 6
+   * - ``dll_replay``
+     - ``kus_dll_tx_retry`` starts the replay one frame after the oldest
+       unacknowledged one
+     - ``a_replay_reaches_newest`` fails at step 9
+   * - ``voq_order``
+     - ``kus_voq_order`` lets an IDO request pass posted entries whatever
+       their ordering ID
+     - ``abc bmc3`` finds ``a_no_pass_of_posted`` failing at step 7 in
+       under a second, but its trace cannot be converted, so the run ends in
+       ERROR. ``smtbmc bitwuzla`` at the same depth reports the same failure
+       at step 7 with a trace.
+
+The ``dll_replay`` and ``voq_order`` faults were also built into copies of
+the simulation rows. ``formal_sim_replay`` failed on ``a_start_in_order`` and
+``formal_sim_voq_order`` on ``a_no_pass_of_posted``, each with seeds 1, 2
+and 3 in Verilator.
 
 Faults found
 ============
@@ -339,11 +506,8 @@ Missing proofs
 ==============
 
 The requirements ask for proofs of the replay buffer, the credit counters and
-the ordering queues at 8 entries. Two are missing:
-
-* The ordering queues (``kus_voq``) have no proof, because the block is being
-  redesigned.
-* The replay buffer of the data link transmitter (``kus_dll_tx_replay`` with
-  its index and purge logic in ``kus_dll_tx_retry``) has no proof yet.
-
-The header store of the ingress block has no proof either.
+the ordering queues at 8 entries. All three are written, but only part of
+them is unbounded: the replay buffer's sequence numbers and Acks
+(``dll_replay_counts``). The replay order (``dll_replay``), the credit
+counters (``ing_credit``) and the ordering queues (``voq_order``) are bounded
+at the depths above. The header store of the ingress block has no proof.

@@ -123,7 +123,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,283.5, `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -2,821, `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`, and `kus_csr` with its loss counters) have not been measured again | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
-| Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
+| Proofs | decided | `ing_place` proved by induction; `dll_replay_counts` (replay buffer sequence numbers and Acks, 8 entries) proved without a bound (abc pdr); bounded with abc bmc3: `ing_credit` to depth 8, `dll_replay` (replay order and content, 8 entries) to depth 21, `voq_order` (ordering queues at 8 entries, one path) to depth 9; `ing_banks` undecided | `make formal` |
 | Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 62 s; commit pipeline 132,834 states in 55 s; 9 of 9 planted faults caught; 2,081 s in all with the model builds, at load 30 to 50 | `make model` |
 | CI time on 8 cores | about 10 minutes | missed: 3,649 s on the CI machine for the previous tree, whose test step failed on a full disk. A local run of this tree before its receive FIFO revert and last fixes, on the machine at load 25 to 30, was stopped after 88 minutes: lint (1,376 s), formal (828 s) and mutants (637 s, 10 of 10 killed) passed, and the tests had 139 of 323 runs passed and 3 failed (`top_utilization` in both simulators, listed; `cocotb_enum`, caused by the receive FIFO that was then taken out). Peak build folder 3.3 GB in an earlier local run | `.ci/run` |
 
@@ -304,8 +304,16 @@ Formal, models and mutants
   proofs are bounded at depth 8, in which the guard decides only once, so
   they never see returned credits advertised while the slot is up; only
   simulation covers that. The exact credit proof (`ing_credit_exact`, about
-  40 minutes) is run by hand. The replay buffer and ordering queue proofs are
-  not written.
+  40 minutes) is run by hand. The replay order proof (`dll_replay`) is
+  bounded at depth 21: it reaches a second replay and a replay of three
+  frames after an Ack, but never a wrap of the sequence numbers, which only
+  the unbounded `dll_replay_counts` and the simulation rows cover. The
+  ordering queue proof (`voq_order`) is bounded at depth 9, reads the package
+  cut to two ports, and sends every decision to the local port, because a
+  remote port stays in flush mode for 32 cycles after reset; the simulation
+  row runs both paths with ten ports. When `voq_order` fails, abc's trace
+  cannot be converted (an AssertionError in the witness conversion), so the
+  run ends in ERROR rather than FAIL; `make formal` fails either way.
 - The commit model does not follow the crossbar's burst binding: it still
   arbitrates per port and lets a source refuse a grant, while the crossbar
   binds a source to one egress port and reserves credits at admission. Its
