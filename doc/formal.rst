@@ -347,7 +347,8 @@ resume after the newest one, so nothing is lost or duplicated.
 ``abc pdr`` in 10 s. The other five are not decided by ``abc pdr``.
 Given all eight, it had proved only the first three when it was stopped after
 15 minutes (frames of two segments) and after 10 minutes (frames of one
-segment). ``dll_replay`` therefore checks the five to depth 21, and reset
+segment). Given the five alone, it had proved none of them when a limit of
+10 minutes ended the run. ``dll_replay`` therefore checks the five to depth 21, and reset
 takes the first two of those cycles. Covers in the harness show what the
 bound reaches. A replay after an Ack that resends three frames is first
 reached at step 16, and a second replay at step 18. With only the five
