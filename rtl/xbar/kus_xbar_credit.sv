@@ -60,10 +60,11 @@ module kus_xbar_credit
     return lim.hdr_inf || ((left != '0) && !left[FC_HDR_W-1]);
   endfunction
 
-  // Data credits left after a count, saturated to what one TLP can need
-  function automatic logic [7:0] data_room(fc_lim_t lim, dcnt_t used);
+  // Data credits left after a count, saturated to what one TLP can need. The count is given as
+  // what is left before the take, so that the late take only subtracts its own credits.
+  function automatic logic [7:0] data_room(fc_lim_t lim, dcnt_t left_before, logic [7:0] take);
     dcnt_t left;
-    left = lim.data - used;
+    left = left_before - dcnt_t'(take);
     if (lim.data_inf || (!left[FC_DATA_W-1] && (left > dcnt_t'(255)))) return 8'hFF;
     if (left[FC_DATA_W-1]) return '0;
     return left[7:0];
@@ -146,8 +147,10 @@ module kus_xbar_credit
         for (int c = 0; c < NUM_CLS; c++) begin
           hcnt_t h_take;
           dcnt_t d_take;
+          dcnt_t d_left;
           h_take = base_hdr[p][c] + 1'b1;
           d_take = base_data[p][c] + dcnt_t'(i_take_cr[p][c]);
+          d_left = i_fc_limit[p][c].data - base_data[p][c];
           if (!i_fc_limit_valid[p]) begin
             used_hdr_r[p][c]   <= '0;
             used_data_r[p][c]  <= '0;
@@ -157,12 +160,12 @@ module kus_xbar_credit
             used_hdr_r[p][c]   <= h_take;
             used_data_r[p][c]  <= d_take;
             o_hdr_ok[p][c]     <= hdr_room(i_fc_limit[p][c], h_take);
-            o_data_avail[p][c] <= data_room(i_fc_limit[p][c], d_take);
+            o_data_avail[p][c] <= data_room(i_fc_limit[p][c], d_left, i_take_cr[p][c]);
           end else begin
             used_hdr_r[p][c]   <= base_hdr[p][c];
             used_data_r[p][c]  <= base_data[p][c];
             o_hdr_ok[p][c]     <= hdr_room(i_fc_limit[p][c], base_hdr[p][c]);
-            o_data_avail[p][c] <= data_room(i_fc_limit[p][c], base_data[p][c]);
+            o_data_avail[p][c] <= data_room(i_fc_limit[p][c], d_left, 8'd0);
           end
         end
       end

@@ -96,6 +96,13 @@ package kus_xbar_pkg;
     return port - 5;
   endfunction
 
+  // Port of a crossbar source's ingress slot
+  function automatic int xb_port_of(int source, int slot);
+    if (source == 0) return 0;
+    if (source == LOCAL_SOURCE) return LOCAL_PORT;
+    return 4 * source - 3 + slot;
+  endfunction
+
   // Smaller of two cell counts
   function automatic logic [4:0] xb_min5(logic [4:0] a, logic [4:0] b);
     return (a < b) ? a : b;

@@ -35,7 +35,8 @@ module kus_xbar_req
     output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_want,
     output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_paid,
     output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_cand,
-    output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_adm_ok
+    output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_adm_ok,
+    output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_arriving
 );
 
   logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] want_nxt;
@@ -52,6 +53,12 @@ module kus_xbar_req
   hid_t [2:0][3:0][GUARD_ENTRIES-1:0] guard_hid_r;
   logic ct_allowed;
 
+  // TLP shown on each slot last cycle, and whether the slot still shows it
+  logic [2:0][3:0] rx_busy_r;
+  hid_t [2:0][3:0] rx_hid_r;
+  logic [2:0][3:0] rx_same;
+  logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] arriving;
+
   assign ct_allowed = KUS_EN_CUT_THROUGH && i_ct_enable;
 
   // Credit check of one head against the registered remainders
@@ -64,13 +71,22 @@ module kus_xbar_req
     return ok;
   endfunction
 
+  // Tell whether the head's TLP is still arriving on its slot. A queued TLP has been arriving
+  // for several cycles before its head is shown, so only last cycle's TLP of the slot is compared
+  // with the head, and the late slot inputs are compared once per slot (rx_same).
+  function automatic logic arriving_on(int source, int slot, hid_t hid);
+    if (source == LOCAL_SOURCE) return 1'b0;
+    return rx_same[source][slot] && rx_busy_r[source][slot] && (rx_hid_r[source][slot] == hid);
+  endfunction
+
   // Tell whether the head's TLP may leave the ingress buffer now
   // (the requests use this cycle's start rule, the admission last cycle's, which only grows)
-  function automatic logic ready_to_send(int source, int slot, hid_t hid, logic [2:0][3:0] ct_ok);
+  function automatic logic ready_to_send(int source, int slot, hid_t hid, logic in_progress,
+                                         logic [2:0][3:0] ct_ok);
     logic ok;
     ok = 1'b1;
     if (source != LOCAL_SOURCE) begin
-      if (i_rx_busy[source][slot] && (i_rx_hid[source][slot] == hid)) begin
+      if (in_progress) begin
         ok = ct_allowed && ct_ok[source][slot] &&
             !(retried_r[source][slot] && (retried_hid_r[source][slot] == hid));
       end
@@ -82,6 +98,14 @@ module kus_xbar_req
     end
     return ok;
   endfunction
+
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      for (int k = 0; k < 4; k++) begin
+        rx_same[s][k] = i_rx_busy[s][k] && (i_rx_hid[s][k] == rx_hid_r[s][k]);
+      end
+    end
+  end
 
   // Register the requests of every ingress port to every egress port, and judge every head for
   // the admission stage in parallel, so that an admission only selects the bits of its path.
@@ -105,12 +129,13 @@ module kus_xbar_req
           head_ok = i_head_valid[s][k][p][c] && i_port_ok[p];
           credit = credit_for(p, cls_e'(c), i_head[s][k][p][c].data_cr);
           room = credit && (i_fifo_avail[p] >= 7'(i_head[s][k][p][c].segs));
+          arriving[p][i][c] = arriving_on(s, k, i_head[s][k][p][c].hid);
           want_nxt[p][i][c] = head_ok && i_src_up[s] &&
-              ready_to_send(s, k, i_head[s][k][p][c].hid, in_progress_ok_nxt);
+              ready_to_send(s, k, i_head[s][k][p][c].hid, arriving[p][i][c], in_progress_ok_nxt);
           paid_nxt[p][i][c] = want_nxt[p][i][c] && credit;
           cand_nxt[p][i][c] = want_nxt[p][i][c] && room;
           adm_ok[p][i][c] = head_ok && room &&
-              ready_to_send(s, k, i_head[s][k][p][c].hid, in_progress_ok_r);
+              ready_to_send(s, k, i_head[s][k][p][c].hid, arriving[p][i][c], in_progress_ok_r);
         end
       end
     end
@@ -144,16 +169,42 @@ module kus_xbar_req
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_want <= '0;
-      o_paid <= '0;
-      o_cand <= '0;
+      o_want    <= '0;
+      o_paid    <= '0;
+      o_cand    <= '0;
+      rx_busy_r <= '0;
+      rx_hid_r  <= '0;
     end else begin
-      o_want <= want_nxt;
-      o_paid <= paid_nxt;
-      o_cand <= cand_nxt;
+      o_want    <= want_nxt;
+      o_paid    <= paid_nxt;
+      o_cand    <= cand_nxt;
+      rx_busy_r <= i_rx_busy;
+      rx_hid_r  <= i_rx_hid;
     end
   end
 
-  assign o_adm_ok = adm_ok;
+  assign o_adm_ok   = adm_ok;
+  assign o_arriving = arriving;
+
+  // Assertions
+  for (genvar s = 0; s < 3; s++) begin : g_arrival_checks
+    for (genvar k = 0; k < ((s == 0) ? 1 : STACK_SLOTS); k++) begin : g_slot
+      logic [NUM_DESTS-1:0][NUM_CLS-1:0] shown;
+      logic [NUM_DESTS-1:0][NUM_CLS-1:0] seen;
+      always_comb begin
+        for (int p = 0; p < NUM_DESTS; p++) begin
+          for (int c = 0; c < NUM_CLS; c++) begin
+            shown[p][c] = i_head_valid[s][k][p][c] && i_rx_busy[s][k] &&
+                (i_rx_hid[s][k] == i_head[s][k][p][c].hid);
+            seen[p][c] = arriving[p][xb_port_of(s, k)][c];
+          end
+        end
+      end
+
+      // A head whose TLP is still arriving was arriving on its slot in the cycle before
+      a_arrival_seen_before :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) (shown & ~seen) == '0);
+    end
+  end
 
 endmodule

@@ -76,6 +76,7 @@ module kus_xbar_sched
   logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] cand_r;
   logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0]              drr_req;
   logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] adm_ok;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] arriving;
 
   // Arbiters
   logic      [  NUM_DESTS-1:0]                                        drr_valid;
@@ -124,9 +125,12 @@ module kus_xbar_sched
   voq_head_t [NUM_SOURCES-1:0][             NUM_CLS-1:0]              path_head;
   logic      [NUM_SOURCES-1:0][             NUM_CLS-1:0]              path_ok;
 
-  // Sink order queues
+  // Sink order queues. A marker's pop is registered and applied in the next cycle.
   logic      [  NUM_SINKS-1:0][          TURN_DEPTH-1:0][        1:0] turn_q_r;
   logic      [  NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]              turn_cnt_r;
+  logic      [  NUM_SINKS-1:0]                                        turn_pop_r;
+  logic      [  NUM_SINKS-1:0][          TURN_DEPTH-1:0][        1:0] turn_q;
+  logic      [  NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]              turn_cnt;
 
   // Requests of every ingress port to every egress port, and the admission's view of each head
   kus_xbar_req #(
@@ -156,7 +160,8 @@ module kus_xbar_sched
       .o_want      (want_r),
       .o_paid      (paid_r),
       .o_cand      (cand_r),
-      .o_adm_ok    (adm_ok)
+      .o_adm_ok    (adm_ok),
+      .o_arriving  (arriving)
   );
 
   // Deficit round robin among ingress ports, one arbiter per egress port. A bound burst keeps
@@ -214,7 +219,7 @@ module kus_xbar_sched
         i = int'(drr_owner[p]);
         if (((e != 0) && (e != LOCAL_SINK)) || (k == 0)) begin
           sink_req[e][k] = (!sink_bound_r[e] || sink_handover[e]) &&
-              (turn_cnt_r[e] < 3'(TURN_DEPTH)) && drr_valid[p] && !bound_r[xb_source_of(i)] &&
+              (turn_cnt[e] < 3'(TURN_DEPTH)) && drr_valid[p] && !bound_r[xb_source_of(i)] &&
               i_src_room[xb_source_of(i)] && !i_src_hold[xb_source_of(i)] && (|cand_r[p][i]);
         end
       end
@@ -304,7 +309,7 @@ module kus_xbar_sched
       path_paid[s] = |paid_r[p][i];
       // The quantum ends the burst only when the source has TLPs for another port waiting
       spent[s] = (spent_r[s] >= 9'(i_weight[i])) && other_work_r[s];
-      ahead_ok[s] = ((turn_cnt_r[bsink_r[s]] != '0) && (turn_q_r[bsink_r[s]][0] == 2'(s))) ||
+      ahead_ok[s] = (o_turn_valid[bsink_r[s]] && (o_turn_src[bsink_r[s]] == 2'(s))) ||
           (ahead_r[s] < 6'(AHEAD_SEGS));
       for (int c = 0; c < NUM_CLS; c++) begin
         path_head[s][c] = i_head[s][k][p][c];
@@ -323,8 +328,7 @@ module kus_xbar_sched
           admit[s] = 1'b1;
           admit_cls[s] = cls_e'(c);
           admit_head[s] = path_head[s][c];
-          admit_ct[s]   = (s != LOCAL_SOURCE) && i_rx_busy[s][k] &&
-              (i_rx_hid[s][k] == path_head[s][c].hid);
+          admit_ct[s]   = arriving[p][i][c];
         end
       end
       // End the burst when the arbiter moved on, the path has no head, or its heads have not
@@ -489,23 +493,34 @@ module kus_xbar_sched
     end
   end
 
-  // Order of the bursts at each sink: pushed at the bind_now, popped by the burst's marker
+  // Apply last cycle's marker pop to the sink order queues
+  always_comb begin
+    for (int e = 0; e < NUM_SINKS; e++) begin
+      turn_q[e]   = turn_q_r[e];
+      turn_cnt[e] = turn_cnt_r[e];
+      if (turn_pop_r[e]) begin
+        for (int j = 0; j < TURN_DEPTH - 1; j++) begin
+          turn_q[e][j] = turn_q_r[e][j+1];
+        end
+        turn_cnt[e] = turn_cnt_r[e] - 1'b1;
+      end
+    end
+  end
+
+  // Order of the bursts at each sink: pushed at the bind, popped by the burst's marker. The pop
+  // comes late in the cycle from the packing decision, so it is only registered here.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       turn_q_r   <= '0;
       turn_cnt_r <= '0;
+      turn_pop_r <= '0;
     end else begin
+      turn_pop_r <= i_turn_pop;
       for (int e = 0; e < NUM_SINKS; e++) begin
         logic [$clog2(TURN_DEPTH+1)-1:0]      cnt;
         logic [          TURN_DEPTH-1:0][1:0] q;
-        q   = turn_q_r[e];
-        cnt = turn_cnt_r[e];
-        if (i_turn_pop[e]) begin
-          for (int j = 0; j < TURN_DEPTH - 1; j++) begin
-            q[j] = q[j+1];
-          end
-          cnt = cnt - 1'b1;
-        end
+        q   = turn_q[e];
+        cnt = turn_cnt[e];
         for (int s = 0; s < NUM_SOURCES; s++) begin
           if (bind_now[s] && (bind_sink[s] == 2'(e))) begin
             q[cnt[$clog2(TURN_DEPTH)-1:0]] = 2'(s);
@@ -520,9 +535,9 @@ module kus_xbar_sched
 
   always_comb begin
     for (int e = 0; e < NUM_SINKS; e++) begin
-      o_turn_valid[e] = (turn_cnt_r[e] != '0);
-      o_turn_src[e]   = turn_q_r[e][0];
-      o_sink_busy[e]  = sink_bound_r[e] || (turn_cnt_r[e] != '0);
+      o_turn_valid[e] = (turn_cnt[e] != '0);
+      o_turn_src[e]   = turn_q[e][0];
+      o_sink_busy[e]  = sink_bound_r[e] || (turn_cnt[e] != '0);
     end
   end
 
@@ -562,7 +577,7 @@ module kus_xbar_sched
     ));
 
     a_turn_queue_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_cnt_r[e] <= ($clog2(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_cnt[e] <= ($clog2(
         TURN_DEPTH + 1
     ))'(TURN_DEPTH));
 

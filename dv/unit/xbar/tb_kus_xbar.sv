@@ -351,7 +351,10 @@ module tb_kus_xbar;
             if (queue[s][k][d][c].size() != 0) begin
               int n;
               n = queue[s][k][d][c][0];
-              if (!rollback_busy[s]) begin
+              // A TLP reaches its queue head only after its slot has shown it, as routing
+              // takes cycles, and the crossbar relies on that
+              if (!rollback_busy[s] && !((s < 3) && (arrive_tlp[s][k] == n) &&
+                                         !(prev_busy[s][k] && (prev_hid[s][k] == t_hid[n])))) begin
                 head_valid[s][k][d][c]      = 1'b1;
                 head[s][k][d][c].hid        = hid_t'(t_hid[n]);
                 head[s][k][d][c].segs       = segs_t'(t_segs[n]);
@@ -1139,7 +1142,11 @@ module tb_kus_xbar;
       force_pay = 0;
       end_wait[0][0] = wait_cycles;
       wait_idle($sformatf("end %0d cycles after the last cell", wait_cycles));
-      if (ct_starts[0] == starts_before) fail("the TLP with a late end did not start early");
+      // Without a late end the x16 slot shows the TLP for one cycle only, before its head can
+      // be presented, so only the later ends can start early
+      if ((wait_cycles > 0) && (ct_starts[0] == starts_before)) begin
+        fail("the TLP with a late end did not start early");
+      end
       if (!t_good[n]) begin
         fail($sformatf(
              "the TLP ending %0d cycles after its last cell was not delivered", wait_cycles));
