@@ -45,7 +45,6 @@ module kus_xbar_req
   logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] adm_ok;
 
   // Cut-through and bad TLP guards per ingress slot
-  logic [2:0][3:0] in_progress_ok_r;
   logic [2:0][3:0] in_progress_ok_nxt;
   logic [2:0][3:0] retried_r;
   hid_t [2:0][3:0] retried_hid_r;
@@ -57,7 +56,9 @@ module kus_xbar_req
   logic [2:0][3:0] rx_busy_r;
   hid_t [2:0][3:0] rx_hid_r;
   logic [2:0][3:0] rx_same;
+  logic [2:0][3:0] ct_last_r;
   logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] arriving;
+  logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] arrived_last;
 
   assign ct_allowed = KUS_EN_CUT_THROUGH && i_ct_enable;
 
@@ -71,12 +72,13 @@ module kus_xbar_req
     return ok;
   endfunction
 
-  // Tell whether the head's TLP is still arriving on its slot. A queued TLP has been arriving
-  // for several cycles before its head is shown, so only last cycle's TLP of the slot is compared
-  // with the head, and the late slot inputs are compared once per slot (rx_same).
-  function automatic logic arriving_on(int source, int slot, hid_t hid);
+  // Tell whether the head's TLP was arriving on its slot last cycle. A queued TLP has been
+  // arriving for several cycles before its head is shown, so it is still arriving now only if it
+  // was last cycle and the slot still shows it (rx_same), which compares the late slot inputs
+  // once per slot instead of once per head.
+  function automatic logic arrived_on(int source, int slot, hid_t hid);
     if (source == LOCAL_SOURCE) return 1'b0;
-    return rx_same[source][slot] && rx_busy_r[source][slot] && (rx_hid_r[source][slot] == hid);
+    return rx_busy_r[source][slot] && (rx_hid_r[source][slot] == hid);
   endfunction
 
   // Tell whether the head's TLP may leave the ingress buffer now
@@ -129,13 +131,21 @@ module kus_xbar_req
           head_ok = i_head_valid[s][k][p][c] && i_port_ok[p];
           credit = credit_for(p, cls_e'(c), i_head[s][k][p][c].data_cr);
           room = credit && (i_fifo_avail[p] >= 7'(i_head[s][k][p][c].segs));
-          arriving[p][i][c] = arriving_on(s, k, i_head[s][k][p][c].hid);
+          arrived_last[p][i][c] = arrived_on(s, k, i_head[s][k][p][c].hid);
+          arriving[p][i][c] = 1'b0;
+          if (s != LOCAL_SOURCE) begin
+            arriving[p][i][c] = arrived_last[p][i][c] && rx_same[s][k];
+          end
           want_nxt[p][i][c] = head_ok && i_src_up[s] &&
               ready_to_send(s, k, i_head[s][k][p][c].hid, arriving[p][i][c], in_progress_ok_nxt);
           paid_nxt[p][i][c] = want_nxt[p][i][c] && credit;
           cand_nxt[p][i][c] = want_nxt[p][i][c] && room;
+          // The admission judges a TLP that was arriving last cycle by last cycle's start rule,
+          // whether it is still arriving or has just ended, so that no slot input of this cycle
+          // reaches it. Its source takes a TLP whose end came in this cycle or the last as fully
+          // arrived.
           adm_ok[p][i][c] = head_ok && room &&
-              ready_to_send(s, k, i_head[s][k][p][c].hid, arriving[p][i][c], in_progress_ok_r);
+              ready_to_send(s, k, i_head[s][k][p][c].hid, arrived_last[p][i][c], ct_last_r);
         end
       end
     end
@@ -160,7 +170,7 @@ module kus_xbar_req
       .i_retry_slot (i_retry_slot),
       .i_retry_hid  (i_retry_hid),
       .o_ct_ok_nxt  (in_progress_ok_nxt),
-      .o_ct_ok      (in_progress_ok_r),
+      .o_ct_ok      (),
       .o_retried    (retried_r),
       .o_retried_hid(retried_hid_r),
       .o_guard_valid(guard_valid_r),
@@ -174,17 +184,19 @@ module kus_xbar_req
       o_cand    <= '0;
       rx_busy_r <= '0;
       rx_hid_r  <= '0;
+      ct_last_r <= '0;
     end else begin
       o_want    <= want_nxt;
       o_paid    <= paid_nxt;
       o_cand    <= cand_nxt;
       rx_busy_r <= i_rx_busy;
       rx_hid_r  <= i_rx_hid;
+      ct_last_r <= in_progress_ok_nxt & i_rx_busy;
     end
   end
 
   assign o_adm_ok   = adm_ok;
-  assign o_arriving = arriving;
+  assign o_arriving = arrived_last;
 
   // Assertions
   for (genvar s = 0; s < 3; s++) begin : g_arrival_checks

@@ -76,7 +76,7 @@ module kus_xbar_sched
   logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] cand_r;
   logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0]              drr_req;
   logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] adm_ok;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] arriving;
+  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] arrived;
 
   // Arbiters
   logic      [  NUM_DESTS-1:0]                                        drr_valid;
@@ -161,7 +161,7 @@ module kus_xbar_sched
       .o_paid      (paid_r),
       .o_cand      (cand_r),
       .o_adm_ok    (adm_ok),
-      .o_arriving  (arriving)
+      .o_arriving  (arrived)
   );
 
   // Deficit round robin among ingress ports, one arbiter per egress port. A bound burst keeps
@@ -328,7 +328,7 @@ module kus_xbar_sched
           admit[s] = 1'b1;
           admit_cls[s] = cls_e'(c);
           admit_head[s] = path_head[s][c];
-          admit_ct[s]   = arriving[p][i][c];
+          admit_ct[s]   = arrived[p][i][c];
         end
       end
       // End the burst when the arbiter moved on, the path has no head, or its heads have not

@@ -185,12 +185,14 @@ module kus_xbar_src
   // The scheduler can admit a TLP in the cycle its last cell arrives, without looking at the late
   // end reports. The TLP is written into the table as fully arrived, and dropped if it ended bad.
   // An end belongs to the TLP shown on its slot a cycle earlier, so an end of this cycle is
-  // matched against last cycle's TLP and an end of last cycle against the TLP before that.
+  // matched against last cycle's TLP and an end of last cycle against the TLP before that. The
+  // scheduler admits on last cycle's view of the slot, so a cut-through TLP can also end in the
+  // cycle of its admission, when the slot already shows other cells.
   assign push_end_now = !LOCAL_SRC && i_rx_end[push_adm.slot] &&
       (rx_end_hid_r[push_adm.slot] == push_adm.hid);
   assign push_end_before = !LOCAL_SRC && rx_end_r[push_adm.slot] &&
       (rx_end_hid2_r[push_adm.slot] == push_adm.hid);
-  assign push_ct = push_adm.ct && !push_end_before;
+  assign push_ct = push_adm.ct && !push_end_before && !push_end_now;
   assign push_bad = (push_end_now && i_rx_end_bad[push_adm.slot]) ||
       (push_end_before && rx_end_bad_r[push_adm.slot]);
 
