@@ -81,9 +81,9 @@ module kus_xbar_sched
   // Arbiters
   logic      [  NUM_DESTS-1:0]                                        drr_valid;
   in_idx_t   [  NUM_DESTS-1:0]                                        drr_owner;
-  logic      [  NUM_DESTS-1:0]                                        drr_accept;
+  logic      [  NUM_DESTS-1:0][             NUM_CLS-1:0]              drr_accept;
   logic      [  NUM_DESTS-1:0]                                        drr_end;
-  logic      [  NUM_DESTS-1:0][                     7:0]              drr_cost;
+  logic      [  NUM_DESTS-1:0][             NUM_CLS-1:0][        7:0] drr_cost;
   logic      [  NUM_SINKS-1:0][                     3:0]              sink_req;
   logic      [  NUM_SINKS-1:0][                     3:0]              sink_grant;
   logic      [  NUM_SINKS-1:0][                     1:0]              sink_grant_idx;
@@ -180,9 +180,10 @@ module kus_xbar_sched
   end
 
   for (genvar p = 0; p < NUM_DESTS; p++) begin : g_drr
-    kus_drr_arb #(
-        .N        (NUM_DESTS),
-        .QUANTUM_W(8)
+    kus_xbar_drr #(
+        .N          (NUM_DESTS),
+        .NUM_CLASSES(NUM_CLS),
+        .QUANTUM_W  (8)
     ) u_drr (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -328,7 +329,7 @@ module kus_xbar_sched
           admit[s] = 1'b1;
           admit_cls[s] = cls_e'(c);
           admit_head[s] = path_head[s][c];
-          admit_ct[s]   = arrived[p][i][c];
+          admit_ct[s] = arrived[p][i][c];
         end
       end
       // End the burst when the arbiter moved on, the path has no head, or its heads have not
@@ -354,12 +355,12 @@ module kus_xbar_sched
         if (bound_r[s]) begin
           o_take_cr[bport_r[s]][c]   = path_head[s][c].data_cr;
           o_take_segs[bport_r[s]][c] = path_head[s][c].segs;
+          drr_cost[bport_r[s]][c]    = 8'(path_head[s][c].segs);
         end
       end
       if (admit[s]) begin
-        o_take[bport_r[s]][admit_cls[s]] = 1'b1;
-        drr_accept[bport_r[s]]           = 1'b1;
-        drr_cost[bport_r[s]]             = 8'(admit_head[s].segs);
+        o_take[bport_r[s]][admit_cls[s]]     = 1'b1;
+        drr_accept[bport_r[s]][admit_cls[s]] = 1'b1;
       end
       // A burst that only waited for FIFO space keeps its port's turn, because the space comes
       // back whatever the other ingress ports do; it is offered the sink again once it fits
