@@ -23,20 +23,19 @@ module kus_xbar_gen
     // open TLPs
     // Only the marker and cut-through flags of an admission are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  xb_adm_t                             i_adm           [D],
+    input  xb_adm_t                             i_adm         [D],
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic    [            D-1:0]         i_hv,
     input  logic    [            D-1:0]         i_gdone,
     input  logic    [            D-1:0]         i_stop,
     input  logic    [            D-1:0]         i_ctl,
-    input  logic    [              4:0]         i_arr           [D],
-    input  logic    [              4:0]         i_ncell         [D],
-    input  cell_t   [MAX_TLP_CELLS-1:0]         i_map           [D],
-    input  xb_pos_t                             i_base          [D],
+    input  logic    [              4:0]         i_arr         [D],
+    input  logic    [              4:0]         i_ncell       [D],
+    input  cell_t   [MAX_TLP_CELLS-1:0]         i_map         [D],
+    input  xb_pos_t                             i_base        [D],
     // header entry arriving this cycle
     input  logic                                i_arriving,
     input  logic    [           DW-1:0]         i_arriving_ix,
-    input  logic    [              4:0]         i_arriving_cells,
     input  cell_t   [MAX_TLP_CELLS-1:0]         i_arriving_map,
     // cells written to the staging buffer and the progress of the two TLPs looked at
     output logic    [              2:0]         o_wr_n,
@@ -81,7 +80,7 @@ module kus_xbar_gen
       from     = (t == 0) ? i_from : 5'd0;
       // The header entry arriving this cycle is used at once
       arriving = i_arriving && (i_arriving_ix == e);
-      ncell    = arriving ? i_arriving_cells : i_ncell[e];
+      ncell    = i_ncell[e];
       map      = (arriving && !i_adm[e].ct) ? i_arriving_map : i_map[e];
       if (go && ((i_offset + (DW + 1)'(t)) < i_count) && (i_adm[e].marker || i_hv[e] || arriving))
       begin

@@ -154,9 +154,12 @@ module kus_xbar_src
   hid_t     [                   3:0]               rx_end_hid_r;
   hid_t     [                   3:0]               rx_end_hid2_r;
 
-  // Payload cells of the header entry arriving this cycle
+  // Payload cells of the header entry arriving this cycle, and of the TLP admitted last cycle
+  // from its data credits, so that the cell count is in the table before its header entry arrives
   logic     [                   4:0]               cells_in;
+  logic     [                   4:0]               cells_of_cr;
   assign cells_in = LOCAL_SRC ? 5'd0 : 5'((9'(i_hdr_rd_data.pay_dw) + 9'd7) >> 3);
+  assign cells_of_cr = LOCAL_SRC ? 5'd0 : 5'((9'(d_adm[hq_ix_r[0]].data_cr) + 9'd1) >> 1);
 
   function automatic port_t src_port_of(slot_t slot);
     if (LOCAL_SRC) return port_t'(LOCAL_PORT);
@@ -240,34 +243,33 @@ module kus_xbar_src
       .LOCAL_SRC(LOCAL_SRC),
       .D        (D)
   ) u_gen (
-      .i_space         (st_space),
-      .i_wp            (st_wp),
-      .i_bp            (bp_r),
-      .i_offset        (goff_r),
-      .i_count         (cnt_r),
-      .i_from          (gi_r),
-      .i_adm           (d_adm),
-      .i_hv            (d_hv),
-      .i_gdone         (d_gdone),
-      .i_stop          (d_stop),
-      .i_ctl           (d_ctl),
-      .i_arr           (d_arr),
-      .i_ncell         (d_ncell),
-      .i_map           (d_map),
-      .i_base          (d_base),
-      .i_arriving      (hq_v_r[1]),
-      .i_arriving_ix   (hq_ix_r[1]),
-      .i_arriving_cells(cells_in),
-      .i_arriving_map  (i_hdr_rd_data.cells),
-      .o_wr_n          (wr_n),
-      .o_wr_cell       (wr_cell),
-      .o_adv           (g_adv),
-      .o_from_nxt      (gi_nxt),
-      .o_touch         (g_touch),
-      .o_done          (g_done),
-      .o_cnt           (g_cnt),
-      .o_base          (g_base),
-      .o_ix            (g_ix)
+      .i_space       (st_space),
+      .i_wp          (st_wp),
+      .i_bp          (bp_r),
+      .i_offset      (goff_r),
+      .i_count       (cnt_r),
+      .i_from        (gi_r),
+      .i_adm         (d_adm),
+      .i_hv          (d_hv),
+      .i_gdone       (d_gdone),
+      .i_stop        (d_stop),
+      .i_ctl         (d_ctl),
+      .i_arr         (d_arr),
+      .i_ncell       (d_ncell),
+      .i_map         (d_map),
+      .i_base        (d_base),
+      .i_arriving    (hq_v_r[1]),
+      .i_arriving_ix (hq_ix_r[1]),
+      .i_arriving_map(i_hdr_rd_data.cells),
+      .o_wr_n        (wr_n),
+      .o_wr_cell     (wr_cell),
+      .o_adv         (g_adv),
+      .o_from_nxt    (gi_nxt),
+      .o_touch       (g_touch),
+      .o_done        (g_done),
+      .o_cnt         (g_cnt),
+      .o_base        (g_base),
+      .o_ix          (g_ix)
   );
 
   // Pack the next beat
@@ -454,15 +456,18 @@ module kus_xbar_src
         if (!i_fc_valid[d_adm[e].port]) d_lostc[e] <= 1'b1;
       end
 
+      // Count the cells of the TLP admitted last cycle
+      if (hq_v_r[0]) begin
+        d_ncell[hq_ix_r[0]] <= cells_of_cr;
+      end
+
       // Capture the header entry two cycles after the admission
       if (hq_v_r[1]) begin
         tlp_hdr_t hdr;
-        logic [4:0] cells;
         hdr = i_hdr_rd_data.hdr;
         if (d_adm[hq_ix_r[1]].t0_convert && (hdr_type(hdr) == TYPE_CFG1)) begin
           hdr[4:0] = TYPE_CFG0;
         end
-        cells = cells_in;
         d_hv[hq_ix_r[1]] <= 1'b1;
         d_hdr[hq_ix_r[1]] <= hdr;
         d_dig[hq_ix_r[1]] <= i_hdr_rd_data.digest;
@@ -474,8 +479,7 @@ module kus_xbar_src
         )) + 11'(i_hdr_rd_data.pay_dw) + 11'(hdr_td(
             hdr
         ) && !LOCAL_SRC) + 11'd1;
-        d_ncell[hq_ix_r[1]] <= cells;
-        if (cells == '0) begin
+        if (d_ncell[hq_ix_r[1]] == '0) begin
           d_gdone[hq_ix_r[1]] <= 1'b1;
           d_gcnt[hq_ix_r[1]]  <= '0;
         end
@@ -569,6 +573,10 @@ module kus_xbar_src
   )) + 11'(i_hdr_rd_data.pay_dw) + 11'(hdr_td(
       i_hdr_rd_data.hdr
   ) && !LOCAL_SRC) + 11'd1 + 11'd7) >> 3) == 11'(d_adm[hq_ix_r[1]].segs)));
+
+  a_cells_match_credits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hq_v_r[1] && i_src_up) |-> (cells_in == d_ncell[hq_ix_r[1]]));
 
   a_beat_holds_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
