@@ -118,6 +118,10 @@ The ports are those of the previous release, with these rules:
   consecutive cells of one TLP. A cell is read only once it has arrived.
 * ``i_rx_busy``, ``i_rx_hid``, ``i_rx_cells``, ``i_rx_cellmap``, ``i_rx_end``
   and ``i_rx_end_bad`` describe the TLP arriving on each slot, as before.
+  A queue head whose TLP is still arriving must have been shown on its slot
+  in the cycle before as well. Routing takes several cycles, so this holds in
+  the switch, and the assertion ``a_arrival_seen_before`` of ``kus_xbar_req``
+  checks it.
   ``i_rx_end`` belongs to the TLP that ``i_rx_hid`` named in the cycle
   before, because in the cycle of the end the slot may already show its next
   TLP. A source therefore matches the end against the previous cycle's
@@ -187,7 +191,8 @@ and takes the class in the last multiplexer. Paths and queues are numbered by
 The crossbar is ``kus_xbar`` with ``kus_xbar_sched`` (bursts and admissions),
 its ``kus_xbar_req`` (requests and the admission check of every head) and that
 unit's ``kus_xbar_guard`` (cut-through rule, retried TLPs and the bad TLP
-guard), ``kus_xbar_credit`` (reservations), and per source ``kus_xbar_src``
+guard), ``kus_xbar_drr`` (the arbiter of each egress port),
+``kus_xbar_credit`` (reservations), and per source ``kus_xbar_src``
 (open TLPs, header capture and ends), ``kus_xbar_build`` (packing decision),
 ``kus_xbar_gen`` (cell numbers), ``kus_xbar_stage`` (cell reads and the
 staging buffer) and ``kus_xbar_out`` (beat assembly through ``kus_xbar_pack``
@@ -392,7 +397,9 @@ pipeline:
    source's current burst, with its credits and FIFO space reserved and its
    header entry read.
 2. *Header* (``kus_xbar_src``): the header entry arrives two cycles later into
-   the source's table of open TLPs.
+   the source's table of open TLPs. The TLP's payload cells are counted from
+   its data credits in the cycle between, so the count is in the table when
+   the header entry arrives.
 3. *Cells* (``kus_xbar_gen`` and ``kus_xbar_stage``): the cell numbers of the open TLPs, in order
    and up to four per cycle from at most two TLPs, fill a staging buffer of
    32 cells, starting in the cycle the header entry arrives; the oldest cell
@@ -419,7 +426,7 @@ The request, grant and accept round runs over registered stages:
    registered with it: whether the partner's credits less what is consumed
    and reserved cover the frame, and whether the FIFO space does as well.
 2. *Grant.* One deficit round-robin arbiter per egress port
-   (``kus_drr_arb``, weights ``i_weight`` in segments) keeps an owner among
+   (``kus_xbar_drr``, weights ``i_weight`` in segments) keeps an owner among
    the ingress ports that request it, whatever the room at the port. An
    egress stack whose burst is not admitting, or whose burst ends in this
    cycle because its port's arbiter moved on, and whose order queue has room
@@ -442,7 +449,8 @@ The request, grant and accept round runs over registered stages:
    or when its heads have been blocked for seven cycles (FIFO space,
    credits, the cut-through rule) while the source's pipeline has room.
    A marker then goes down the source's pipeline behind the burst's last
-   TLP.
+   TLP. The arbiter gets the segments of every class's head early and
+   prepares the charge of each, so the admitted class only selects one.
 
 Because the arbiters see every ingress port that has a TLP for the port, a
 port shared by two ingress ports is served by the deficit and the weights
@@ -480,7 +488,13 @@ credits against the registered remainders, the cut-through rule and the
 bad-TLP guard) into one bit per egress port, ingress port
 and class, and a bound source only selects the three bits of its path with
 its registered burst, so that the admission, its reservation and the start
-toward the queues fit in one cycle.
+toward the queues fit in one cycle. The admission compares the heads only
+with registered views of the slots: a head whose TLP its slot showed in the
+cycle before is judged by that cycle's start rule, whether the TLP is still
+arriving or has just ended. A TLP that ended without meeting the rule is
+therefore admitted one cycle after its end report at the earliest. The data
+credits left after a take are computed from the remainder before it, so the
+late take only subtracts its own credits.
 
 Because the admissions of one burst and the beats of the previous burst of
 the sink overlap, the next owner of a sink is chosen while the previous
@@ -489,7 +503,9 @@ sources of its bursts in grant order; a source sends beats to a sink only
 while it is at the head of that queue, and the marker of its burst pops it.
 When the last TLP of a burst ends in a beat and the marker is next, the
 marker is taken in the same cycle, so a sink that changes source loses at
-most one beat, and none when the next source's first beat is ready.
+most one beat, and none when the next source's first beat is ready. The pop
+is decided late in the cycle, so the order queue only registers it and
+applies it in the next cycle, before its head and count are shown again.
 
 Credits and FIFO space
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -556,9 +572,11 @@ slot (``i_rx_busy`` with its header entry) may be admitted once
 
 where C is its payload cells, a the cells already written, r the segments per
 cycle of the slot in the mode ``i_bif_mode`` (4, 2 or 1) and m is
-``ct_margin``. The admission uses the rule judged in the cycle before, and
-only when the slot was busy with the same TLP in both cycles, so that a TLP
-is never admitted on the rule of the TLP its slot showed before it. Its cell
+``ct_margin``. The admission uses the rule judged in the cycle before for the
+TLP its slot showed in that cycle, so that a TLP is never admitted on the rule
+of another TLP. When that TLP has ended in the meantime, its source sees the
+end report in the cycle of the admission and takes the TLP as fully
+arrived. Its cell
 numbers are taken from ``i_rx_cellmap`` as the cells arrive, and a cell is
 read only once it has arrived. Its last segment waits for ``i_rx_end``. A TLP
 that ends bad, or whose source stack goes into reset, ends in drop. If a cell
@@ -688,16 +706,18 @@ bad report unlink through port B. Each address bit drives the address pins of
 which takes about 640 ps of the path. The next paths run from the start's
 class into the head registers of the popped queue (-343 ps) and from the
 transfer result into the ID table (-211 ps).
-``kus_xbar`` has -1,283 ps (-902 ps by the layout estimate, 15,087 failing
-endpoints). Its worst path runs from a source's pointer to its oldest open TLP
-(``bp_r``) through the packing decision and the pop of a burst marker into the
-sink order queue of ``kus_xbar_sched``, in 52 logic levels. Further paths run
-from the ingress TLP numbers (``i_rx_hid``) and the queue heads (``i_head``,
-inputs timed at 40% of the cycle) through the cut-through rule and the
-admission into a source's table, the DRR deficits, the requests and the
-credit counts. Because the free entry of a source's table takes its cell map
-in every cycle, the cell map is no longer reached through the admission, and
-its worst endpoint has -129 ps. The same flow gave -1,035 ps, with over 20,000
-failing endpoints, before that change and before ``kus_xbar_req`` and
-``kus_xbar_build`` were split off. The clock is out of reach in both runs, so
-synthesis relaxes every path and the worst figure shifts between runs.
+``kus_xbar`` has -1,089.9 ps (-933 ps by the layout estimate, 14,318 failing
+endpoints). Its worst path runs from a queue head (``i_head``, an input timed
+at 40% of the cycle) through the admission into the deficit of the port's
+arbiter in 38 logic levels. The admission is known about 1,000 ps into the
+cycle and the arbiter's charge takes about 900 ps more. The next paths run
+from the arriving header entry (``i_hdr_rd_data``) through the cell
+generator into the staging buffer (-991.6 ps), and from a source's pointer to
+its oldest open TLP (``bp_r``) through the packing decision into the beat
+registers and the table pointers (-931.0 ps). The same flow gave -1,097.5 ps,
+with the worst paths from ``i_rx_hid`` through the admission and from
+``bp_r`` through the marker pop into the sink order queue (-832 ps), before
+the order queue registered the pop and the admission compared the heads with
+registered views of the slots. An earlier run had given -1,283 ps. The clock
+is out of reach in every run, so synthesis relaxes every path and the worst
+figure shifts between runs.

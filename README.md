@@ -120,7 +120,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Posted writes while 24 completions toward port 5 are held for 20,000 cycles | every write delivered | every write delivered within 64 cycles of the sources stopping | `top_rx_cpl_hold`, `top_min_rx_cpl_hold` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 35 cycles | `top_linkup_first_tlps` |
 | UR for requests left in a stack at the re-bifurcation drain timeout | within 4,096 cycles | 48 of 48 reads answered, the last 74 cycles after the links went down | `top_bif_timeout_ur` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,283.5, `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -2,821, `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`, and `kus_csr` with its loss counters) have not been measured again | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,089.9 (-1,097.5 on the same flow before its last restructuring, which had given -1,283.5 in an earlier run), `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -2,821, `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`, and `kus_csr` with its loss counters) have not been measured again | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
@@ -265,11 +265,20 @@ Configuration, hot-plug and containment
 
 Timing, synthesis and layout
 - Missed at 600 MHz after two attempts each (`make synth`, one unit at a
-  time): `kus_xbar` (-1,283.5 ps, from a source's oldest open TLP through the
-  packing decision and the pop of a burst marker into the sink order queue in
-  52 logic levels, and from the queue heads and ingress TLP numbers through
-  the admission; synthesis relaxes the whole clock at this miss, so the
-  figure moves between runs), `kus_dll_tx` (-688.6 ps, from `i_tlp` at its
+  time): `kus_xbar` (-1,089.9 ps, 14,318 failing endpoints, listed for good
+  after a third attempt; from a queue head at its 40% input delay through the
+  admission into the deficit of the port's arbiter in 38 logic levels, of
+  which the arbiter's charge takes about 900 ps after the admission is known;
+  next from the arriving header entry into the staging buffer, -991.6 ps, and
+  from a source's oldest open TLP through the packing decision into the beat
+  registers and table pointers, -931.0 ps. Registering the sink order
+  queue's marker pop and judging arriving TLPs from last cycle's view of
+  their slot took the former worst paths, into the order queue and from
+  `i_rx_hid`, out of the lead. The admission cannot leave the queue head
+  input without losing back-to-back starts of one queue, and the arbiter's
+  charge cannot be registered without losing charges when the owner
+  changes; synthesis relaxes the whole clock at this miss, so the figures
+  move between runs), `kus_dll_tx` (-688.6 ps, from `i_tlp` at its
   40% input delay through the beat arbiter, and the retry index read from the
   received Ack sequence), `kus_voq` (-681.9 ps: each node RAM read-address
   bit drives 18 macro pins over one net that the netlist leaves unbuffered;
