@@ -25,7 +25,7 @@ module kus_xbar_guard
     input  slot_t           [NUM_SOURCES-1:0]                         i_retry_slot,
     input  hid_t            [NUM_SOURCES-1:0]                         i_retry_hid,
     /* verilator lint_on UNUSEDSIGNAL */
-    // the start rule of the arriving TLP, this cycle's and last cycle's
+    // the start rule of the arriving TLP, this cycle's and last cycle's for the TLP shown then
     output logic            [            2:0][3:0]                    o_ct_ok_nxt,
     output logic            [            2:0][3:0]                    o_ct_ok,
     // the TLP retried on each slot, and the TLPs that ended bad
@@ -77,16 +77,9 @@ module kus_xbar_guard
     end
   end
 
-  // Keep last cycle's start rule for the TLP the slot was busy with, and give it only while the
-  // slot still shows that TLP. At a change of TLP, and after an idle cycle in which the slot
-  // showed a retired tracker entry, the rule belongs to another TLP.
-  always_comb begin
-    for (int s = 0; s < 3; s++) begin
-      for (int k = 0; k < 4; k++) begin
-        o_ct_ok[s][k] = ct_ok_r[s][k] && (rx_hid_r[s][k] == i_rx_hid[s][k]);
-      end
-    end
-  end
+  // Keep last cycle's start rule for the TLP the slot was busy with. The admission matches it
+  // against that cycle's TLP of the slot, never against another TLP.
+  assign o_ct_ok = ct_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

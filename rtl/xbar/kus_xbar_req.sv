@@ -46,6 +46,7 @@ module kus_xbar_req
 
   // Cut-through and bad TLP guards per ingress slot
   logic [2:0][3:0] in_progress_ok_nxt;
+  logic [2:0][3:0] in_progress_ok_r;
   logic [2:0][3:0] retried_r;
   hid_t [2:0][3:0] retried_hid_r;
   logic [2:0][3:0][GUARD_ENTRIES-1:0] guard_valid_r;
@@ -56,7 +57,6 @@ module kus_xbar_req
   logic [2:0][3:0] rx_busy_r;
   hid_t [2:0][3:0] rx_hid_r;
   logic [2:0][3:0] rx_same;
-  logic [2:0][3:0] ct_last_r;
   logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] arriving;
   logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] arrived_last;
 
@@ -145,7 +145,7 @@ module kus_xbar_req
           // reaches it. Its source takes a TLP whose end came in this cycle or the last as fully
           // arrived.
           adm_ok[p][i][c] = head_ok && room &&
-              ready_to_send(s, k, i_head[s][k][p][c].hid, arrived_last[p][i][c], ct_last_r);
+              ready_to_send(s, k, i_head[s][k][p][c].hid, arrived_last[p][i][c], in_progress_ok_r);
         end
       end
     end
@@ -170,7 +170,7 @@ module kus_xbar_req
       .i_retry_slot (i_retry_slot),
       .i_retry_hid  (i_retry_hid),
       .o_ct_ok_nxt  (in_progress_ok_nxt),
-      .o_ct_ok      (),
+      .o_ct_ok      (in_progress_ok_r),
       .o_retried    (retried_r),
       .o_retried_hid(retried_hid_r),
       .o_guard_valid(guard_valid_r),
@@ -184,14 +184,12 @@ module kus_xbar_req
       o_cand    <= '0;
       rx_busy_r <= '0;
       rx_hid_r  <= '0;
-      ct_last_r <= '0;
     end else begin
       o_want    <= want_nxt;
       o_paid    <= paid_nxt;
       o_cand    <= cand_nxt;
       rx_busy_r <= i_rx_busy;
       rx_hid_r  <= i_rx_hid;
-      ct_last_r <= in_progress_ok_nxt & i_rx_busy;
     end
   end
 
