@@ -706,18 +706,21 @@ bad report unlink through port B. Each address bit drives the address pins of
 which takes about 640 ps of the path. The next paths run from the start's
 class into the head registers of the popped queue (-343 ps) and from the
 transfer result into the ID table (-211 ps).
-``kus_xbar`` has -1,089.9 ps (-933 ps by the layout estimate, 14,318 failing
-endpoints). Its worst path runs from a queue head (``i_head``, an input timed
-at 40% of the cycle) through the admission into the deficit of the port's
-arbiter in 38 logic levels. The admission is known about 1,000 ps into the
-cycle and the arbiter's charge takes about 900 ps more. The next paths run
-from the arriving header entry (``i_hdr_rd_data``) through the cell
-generator into the staging buffer (-991.6 ps), and from a source's pointer to
-its oldest open TLP (``bp_r``) through the packing decision into the beat
-registers and the table pointers (-931.0 ps). The same flow gave -1,097.5 ps,
-with the worst paths from ``i_rx_hid`` through the admission and from
-``bp_r`` through the marker pop into the sink order queue (-832 ps), before
-the order queue registered the pop and the admission compared the heads with
-registered views of the slots. An earlier run had given -1,283 ps. The clock
-is out of reach in every run, so synthesis relaxes every path and the worst
-figure shifts between runs.
+``kus_xbar`` has -1,017.9 ps (-941 ps by the layout estimate, 13,892 failing
+endpoints). Its worst path runs from the stack resets (``i_stack_rst_n``, an
+input timed at 40% of the cycle) through the port check of the admission into
+the deficit of the port's arbiter in 37 logic levels, and the cut-through
+enable of ``i_csr_dl`` reaches the same endpoints at -974.9 ps. The admission
+is known about 1,000 ps into the cycle. The next paths run from a source's
+pointer to its oldest open TLP (``bp_r``) through the packing decision into
+the table pointers (-964.4 ps) and from ``i_rx_hid`` through the cut-through
+rule into the registered requests (-957.0 ps). The same flow gave -1,097.5 ps
+before four changes, with the worst paths from ``i_rx_hid`` and ``i_head``
+through the admission, from ``bp_r`` through the marker pop into the sink
+order queue (-832 ps) and from the arriving header entry (``i_hdr_rd_data``)
+into the staging buffer (-919 ps). The order queue now registers the pop, the
+admission compares the heads with registered views of the slots, each
+arbiter prepares its charge for every class, and a source counts a TLP's
+payload cells from its data credits before its header entry arrives. An
+earlier run had given -1,283 ps. The clock is out of reach in every run, so
+synthesis relaxes every path and the worst figure shifts between runs.

@@ -120,7 +120,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Posted writes while 24 completions toward port 5 are held for 20,000 cycles | every write delivered | every write delivered within 64 cycles of the sources stopping | `top_rx_cpl_hold`, `top_min_rx_cpl_hold` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 35 cycles | `top_linkup_first_tlps` |
 | UR for requests left in a stack at the re-bifurcation drain timeout | within 4,096 cycles | 48 of 48 reads answered, the last 74 cycles after the links went down | `top_bif_timeout_ur` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,089.9 (-1,097.5 on the same flow before its last restructuring, which had given -1,283.5 in an earlier run), `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -2,821, `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`, and `kus_csr` with its loss counters) have not been measured again | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,017.9 (-1,097.5 on the same flow before its last restructuring, which had given -1,283.5 in an earlier run), `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -2,821, `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`, and `kus_csr` with its loss counters) have not been measured again | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
@@ -230,6 +230,13 @@ Crossbar, queues, ingress and cut-through
   arrived, so the x16 source-drop and bad-LCRC corner cases are not reached
   (`top_ct_drop_x16`, `top_ct_badlcrc_x16`). The start rule would have to
   judge arrival by the negotiated speed and width.
+- The crossbar admits a TLP only on a registered view of its slot, so a
+  queue head must not be shown before its slot has shown its TLP, which
+  routing guarantees and `a_arrival_seen_before` checks. `xbar_unit` presents
+  its heads that way, and its x16 case whose TLP is shown for one cycle only
+  can therefore no longer start cut-through and is not checked for it. A
+  store-and-forward TLP whose burst is already bound is admitted one cycle
+  after its end report rather than in that cycle.
 - A sink loses one admission cycle at each change of source: with two sources
   at equal weights, x16 port 0 takes 3.20 rather than about 3.6 segments per
   cycle (`xbar_unit`).
@@ -265,20 +272,21 @@ Configuration, hot-plug and containment
 
 Timing, synthesis and layout
 - Missed at 600 MHz after two attempts each (`make synth`, one unit at a
-  time): `kus_xbar` (-1,089.9 ps, 14,318 failing endpoints, listed for good
-  after a third attempt; from a queue head at its 40% input delay through the
-  admission into the deficit of the port's arbiter in 38 logic levels, of
-  which the arbiter's charge takes about 900 ps after the admission is known;
-  next from the arriving header entry into the staging buffer, -991.6 ps, and
-  from a source's oldest open TLP through the packing decision into the beat
-  registers and table pointers, -931.0 ps. Registering the sink order
-  queue's marker pop and judging arriving TLPs from last cycle's view of
-  their slot took the former worst paths, into the order queue and from
-  `i_rx_hid`, out of the lead. The admission cannot leave the queue head
-  input without losing back-to-back starts of one queue, and the arbiter's
-  charge cannot be registered without losing charges when the owner
-  changes; synthesis relaxes the whole clock at this miss, so the figures
-  move between runs), `kus_dll_tx` (-688.6 ps, from `i_tlp` at its
+  time): `kus_xbar` (-1,017.9 ps, 13,892 failing endpoints, listed for good
+  after a third attempt; from the stack resets and the cut-through enable,
+  inputs at their 40% delay, through the port check of the admission into
+  the deficit of the port's arbiter in 37 logic levels, then from a source's
+  oldest open TLP through the packing decision into its table pointers,
+  -964.4 ps, and from `i_rx_hid` through the cut-through rule into the
+  registered requests, -957.0 ps. Registering the sink order queue's marker
+  pop, judging arriving TLPs from last cycle's view of their slot, preparing
+  the arbiters' charge per class and counting payload cells from the data
+  credits took the former worst paths (into the order queue, from `i_rx_hid`
+  and `i_head` through the admission, and from the arriving header entry
+  into the staging buffer) out of the lead. The admission cannot leave the
+  queue head inputs without losing back-to-back starts of one queue;
+  synthesis relaxes the whole clock at this miss, so the figures move
+  between runs), `kus_dll_tx` (-688.6 ps, from `i_tlp` at its
   40% input delay through the beat arbiter, and the retry index read from the
   received Ack sequence), `kus_voq` (-681.9 ps: each node RAM read-address
   bit drives 18 macro pins over one net that the netlist leaves unbuffered;
