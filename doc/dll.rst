@@ -342,19 +342,63 @@ cycle, with ``sop``, ``eop``, ``last_dw`` and ``nullify`` as on the segment
 stream. A short TLP still takes a whole segment, so short TLPs at line rate
 arrive faster than the FIFO drains.
 
-The FIFO keeps the DWs packed. On the way in, every eighth DW of a frame,
-counted from its first, is marked as the start of a segment, and the valid
-DWs of the beat are gathered to the front and appended to two staging rows.
-Each full row of ``8 * WIDTH`` DWs is written to the RAM, one
-``kus_ram_1r1w`` bank of 64 words of 8 DWs per segment of the slot. A beat
-that brings no DW writes the partial row padded with invalid DWs, so the end
-of a frame never waits for the next frame. On the way out, up to four rows
-are held in registers and the first two form the drain window. Each cycle the
-drain takes the marked DWs from its pointer on, in order, and sends each as a
-segment once its end or its eighth DW is in the window. The first row is
-dropped once no mark is left in it. Up to two RAM reads are in flight. In the
-storm tests the drain moved 4.00 segments per cycle at x16 (``make test``,
-``dll_front_storm_w4``) while the FIFO held more than two beats.
+The FIFO keeps the DWs packed, and a TLP moves through four stages when the
+RAM is empty.
+
+.. list-table:: Receive FIFO stages
+   :header-rows: 1
+
+   * - Stage
+     - Unit
+     - Work
+   * - 1
+     - ``kus_dll_rx_fifo_gather``
+     - Find for every DW the last frame start at or below it and the first
+       frame end at or above it, each by a scan that doubles its span per
+       level. Mark the first and the last DW of every segment: a segment
+       starts at a frame start and at every eighth DW after it, and ends at
+       the frame end or at its eighth DW. Drop a frame that starts and ends
+       nullified in the beat.
+   * - 2
+     - ``kus_dll_rx_fifo_gather``
+     - Rank every valid DW by a prefix count, gather the valid DWs to the
+       front, and take the ranks of the first and the last frame start.
+   * - 3
+     - ``kus_dll_rx_fifo``
+     - Append the DWs to the two staging rows, take back a nullified frame,
+       write a full row to the RAM or pass it to the held rows.
+   * - 4
+     - ``kus_dll_rx_fifo_drain``
+     - Rank the segment starts and count the segment ends from the drain
+       pointer, select the segment of every lane, move the pointer and load
+       the held rows. Register the segments on ``o_seg``.
+
+The two staging rows form a ring of ``16 * WIDTH`` DWs, and the fill alone
+tells which of its DWs are valid. Each full row of ``8 * WIDTH`` DWs goes to
+the RAM, one ``kus_ram_1r1w`` bank of 64 words of 8 DWs per segment of the
+slot, and the head of the ring moves to the other row. The RAM is written a
+cycle after the decision from registers that drive nothing else, because the
+write enable and the data load every macro of the banks. A beat that brings
+no DW writes the partial row with its unused DWs marked invalid, so the end
+of a frame never waits for the next frame.
+
+On the way out, up to five rows are held in a ring of registers, and the two
+rows from the head of the ring form the drain window. Starts and ends
+alternate from the drain pointer, so the segments that are whole are exactly
+those of the first ends, and the drain needs no look-up of a segment's end.
+A segment also ends before a frame start or an unused DW, because a rewind
+of the filter can cut a frame short. Each cycle the drain counts the ends in
+the window, takes up to ``i_lanes`` whole segments, and sends each as the
+segment that was precomputed for its start DW. A cut frame leaves without
+``eop``, and the sequence stage discards it. The pointer, kept as the mask of the DWs at and after it, moves to the
+start after them, and the head moves past the first row once no start is left
+in it. A new row goes to the slot after the held rows, which the drain does
+not change, and the window ignores the slots past the held rows. A RAM read
+is started a cycle after the decision, again from registers, so a row reaches
+the held rows three cycles after its read is decided, and up to three reads
+are in flight. In the storm tests the drain moved 4.00 segments per cycle at
+x16 (``make test``, ``dll_front_storm_w4``) while the FIFO held more than two
+beats.
 
 The RAM is bypassed while it is empty. A row leaves the staging rows straight
 into the held rows when the RAM holds no row, no read is in flight and fewer
@@ -365,18 +409,46 @@ one still in the RAM. While the bypass is open, a beat that leaves no frame
 open writes its partial row at once, and the end of an unloaded TLP does not
 wait for the next beat. Padded rows of this kind only reach the held rows,
 never the RAM. The first segment of an unloaded TLP leaves the FIFO 9 cycles
-after its first DW entered the filter (``dll_front_random_w4``), against 12
-through the RAM.
+after its first DW entered the filter (``dll_front_random_w4``), 5 in the
+filter and 4 in the FIFO.
 
-``o_overflow`` leaves ``kus_dll_rx`` as ``o_ev_fifo_overflow``, and the
-register block counts each lost row in ``PORTp_RX_FIFO_LOST``
-(``doc/registers.rst``).
+A TLP that starts and ends nullified in one beat is dropped on the way in. A
+TLP that ends nullified in a later beat gives its FIFO space back while its
+first row is still in the staging rows or unread in the RAM: the head row of
+the ring returns to the copy taken at the frame's start, the rows written
+since are dropped from the RAM and the level, and the frame's DWs at the front
+of the ending beat are skipped. The decision starts from registers, because
+the count of RAM rows ahead of the frame's rows is kept beside the row count.
+Once the drain has read its first row, or the row has taken the bypass, the
+TLP leaves with ``nullify`` set and the sequence stage discards it.
 
-.. list-table:: Bypass assertions
+``o_level`` gives the DWs held, from the gather stage to the drain. A row that
+finds the RAM full is lost: ``o_overflow`` is asserted for a cycle and
+``o_overflow_count`` counts the lost rows, saturating at 65,535 and cleared
+only by reset. The size bound below says that this cannot happen, so
+``a_no_overflow`` fails on it in every test but ``dll_front_overflow_*``.
+After a lost row the level can miss DWs that no segment takes, so it restarts
+from zero whenever the FIFO is empty, and the drain can hold a segment whose
+end was lost until more DWs arrive. The segments around a lost row fail the
+LCRC check and are replayed. ``o_overflow`` leaves ``kus_dll_rx`` as
+``o_ev_fifo_overflow``, and the register block counts each lost row in
+``PORTp_RX_FIFO_LOST`` (``doc/registers.rst``).
+
+.. list-table:: Receive FIFO assertions
    :header-rows: 1
 
    * - Assertion
      - Rule
+   * - ``a_no_overflow``
+     - No row finds the RAM full.
+   * - ``a_level_empty``
+     - Until a row is lost, the level is zero whenever the FIFO is empty.
+   * - ``a_rows_ahead``
+     - While a frame is open, the rows ahead of it equal the RAM rows less
+       the rows written since its start.
+   * - ``a_readable``
+     - The readable rows are the RAM rows less the row in the write
+       registers.
    * - ``a_bypass_empty``
      - A bypassed row finds no row in the RAM and no read in flight or
        starting.
@@ -388,21 +460,17 @@ register block counts each lost row in ``PORTp_RX_FIFO_LOST``
    * - ``a_partial_closed``
      - A partial row is written in a beat with new DWs only through the bypass
        and with no frame left open.
-
-A TLP that starts and ends nullified in one beat is dropped on the way in. A
-TLP that ends nullified in a later beat is taken back while its first row is
-still in the staging rows or unread in the RAM: the staging rows return to the
-copy taken at its start and the rows written since are dropped. Once the
-drain has read its first row, or the row has taken the bypass, the TLP leaves
-with ``nullify`` set.
-
-``o_level`` gives the DWs held, from the gather stage to the drain, and
-``o_overflow`` is asserted for a cycle when a row finds the RAM full. The row
-is then lost, so an overflow is a design fault, and an assertion checks it.
+   * - ``a_load_room``
+     - A loaded row finds a free slot.
+   * - ``a_head_onehot``
+     - The head of the ring of held rows is one-hot.
+   * - ``a_lane_start``
+     - Every lane that sends a segment has its start DW in the window.
+   * - ``a_output_prefix``
+     - The valid segments on ``o_seg`` form a prefix of the lanes.
 
 Not built yet: the drop of the FIFO tail behind a TLP whose LCRC
-fails behind the FIFO, the error counter behind ``o_overflow``, and the
-credit guard below.
+fails behind the FIFO, and the credit guard below.
 
 Timing of the front end
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -424,10 +492,11 @@ Timing of the front end
        compares every lane with every expected value, runs the lower half of
        the lanes and picks one of the precomputed runs of the upper half.
    * - ``kus_dll_rx_fifo``
-     - -2,821
-     - The drain finds the segment starts, checks each segment and moves
-       the window in one cycle, from the drain pointer to the level count.
-       It must be split over more stages.
+     - -163 (+46 by the layout estimate)
+     - The drain, from the head of the ring of held rows through the window
+       select and the ranks of the segment starts to the segment of each
+       lane, and its loop back to the head, the held count and the
+       pointer. The other stages meet the clock.
 
 Receive FIFO size
 ~~~~~~~~~~~~~~~~~
@@ -455,9 +524,15 @@ must therefore be held while the FIFO backlog of the slot exceeds one beat
 (``8 * W`` DW). The backlog then stays below one beat plus ``H * 11.32`` bytes
 after the last release. This guard is not built yet.
 
-The registers accept at most 704 header credits for a stack at x16, shared as
-the slot table shares the banks, and a partner without Scaled Flow Control is
-offered fewer. The minimum build has the same credits.
+The header credits that a slot advertises are its shares of the posted,
+non-posted and completion headers. The apply check of ``kus_csr`` refuses a
+split whose P_HDR and CPL_HDR add up to more than 640 in x16 terms
+(``doc/registers.rst``), and the non-posted headers are fixed at 64, so a slot
+holds at most 704 header credits at x16, 352 in 2x8 and 176 in 4x4. Stack 0
+always runs at x16 with the reset split, which is 704 credits. Scaled Flow
+Control only rounds a share down, and without it each type is offered at most
+127 headers. The default and the minimum build have the same registers and
+the same split, so the bound below holds for both.
 
 .. list-table:: Receive FIFO bound
    :header-rows: 1
@@ -466,36 +541,40 @@ offered fewer. The minimum build has the same credits.
      - Banks
      - Header credits at most
      - Bound (bytes)
-     - Bound per bank (bytes)
+     - RAM (bytes)
    * - x16
      - 4
      - 704
      - 8,098
-     - 2,025
+     - 8,192
    * - x8
      - 2
      - 352
      - 4,049
-     - 2,025
+     - 4,096
    * - x4
      - 1
      - 176
      - 2,025
-     - 2,025
+     - 2,048
 
-Every bifurcation therefore fits in four banks of 64 words of 8 DW, 2 KB per
-bank, with 23 bytes to spare per bank. The beats in the pipeline registers and
-the rows held for the drain are not counted. A padded row holds fewer DWs than
-its size, and the bound above does not cover a backlog built of padded rows.
-That case needs a beat without TLP DWs between every few TLPs while the FIFO
-holds a backlog, and it has not been analysed.
+The bound is one beat (``32 * W`` bytes) plus 11.3212 bytes for each header
+credit, rounded up. A smaller split gives a smaller bound, so every setting
+that the registers accept fits in the RAM of its slot, with at least 23 bytes
+to spare per bank. The rows held for the drain, the staging rows and the write
+registers hold up to seven more rows and are not counted. A padded row holds
+fewer DWs than its size, and the bound above does not cover a backlog built of
+padded rows. That case needs a beat without TLP DWs between every few TLPs
+while the FIFO holds a backlog, and it has not been analysed.
 
 The bound treats the link and the drain as smooth flows, while the PHY fills
 whole beats and the drain moves whole segments. A storm of 36-byte TLPs at
 line rate against a stalled egress (``make test``, ``dll_front_storm36_w4``,
 ``_w2``, ``_w1``) reaches 8,064, 4,032 and 2,016 bytes at x16, x8 and x4,
-within 34 bytes of the bound. The bound has to take both effects in before
-the RAM depth is final.
+within 34 bytes of the bound, and at most 59 of the 64 RAM rows. A partner
+that is offered more credits than the registers accept overflows the RAM:
+with 256 headers per x4 share (``dll_front_overflow_w4`` and ``_w1``) rows are
+lost, and each is counted.
 
 At the top level a slot is offered fewer header credits than the 704 of the
 table (320 posted and 64 non-posted at x16, half at x8, a quarter at x4). The

@@ -67,10 +67,11 @@ package kus_pkg;
 
   typedef rx_dw_t [RX_BEAT_DWS-1:0] rx_beat_t;
 
-  // DW of the receive FIFO, marked where a segment starts
+  // DW of the receive FIFO, marked where a segment starts and where it ends
   typedef struct packed {
     logic valid;
     logic mark;
+    logic last;
     logic sop;
     logic eop;
     logic nullify;

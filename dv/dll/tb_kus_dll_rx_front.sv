@@ -58,6 +58,7 @@ module tb_kus_dll_rx_front
   seg_t [WIDTH-1:0] fifo_seg;
   logic [$clog2(FIFO_WORDS * DWS + 1)-1:0] fifo_level;
   logic fifo_overflow;
+  logic [15:0] fifo_overflow_count;
 
   kus_dll_rx_dllp #(
       .WIDTH(WIDTH)
@@ -104,14 +105,15 @@ module tb_kus_dll_rx_front
       .WIDTH(WIDTH),
       .WORDS(FIFO_WORDS)
   ) u_fifo (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_lanes   (lanes),
-      .i_flush   (flush),
-      .i_rx      (filtered),
-      .o_seg     (fifo_seg),
-      .o_level   (fifo_level),
-      .o_overflow(fifo_overflow)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_lanes         (lanes),
+      .i_flush         (flush),
+      .i_rx            (filtered),
+      .o_seg           (fifo_seg),
+      .o_level         (fifo_level),
+      .o_overflow      (fifo_overflow),
+      .o_overflow_count(fifo_overflow_count)
   );
 
   always #1 clk = ~clk;
@@ -329,10 +331,15 @@ module tb_kus_dll_rx_front
   int fifo_segments = 0;
   int fifo_taken_back = 0;
   longint admitted_starts[$];
+  bit admitted_must_back[$];
+  int must_back_total = 0;
+  int overflows_seen = 0;
+  bit allow_loss = 0;
   int latency_min = 1 << 30;
   int latency_max = 0;
   int fifo_tlps = 0;
   int fifo_peak = 0;
+  int ram_rows_peak = 0;
   int fifo_busy_cycles = 0;
   int fifo_busy_segments = 0;
   longint cycle = 0;
@@ -358,6 +365,7 @@ module tb_kus_dll_rx_front
     if (first_matches) return;
     for (int i = 0; i <= frame_end; i++) void'(admitted_dws.pop_front());
     void'(admitted_starts.pop_front());
+    void'(admitted_must_back.pop_front());
     fifo_taken_back++;
     skip_taken_back(seg);
   endfunction
@@ -371,8 +379,15 @@ module tb_kus_dll_rx_front
       seg = fifo_seg[lane];
       if (!seg.valid) continue;
       emitted++;
-      if (seg.sop) begin
+      if (seg.sop && !allow_loss) begin
         skip_taken_back(seg);
+        if (admitted_must_back.size() > 0 && admitted_must_back.pop_front()) begin
+          error($sformatf(
+                "FIFO lane %0d: a nullified TLP left the FIFO, though it ended %s",
+                lane,
+                "with its first row still behind the drain"
+                ));
+        end
         if (admitted_starts.size() > 0) begin
           int latency;
           latency = beat - int'(admitted_starts.pop_front());
@@ -395,7 +410,9 @@ module tb_kus_dll_rx_front
           break;
         end
       end
-      if (dws == 0) begin
+      if (allow_loss) begin
+        // Rows were lost on purpose, so the segments are not compared
+      end else if (dws == 0) begin
         error($sformatf("FIFO lane %0d: segment out with no admitted DW left", lane));
       end else if (seg.sop !== expected.sop || seg.eop !== expected.eop ||
                    (expected.eop && (seg.last_dw !== expected.last_dw ||
@@ -416,17 +433,26 @@ module tb_kus_dll_rx_front
               ));
       end
       fifo_segments++;
-      if (seg.eop) begin
+      if (seg.eop && !allow_loss) begin
         fifo_tlps++;
         if (!seg.nullify) release_at.push_back(stalled ? -1 : cycle + $urandom_range(200, 20));
       end
     end
+    if (allow_loss) begin
+      admitted_dws.delete();
+      admitted_starts.delete();
+      admitted_must_back.delete();
+    end
     if (int'(fifo_level) > fifo_peak) fifo_peak = int'(fifo_level);
+    if (int'(u_fifo.rows_r) > ram_rows_peak) ram_rows_peak = int'(u_fifo.rows_r);
     if (int'(fifo_level) > 2 * ndw) begin
       fifo_busy_cycles++;
       fifo_busy_segments += emitted;
     end
-    if (fifo_overflow) error("FIFO overflow");
+    if (fifo_overflow) begin
+      overflows_seen++;
+      if (!allow_loss) error("FIFO overflow");
+    end
   endtask
 
   task automatic release_credits();
@@ -436,7 +462,7 @@ module tb_kus_dll_rx_front
         storm_rounds++;
         $display("storm %0d: FIFO peak %0d bytes against the bound of %0d bytes", storm_rounds,
                  4 * fifo_peak, bound_bytes());
-        credits += release_at.size();
+        credits = allow_loss ? credits_init : credits + release_at.size();
         release_at.delete();
       end
       return;
@@ -631,7 +657,17 @@ module tb_kus_dll_rx_front
         end
         exp_valid = ref_open && ref_open_tlp && ref_open_admit;
         if (exp_valid) admitted_dws.push_back(dw);
-        if (exp_valid && dw.tlp) admitted_starts.push_back(beat);
+        if (exp_valid && dw.tlp) begin
+          admitted_starts.push_back(beat);
+          admitted_must_back.push_back(0);
+        end
+        // A nullified TLP that ends with more than eight rows ahead of it has its first row
+        // still in the staging rows or the RAM, so it must be taken back
+        if (exp_valid && dw.eop && dw.nullify && !dw.tlp && admitted_must_back.size() > 0 &&
+            int'(fifo_level) > 8 * ndw + 24) begin
+          admitted_must_back[$] = 1;
+          must_back_total++;
+        end
         if (dw.eop) begin
           if (ref_open_tlp && !dw.nullify) begin
             if (ref_open_admit) begin
@@ -729,6 +765,29 @@ module tb_kus_dll_rx_front
         mix_gap = 0;
         mix_null = 40;
         tlp_sizes = '{5, 6, 9};
+      end
+      "nullify_storm": begin
+        storm = 1;
+        stalled = 1;
+        dllp_chance = 0;
+        mix_dup = 0;
+        mix_gap = 0;
+        mix_null = 25;
+        tlp_sizes = '{9};
+      end
+      "overflow": begin
+        // Offer more header credits than the registers accept, so that rows are lost
+        storm = 1;
+        stalled = 1;
+        dllp_chance = 0;
+        mix_dup = 0;
+        mix_gap = 0;
+        mix_null = 0;
+        tlp_sizes = '{9};
+        credits_init = 256 * int'(lanes);
+        credits = credits_init;
+        allow_loss = 1;
+        $assertoff(0, u_fifo);
       end
       "dllp_storm": begin
         storm = 1;
@@ -867,22 +926,39 @@ module tb_kus_dll_rx_front
       none = '0;
       skip_taken_back(none);
     end
-    if (admitted_dws.size() > 0 || fifo_level != 0) begin
+    // After a lost row the drain can hold a segment whose end was lost until more DWs arrive
+    if (allow_loss) begin
+      $display("FIFO level after the loss test: %0d DWs", fifo_level);
+    end else if (admitted_dws.size() > 0 || fifo_level != 0) begin
       error($sformatf(
             "%0d admitted DWs never left the FIFO (level %0d)", admitted_dws.size(), fifo_level));
     end
     credits += release_at.size();
-    if (credits != credits_init) begin
+    if (credits != credits_init && !allow_loss) begin
       error($sformatf("partner credits %0d after the drain, expected %0d", credits, credits_init));
     end
     $display(
         "FIFO: %0d segments, %0d TLP ends, %0d nullified TLPs taken back, peak %0d bytes against the bound of %0d bytes",
         fifo_segments, fifo_tlps, fifo_taken_back, 4 * fifo_peak, bound_bytes());
+    $display("FIFO RAM: peak %0d of %0d rows", ram_rows_peak, FIFO_WORDS);
     if (fifo_busy_cycles > 0) begin
       $display("FIFO drain with more than two beats held: %0.2f segments per cycle over %0d cycles",
                real'(fifo_busy_segments) / fifo_busy_cycles, fifo_busy_cycles);
     end
-    if (4 * fifo_peak > bound_bytes()) error("FIFO peak above the bound");
+    if (allow_loss) begin
+      $display("FIFO overflow: %0d rows lost, %0d counted by the FIFO", overflows_seen,
+               fifo_overflow_count);
+      if (overflows_seen == 0) error("no row was lost with credits beyond the bound");
+      if (int'(fifo_overflow_count) != overflows_seen) begin
+        error("the FIFO count of lost rows differs from the overflows seen");
+      end
+    end else if (4 * fifo_peak > bound_bytes()) begin
+      error("FIFO peak above the bound");
+    end
+    if (test_name == "nullify_storm") begin
+      $display("%0d nullified TLPs ended with their first row behind the drain", must_back_total);
+      if (must_back_total == 0) error("no nullified TLP ended behind a backlog");
+    end
     $display("cycles from the first DW of a TLP on i_rx to its first segment: %0d to %0d",
              latency_min, latency_max);
     $display("%0d TLPs admitted, %0d duplicates, %0d gaps, %0d nullified, %0d rewinds",

@@ -3,6 +3,8 @@ rtl/dll/kus_dll_rx_pkg.sv
 rtl/dll/kus_lcrc_pipe.sv
 rtl/dll/kus_dll_rx_dllp.sv
 rtl/dll/kus_dll_rx_filter.sv
+rtl/dll/kus_dll_rx_fifo_gather.sv
+rtl/dll/kus_dll_rx_fifo_drain.sv
 rtl/dll/kus_dll_rx_fifo.sv
 rtl/dll/kus_dll_rx_seq.sv
 rtl/dll/kus_dll_rx.sv

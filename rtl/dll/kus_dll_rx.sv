@@ -150,19 +150,24 @@ module kus_dll_rx
   // Expand the admitted TLPs into segments
   seg_t [WIDTH-1:0] fifo_seg;
   logic             fifo_overflow;
+  // The register block counts the overflow pulses, so the FIFO's own count is for its testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [     15:0] fifo_overflow_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   kus_dll_rx_fifo #(
       .WIDTH(WIDTH),
       .WORDS(FIFO_WORDS)
   ) u_fifo (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_lanes   (i_lanes),
-      .i_flush   (link_flush),
-      .i_rx      (admitted),
-      .o_seg     (fifo_seg),
-      .o_level   (o_fifo_level),
-      .o_overflow(fifo_overflow)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_lanes         (i_lanes),
+      .i_flush         (link_flush),
+      .i_rx            (admitted),
+      .o_seg           (fifo_seg),
+      .o_level         (o_fifo_level),
+      .o_overflow      (fifo_overflow),
+      .o_overflow_count(fifo_overflow_count)
   );
 
   assign o_ev_fifo_overflow = fifo_overflow;

@@ -7,7 +7,8 @@ module kus_dll_rx_fifo
     parameter int WIDTH = 4,
     parameter int WORDS = 64,
     localparam int DWS = WIDTH * SEG_DWS,
-    localparam int LEVEL_W = $clog2(WORDS * DWS + 1)
+    localparam int LEVEL_W = $clog2(WORDS * DWS + 1),
+    localparam int COUNT_W = 16
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -16,7 +17,8 @@ module kus_dll_rx_fifo
     input  rx_dw_t [    DWS-1:0] i_rx,
     output seg_t   [  WIDTH-1:0] o_seg,
     output logic   [LEVEL_W-1:0] o_level,
-    output logic                 o_overflow
+    output logic                 o_overflow,
+    output logic   [COUNT_W-1:0] o_overflow_count
 );
 
   localparam int POS_W = $clog2(DWS);
@@ -24,180 +26,65 @@ module kus_dll_rx_fifo
   localparam int WIN_W = $clog2(WIN) + 1;
   localparam int ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1;
   localparam int ROWS_W = $clog2(WORDS + 1);
-  // Rows held after the RAM: two drained, two more so that two reads can be in flight
-  localparam int SLOTS = 4;
+  // Rows held after the RAM: two drained, three more for the reads in flight, which take three
+  // cycles from the decision to the held rows
+  localparam int SLOTS = 5;
+  localparam int FLIGHT_W = $clog2(SLOTS + 1);
   localparam int ENTRY_BITS = $bits(rx_fifo_dw_t);
 
   typedef rx_fifo_dw_t [DWS-1:0] row_t;
 
-  // Find the end of every frame. A frame that starts and ends nullified in the beat is dropped
-  // here, and the end of the frame left open from an earlier beat is reported on.
-  logic     [DWS-1:0] in_valid;
-  logic     [DWS-1:0] in_eop;
-  logic     [DWS-1:0] in_null;
-  rx_mask_t           eop_wide;
-  rx_mask_t           null_wide;
-  rx_end_t            ends;
-  logic     [DWS-1:0] end_seen;
-  logic     [DWS-1:0] end_null;
-
-  always_comb begin
-    for (int pos = 0; pos < DWS; pos++) begin
-      in_valid[pos] = i_rx[pos].valid && (pos < SEG_DWS * int'(i_lanes));
-      in_eop[pos]   = in_valid[pos] && i_rx[pos].eop;
-      in_null[pos]  = i_rx[pos].nullify;
-    end
-    eop_wide = '0;
-    null_wide = '0;
-    eop_wide[DWS-1:0] = in_eop;
-    null_wide[DWS-1:0] = in_null;
-    ends = end_scan(eop_wide, null_wide);
-    end_seen = ends.seen[DWS-1:0];
-    end_null = ends.null_end[DWS-1:0];
-  end
-
-  // Mark the DWs that start a segment: every eighth DW of a frame, counted from its start.
-  // Beats are whole segments, so the position of the last start carries to the next beat.
-  logic [2:0] carry_base_r;
-  logic [2:0] base_last;
-  rx_fifo_dw_t [DWS-1:0] marked;
-  logic [DWS-1:0][POS_W:0] rank;
-  logic [POS_W:0] count;
-  logic [POS_W:0] carried_count;
-  logic carry_end;
-  logic carry_null;
-  logic open_start;
-  logic [POS_W:0] open_rank;
-
-  always_comb begin
-    logic [2:0] base;
-    logic       in_carried;
-    logic       drop;
-    base = carry_base_r;
-    count = '0;
-    carried_count = '0;
-    carry_end = 1'b0;
-    carry_null = 1'b0;
-    open_start = 1'b0;
-    open_rank = '0;
-    in_carried = 1'b1;
-    drop = 1'b0;
-    for (int pos = 0; pos < DWS; pos++) begin
-      if (in_valid[pos] && i_rx[pos].tlp) begin
-        base = 3'(pos);
-        in_carried = 1'b0;
-        drop = end_seen[pos] && end_null[pos];
-        open_start = !end_seen[pos];
-        open_rank = count;
-      end
-      marked[pos].valid = in_valid[pos] && !drop;
-      marked[pos].mark = marked[pos].valid && 3'(pos) == base;
-      marked[pos].sop = i_rx[pos].tlp;
-      marked[pos].eop = i_rx[pos].eop;
-      marked[pos].nullify = i_rx[pos].nullify;
-      marked[pos].data = i_rx[pos].data;
-      rank[pos] = count;
-      count = count + (POS_W + 1)'(marked[pos].valid);
-      if (in_carried && in_valid[pos]) begin
-        carried_count = carried_count + 1'b1;
-        if (i_rx[pos].eop) begin
-          carry_end  = 1'b1;
-          carry_null = i_rx[pos].nullify;
-        end
-      end
-    end
-    base_last = base;
-  end
-
-  rx_fifo_dw_t [DWS-1:0]          tag_r;
-  logic        [DWS-1:0][POS_W:0] rank_r;
-  logic        [POS_W:0]          count_r;
-  logic        [POS_W:0]          carried1_r;
-  logic                           carry_end1_r;
-  logic                           carry_null1_r;
-  logic                           open_start1_r;
-  logic        [POS_W:0]          open_rank1_r;
+  // Take the lane count from a register, as it changes only while the link is down
+  logic [2:0] lanes_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      carry_base_r  <= '0;
-      count_r       <= '0;
-      carry_end1_r  <= 1'b0;
-      open_start1_r <= 1'b0;
+    if (!i_rst_n) begin
+      lanes_r <= '0;
     end else begin
-      carry_base_r  <= base_last;
-      count_r       <= count;
-      carry_end1_r  <= carry_end;
-      open_start1_r <= open_start;
+      lanes_r <= i_lanes;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    tag_r         <= marked;
-    rank_r        <= rank;
-    carried1_r    <= carried_count;
-    carry_null1_r <= carry_null;
-    open_rank1_r  <= open_rank;
-  end
-
-  // Gather the valid DWs to the front
-  rx_fifo_dw_t [DWS-1:0] packed_dw;
-  rx_mask_t              tag_valid;
-  rx_rank_t              rank_wide;
-  rx_select_t            pack_select;
-
-  always_comb begin
-    tag_valid = '0;
-    rank_wide = '0;
-    for (int pos = 0; pos < DWS; pos++) begin
-      tag_valid[pos] = tag_r[pos].valid;
-      rank_wide[pos][POS_W:0] = rank_r[pos];
-    end
-    pack_select = rank_select(tag_valid, rank_wide);
-    packed_dw   = '0;
-    for (int slot = 0; slot < DWS; slot++) begin
-      for (int pos = 0; pos < DWS; pos++) begin
-        packed_dw[slot] = packed_dw[slot] |
-            ({$bits(rx_fifo_dw_t) {pack_select[slot][pos]}} & tag_r[pos]);
-      end
-    end
-  end
-
+  // Mark and gather the admitted DWs
   rx_fifo_dw_t [DWS-1:0] pack_r;
   logic        [POS_W:0] pack_count_r;
   logic        [POS_W:0] carried2_r;
+  logic        [POS_W:0] back_count2_r;
   logic                  carry_end2_r;
   logic                  carry_null2_r;
   logic                  open_start2_r;
   logic        [POS_W:0] open_rank2_r;
+  logic                  gather_busy;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      pack_count_r  <= '0;
-      carry_end2_r  <= 1'b0;
-      open_start2_r <= 1'b0;
-    end else begin
-      pack_count_r  <= count_r;
-      carry_end2_r  <= carry_end1_r;
-      open_start2_r <= open_start1_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pack_r        <= packed_dw;
-    carried2_r    <= carried1_r;
-    carry_null2_r <= carry_null1_r;
-    open_rank2_r  <= open_rank1_r;
-  end
+  kus_dll_rx_fifo_gather #(
+      .WIDTH(WIDTH)
+  ) u_gather (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_lanes     (lanes_r),
+      .i_flush     (i_flush),
+      .i_rx        (i_rx),
+      .o_pack      (pack_r),
+      .o_count     (pack_count_r),
+      .o_back_count(back_count2_r),
+      .o_carried   (carried2_r),
+      .o_carry_end (carry_end2_r),
+      .o_carry_null(carry_null2_r),
+      .o_open_start(open_start2_r),
+      .o_open_rank (open_rank2_r),
+      .o_busy      (gather_busy)
+  );
 
   // Take back a nullified frame that started in an earlier beat while its first row is still in
   // the staging rows or unread in the RAM. The staging rows go back to the copy taken at its
   // start, the rows written since are dropped, and its DWs at the front of this beat are skipped.
   rx_fifo_dw_t [    WIN-1:0] stage_r;
+  logic                      head_r;
   logic        [  POS_W-1:0] fill_r;
   rx_fifo_dw_t [    DWS-1:0] snap_r;
   logic        [  POS_W-1:0] snap_fill_r;
   logic        [ ROWS_W-1:0] since_r;
+  logic signed [   ROWS_W:0] ahead_r;
   logic                      open_r;
   logic        [LEVEL_W-1:0] open_dws_r;
   logic        [ ROWS_W-1:0] rows_r;
@@ -207,24 +94,31 @@ module kus_dll_rx_fifo
   rx_fifo_dw_t [    WIN-1:0] stage_base;
   logic        [  POS_W-1:0] fill_base;
 
+  // Work out both cases ahead of the decision, which compares the row counts
+  logic        [  POS_W-1:0] rotate;
+  logic        [  POS_W+1:0] fill_sum;
+
   always_comb begin
-    takeback = carry_end2_r && carry_null2_r && open_r && (since_r == '0 || rows_r > since_r);
+    takeback = carry_end2_r && carry_null2_r && open_r && (since_r == '0 || ahead_r > 0);
     skip = takeback ? carried2_r : '0;
-    add_count = pack_count_r - skip;
+    add_count = takeback ? back_count2_r : pack_count_r;
+    rotate = takeback ? snap_fill_r - POS_W'(carried2_r) : fill_r;
+    fill_sum = takeback ? (POS_W + 2)'(snap_fill_r) + (POS_W + 2)'(back_count2_r) :
+                          (POS_W + 2)'(fill_r) + (POS_W + 2)'(pack_count_r);
     stage_base = stage_r;
     fill_base = fill_r;
     if (takeback) begin
-      stage_base = {{DWS{rx_fifo_dw_t'('0)}}, snap_r};
-      fill_base  = snap_fill_r;
+      stage_base[head_r*DWS+:DWS] = snap_r;
+      fill_base = snap_fill_r;
     end
   end
 
   // Append to the staging rows and write each full row. A beat without new DWs writes the
   // partial row, padded with invalid DWs, so the tail of a frame never waits for the next one.
   // While the bypass is ready, a beat that leaves no frame open writes its partial row at once.
-  // Staging DWs at and above the fill are always invalid.
+  // The two staging rows form a ring that starts at the head row, and the fill alone tells which
+  // DWs are valid, so that the decision to write a row selects no staging DW.
   rx_fifo_dw_t [  WIN-1:0] stage_add;
-  logic        [POS_W+1:0] fill_sum;
   logic                    frame_open;
   logic                    bypass_ready;
   logic                    row_write;
@@ -232,28 +126,34 @@ module kus_dll_rx_fifo
   rx_fifo_dw_t [  WIN-1:0] stage_nxt;
   logic        [POS_W-1:0] fill_nxt;
 
+  logic                    head_nxt;
+
   always_comb begin
     stage_add = stage_base;
     for (int slot = 0; slot < WIN; slot++) begin
-      int index;
-      index = slot - int'(fill_base);
-      if (slot >= int'(fill_base) && index < int'(add_count)) begin
-        stage_add[slot] = pack_r[(index+int'(skip))%DWS];
+      logic [POS_W-1:0] index;
+      logic [  POS_W:0] place;
+      index = POS_W'(slot) - rotate;
+      place = {slot[POS_W] ^ head_r, slot[POS_W-1:0]};
+      if (int'(place) >= int'(fill_base) && int'(place) < int'(fill_base) + int'(add_count)) begin
+        stage_add[slot] = pack_r[index];
       end
     end
-    fill_sum   = (POS_W + 2)'(fill_base) + (POS_W + 2)'(add_count);
     frame_open = open_start2_r || (open_r && !carry_end2_r);
-    row_write  = 1'b0;
-    row_data   = stage_add[DWS-1:0];
-    stage_nxt  = stage_add;
-    fill_nxt   = fill_sum[POS_W-1:0];
+    row_data   = stage_add[head_r*DWS+:DWS];
+    for (int pos = 0; pos < DWS; pos++) begin
+      row_data[pos].valid = row_data[pos].valid && pos < int'(fill_sum);
+    end
+    row_write = 1'b0;
+    stage_nxt = stage_add;
+    head_nxt  = head_r;
+    fill_nxt  = fill_sum[POS_W-1:0];
     if (fill_sum >= (POS_W + 2)'(DWS)) begin
       row_write = 1'b1;
-      stage_nxt = {{DWS{rx_fifo_dw_t'('0)}}, stage_add[WIN-1:DWS]};
+      head_nxt  = !head_r;
     end else if (fill_sum != '0 && !takeback &&
                  (add_count == '0 || (bypass_ready && !frame_open))) begin
       row_write = 1'b1;
-      stage_nxt = '0;
       fill_nxt  = '0;
     end
   end
@@ -264,29 +164,25 @@ module kus_dll_rx_fifo
 
   always_comb begin
     start_slot = (POS_W + 2)'(fill_base) + (POS_W + 2)'(open_rank2_r - skip);
-    for (int slot = 0; slot < DWS; slot++) begin
-      if (start_slot >= (POS_W + 2)'(DWS)) begin
-        snap_nxt[slot] = (slot + DWS < int'(start_slot)) ? stage_add[slot+DWS] : '0;
-      end else begin
-        snap_nxt[slot] = (slot < int'(start_slot)) ? stage_add[slot] : '0;
-      end
+    if (start_slot >= (POS_W + 2)'(DWS)) begin
+      snap_nxt = stage_add[!head_r*DWS+:DWS];
+    end else begin
+      snap_nxt = stage_add[head_r*DWS+:DWS];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      stage_r     <= '0;
+      head_r      <= 1'b0;
       fill_r      <= '0;
-      snap_r      <= '0;
       snap_fill_r <= '0;
       since_r     <= '0;
       open_r      <= 1'b0;
       open_dws_r  <= '0;
     end else begin
-      stage_r <= stage_nxt;
-      fill_r  <= fill_nxt;
+      head_r <= head_nxt;
+      fill_r <= fill_nxt;
       if (open_start2_r) begin
-        snap_r      <= snap_nxt;
         snap_fill_r <= POS_W'(start_slot);
         since_r     <= (start_slot < (POS_W + 2)'(DWS) && row_write) ? ROWS_W'(1) : '0;
         open_r      <= 1'b1;
@@ -301,31 +197,105 @@ module kus_dll_rx_fifo
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    stage_r <= stage_nxt;
+    if (open_start2_r) begin
+      snap_r <= snap_nxt;
+    end
+  end
+
   // Row RAM, one bank per segment of the slot
   logic [ADDR_W-1:0] wr_addr_r;
   logic [ADDR_W-1:0] rd_addr_r;
   logic [ROWS_W-1:0] rows_base;
   logic [ADDR_W-1:0] wr_addr_base;
+  logic [ADDR_W-1:0] wr_addr_step;
+  logic              rows_empty;
+  logic              rows_full;
   logic              wr_en;
   logic              rd_en;
   logic              overflow;
   logic              bypass;
   row_t              rd_row;
 
+  // Rewind the row count and the write address by the rows of a frame taken back, in parallel
+  // with the decision, and step the address ahead of the write enable
   always_comb begin
-    rows_base = takeback ? rows_r - since_r : rows_r;
-    wr_addr_base = wr_addr_r;
+    logic [ROWS_W-1:0] rows_back;
+    logic [ADDR_W-1:0] addr_back;
+    rows_back = ROWS_W'(ahead_r);
+    addr_back = (wr_addr_r >= ADDR_W'(since_r)) ? wr_addr_r - ADDR_W'(since_r) :
+                ADDR_W'(WORDS - int'(since_r)) + wr_addr_r;
+    rows_base = takeback ? rows_back : rows_r;
+    rows_empty = takeback ? rows_back == '0 : rows_r == '0;
+    rows_full = takeback ? since_r == '0 && int'(rows_r) == WORDS : int'(rows_r) == WORDS;
+    wr_addr_base = takeback ? addr_back : wr_addr_r;
     if (takeback) begin
-      wr_addr_base = (wr_addr_r >= ADDR_W'(since_r)) ? wr_addr_r - ADDR_W'(since_r) :
-                     ADDR_W'(WORDS - int'(since_r)) + wr_addr_r;
+      wr_addr_step = (int'(addr_back) == WORDS - 1) ? '0 : addr_back + 1'b1;
+    end else begin
+      wr_addr_step = (int'(wr_addr_r) == WORDS - 1) ? '0 : wr_addr_r + 1'b1;
+    end
+  end
+
+  // Keep the rows in the RAM ahead of the rows of the open frame beside the two counts, so that
+  // the take-back decision starts from registers
+  logic        [ROWS_W-1:0] rows_nxt;
+  logic signed [  ROWS_W:0] ahead_nxt;
+
+  always_comb begin
+    logic first_written;
+    first_written = start_slot < (POS_W + 2)'(DWS) && row_write;
+    rows_nxt = wr_en ? rows_base + 1'b1 - ROWS_W'(rd_en) : rows_base - ROWS_W'(rd_en);
+    if (open_start2_r) begin
+      ahead_nxt = $signed({1'b0, rows_nxt}) - $signed((ROWS_W + 1)'(first_written));
+    end else begin
+      ahead_nxt = ahead_r + $signed((ROWS_W + 1)'(wr_en)) - $signed((ROWS_W + 1)'(rd_en)) -
+          $signed((ROWS_W + 1)'(row_write && !carry_end2_r));
     end
   end
 
   // Bypass the RAM while it holds no row and no read is in flight, so the row joins the
   // held rows behind every older one. The window must have room before the drain moves.
   assign bypass = row_write && bypass_ready;
-  assign overflow = row_write && !bypass && int'(rows_base) == WORDS;
+  assign overflow = row_write && !bypass && rows_full;
   assign wr_en = row_write && !bypass && !overflow;
+
+  // Write the RAM a cycle after the decision, from registers that drive nothing else, because the
+  // write enable and the data load every macro of the banks. The readable rows leave out the row
+  // still in these registers.
+  logic              wr_pending_r;
+  logic [ROWS_W-1:0] readable_r;
+  logic [ADDR_W-1:0] wr_at_r;
+  row_t              wr_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      wr_pending_r <= 1'b0;
+    end else begin
+      wr_pending_r <= wr_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_at_r  <= wr_addr_base;
+    wr_row_r <= row_data;
+  end
+
+  // Start each read a cycle after the decision for the same reason, so a read takes two cycles
+  logic              rd_go_r;
+  logic [ADDR_W-1:0] rd_at_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rd_go_r <= 1'b0;
+    end else begin
+      rd_go_r <= rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_at_r <= rd_addr_r;
+  end
 
   for (genvar bank = 0; bank < WIDTH; bank++) begin : g_bank
     kus_ram_1r1w #(
@@ -334,247 +304,147 @@ module kus_dll_rx_fifo
     ) u_ram (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_wr_en  (wr_en),
-        .i_wr_addr(wr_addr_base),
-        .i_wr_data(row_data[bank*SEG_DWS+:SEG_DWS]),
-        .i_rd_en  (rd_en),
-        .i_rd_addr(rd_addr_r),
+        .i_wr_en  (wr_pending_r),
+        .i_wr_addr(wr_at_r),
+        .i_wr_data(wr_row_r[bank*SEG_DWS+:SEG_DWS]),
+        .i_rd_en  (rd_go_r),
+        .i_rd_addr(rd_at_r),
         .o_rd_data(rd_row[bank*SEG_DWS+:SEG_DWS])
     );
   end
 
-  // Window of rows read back: the first two are drained, the others wait
-  rx_fifo_dw_t [SLOTS-1:0][DWS-1:0] slot_r;
-  logic        [      2:0]          held_r;
-  logic        [      1:0]          inflight_r;
-  logic        [POS_W-1:0]          ptr_r;
-  logic                             rd_valid_r;
+  // Rows read back and their drain
+  logic [FLIGHT_W-1:0]      inflight_r;
+  logic                     rd_valid_r;
+  logic [         2:0]      held;
+  row_t                     load_row;
+  seg_t [   WIDTH-1:0]      seg_out;
+  logic [   WIDTH-1:0][3:0] seg_dws;
 
-  assign bypass_ready = rows_base == '0 && !rd_valid_r && int'(held_r) < SLOTS;
-  assign rd_en = rows_r != '0 && (int'(held_r) + int'(inflight_r)) < SLOTS;
-
-  // Find the segment starts from the pointer on
-  rx_fifo_dw_t [  WIN-1:0] window;
-  logic        [  WIN-1:0] mark;
-  logic        [  WIN-1:0] eop;
-  logic        [WIN_W-1:0] avail;
-
-  always_comb begin
-    window = {slot_r[1], slot_r[0]};
-    avail  = (held_r >= 3'd2) ? WIN_W'(WIN) : (held_r == 3'd1) ? WIN_W'(DWS) : '0;
-    for (int pos = 0; pos < WIN; pos++) begin
-      mark[pos] = window[pos].valid && window[pos].mark && pos >= int'(ptr_r) && pos < int'(avail);
-      eop[pos]  = window[pos].valid && window[pos].eop && pos < int'(avail);
-    end
-  end
-
-  // Rank the segment starts, and take up to the active lanes of segments. A segment is complete
-  // once its end or its eighth DW is in the window.
-  localparam int RANK_W = $clog2(WIDTH + 2);
-
-  logic [WIDTH:0]            found;
-  logic [WIDTH:0][WIN_W-1:0] start_pos;
-
-  always_comb begin
-    logic [RANK_W-1:0] seen;
-    seen = '0;
-    found = '0;
-    start_pos = '0;
-    for (int pos = 0; pos < WIN; pos++) begin
-      for (int rank_index = 0; rank_index <= WIDTH; rank_index++) begin
-        if (mark[pos] && int'(seen) == rank_index) begin
-          found[rank_index] = 1'b1;
-          start_pos[rank_index] = WIN_W'(pos);
-        end
-      end
-      if (mark[pos] && int'(seen) <= WIDTH) begin
-        seen = seen + 1'b1;
-      end
-    end
-  end
-
-  logic [WIDTH-1:0]            emit;
-  logic [WIDTH-1:0][WIN_W-1:0] seg_first;
-  logic [WIDTH-1:0][WIN_W-1:0] seg_last;
-  logic [WIDTH-1:0]            seg_end;
-  logic                        next_found;
-  logic [WIN_W-1:0]            next_first;
-  logic [WIN_W-1:0]            emit_dws;
-
-  always_comb begin
-    logic open;
-    int   taken;
-    open = 1'b1;
-    taken = 0;
-    emit = '0;
-    seg_end = '0;
-    emit_dws = '0;
-    for (int lane = 0; lane < WIDTH; lane++) begin
-      logic whole;
-      seg_first[lane] = start_pos[lane];
-      seg_last[lane]  = start_pos[lane] + WIN_W'(SEG_DWS - 1);
-      for (int step = SEG_DWS - 1; step >= 0; step--) begin
-        if (eop[(int'(start_pos[lane])+step)%WIN] && int'(start_pos[lane]) + step < WIN) begin
-          seg_end[lane]  = 1'b1;
-          seg_last[lane] = start_pos[lane] + WIN_W'(step);
-        end
-      end
-      whole = seg_end[lane] || int'(start_pos[lane]) + SEG_DWS <= int'(avail);
-      if (found[lane] && whole && open && lane < int'(i_lanes)) begin
-        emit[lane] = 1'b1;
-        emit_dws = emit_dws + (seg_last[lane] - seg_first[lane] + 1'b1);
-        taken = lane + 1;
-      end else begin
-        open = 1'b0;
-      end
-    end
-    next_found = found[taken];
-    next_first = start_pos[taken];
-  end
-
-  // Move the pointer to the next start, and drop the first row once nothing in it is left
-  logic             shift;
-  logic             clear;
-  logic [POS_W-1:0] ptr_nxt;
-
-  always_comb begin
-    shift   = 1'b0;
-    clear   = 1'b0;
-    ptr_nxt = ptr_r;
-    if (!next_found) begin
-      clear   = held_r != '0;
-      ptr_nxt = '0;
-    end else if (next_first >= WIN_W'(DWS)) begin
-      shift   = 1'b1;
-      ptr_nxt = POS_W'(next_first - WIN_W'(DWS));
-    end else begin
-      ptr_nxt = POS_W'(next_first);
-    end
-  end
-
-  // Load the rows: drop or shift, then take the row from the RAM or the bypass into the first
-  // free slot
-  logic        [      2:0]          held_nxt;
-  rx_fifo_dw_t [SLOTS-1:0][DWS-1:0] slot_nxt;
-  row_t                             load_row;
-
+  assign bypass_ready = rows_empty && inflight_r == '0 && int'(held) < SLOTS;
+  assign rd_en = readable_r != '0 && (int'(held) + int'(inflight_r)) < SLOTS;
   assign load_row = rd_valid_r ? rd_row : row_data;
 
-  always_comb begin
-    logic [2:0] held;
-    slot_nxt = slot_r;
-    held = held_r;
-    if (clear) begin
-      // Nothing is left in the first two rows, so the waiting ones move to the front
-      slot_nxt = {{DWS{rx_fifo_dw_t'('0)}}, {DWS{rx_fifo_dw_t'('0)}}, slot_r[3], slot_r[2]};
-      held = (held_r > 3'd2) ? held_r - 3'd2 : 3'd0;
-    end else if (shift) begin
-      slot_nxt = {{DWS{rx_fifo_dw_t'('0)}}, slot_r[3], slot_r[2], slot_r[1]};
-      held = held_r - 1'b1;
-    end
-    if ((rd_valid_r || bypass) && int'(held) < SLOTS) begin
-      slot_nxt[held] = load_row;
-      held = held + 1'b1;
-    end
-    held_nxt = held;
-  end
+  kus_dll_rx_fifo_drain #(
+      .WIDTH(WIDTH),
+      .SLOTS(SLOTS)
+  ) u_drain (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_lanes   (lanes_r),
+      .i_flush   (i_flush),
+      .i_load    (rd_valid_r || bypass),
+      .i_load_row(load_row),
+      .o_held    (held),
+      .o_seg     (seg_out),
+      .o_seg_dws (seg_dws)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      slot_r     <= '0;
-      held_r     <= '0;
       inflight_r <= '0;
       rd_valid_r <= 1'b0;
-      ptr_r      <= '0;
       wr_addr_r  <= '0;
       rd_addr_r  <= '0;
       rows_r     <= '0;
+      readable_r <= '0;
+      ahead_r    <= '0;
     end else begin
-      slot_r     <= slot_nxt;
-      held_r     <= held_nxt;
-      inflight_r <= inflight_r + 2'(rd_en) - 2'(rd_valid_r);
-      rd_valid_r <= rd_en;
-      ptr_r      <= ptr_nxt;
-      wr_addr_r  <= wr_addr_base;
-      if (wr_en) begin
-        wr_addr_r <= (int'(wr_addr_base) == WORDS - 1) ? '0 : wr_addr_base + 1'b1;
-      end
+      inflight_r <= inflight_r + FLIGHT_W'(rd_en) - FLIGHT_W'(rd_valid_r);
+      rd_valid_r <= rd_go_r;
+      wr_addr_r  <= wr_en ? wr_addr_step : wr_addr_base;
       if (rd_en) begin
         rd_addr_r <= (int'(rd_addr_r) == WORDS - 1) ? '0 : rd_addr_r + 1'b1;
       end
-      rows_r <= rows_base + ROWS_W'(wr_en) - ROWS_W'(rd_en);
+      rows_r     <= rows_nxt;
+      readable_r <= rows_base - ROWS_W'(rd_en);
+      ahead_r    <= ahead_nxt;
     end
   end
 
-  // Build the segments
-  seg_t [WIDTH-1:0] seg_nxt;
+  assign o_seg = seg_out;
 
-  always_comb begin
-    seg_nxt = '0;
-    for (int lane = 0; lane < WIDTH; lane++) begin
-      logic [WIN_W-1:0] span;
-      span = seg_last[lane] - seg_first[lane];
-      seg_nxt[lane].valid = emit[lane];
-      seg_nxt[lane].sop = window[int'(seg_first[lane])%WIN].sop;
-      seg_nxt[lane].eop = seg_end[lane];
-      seg_nxt[lane].last_dw = seg_end[lane] ? 3'(span) : 3'd0;
-      for (int step = 0; step < SEG_DWS; step++) begin
-        if (step <= int'(span)) begin
-          seg_nxt[lane].data[32*step+:32] = window[(int'(seg_first[lane])+step)%WIN].data;
-          if (window[(int'(seg_first[lane])+step)%WIN].eop) begin
-            seg_nxt[lane].nullify = window[(int'(seg_first[lane])+step)%WIN].nullify;
-          end
-        end
-      end
-    end
-  end
-
-  seg_t [WIDTH-1:0] seg_r;
-  logic [WIDTH-1:0] seg_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      seg_valid_r <= '0;
-    end else begin
-      seg_valid_r <= emit;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    seg_r <= seg_nxt;
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < WIDTH; lane++) begin
-      o_seg[lane] = seg_r[lane];
-      o_seg[lane].valid = seg_valid_r[lane];
-    end
-  end
-
-  // Count the DWs held, from the gather stage to the drain
+  // Count the DWs held, from the gather stage to the drain. The register counts the segments of
+  // the output register as well, so that the drain does not wait for the sum of its lanes.
   logic [LEVEL_W-1:0] level_r;
   logic               overflow_r;
+  logic [  WIN_W-1:0] out_dws;
+  logic [LEVEL_W-1:0] lost_dws;
+
+  // Take the DWs of a lost row off the count: a row holds a whole row or the staged DWs
+  assign lost_dws = (fill_sum >= (POS_W + 2)'(DWS)) ? LEVEL_W'(DWS) : LEVEL_W'(fill_sum);
+
+  always_comb begin
+    out_dws = '0;
+    for (int lane = 0; lane < WIDTH; lane++) begin
+      out_dws = out_dws + WIN_W'(seg_dws[lane]);
+    end
+  end
+
+  // Find the FIFO empty from the gather stage to the output. The count is exact until a row is
+  // lost, and a lost row can leave DWs that no segment takes, so the count restarts from zero
+  // whenever the FIFO is empty.
+  logic empty;
+
+  always_comb begin
+    empty = pack_count_r == '0 && fill_r == '0 && rows_r == '0 && inflight_r == '0 &&
+        held == '0 && !gather_busy;
+    for (int lane = 0; lane < WIDTH; lane++) begin
+      empty = empty && !seg_out[lane].valid;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       level_r    <= '0;
       overflow_r <= 1'b0;
+    end else if (empty) begin
+      level_r    <= '0;
+      overflow_r <= 1'b0;
     end else begin
-      level_r <= level_r + LEVEL_W'(add_count) - LEVEL_W'(emit_dws) - (takeback ? open_dws_r : '0);
+      level_r <= level_r + LEVEL_W'(add_count) - LEVEL_W'(out_dws) - (takeback ? open_dws_r : '0) -
+          (overflow ? lost_dws : '0);
       overflow_r <= overflow;
     end
   end
 
-  assign o_level    = level_r;
-  assign o_overflow = overflow_r;
+  // Count the rows lost, saturating
+  logic [COUNT_W-1:0] overflow_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overflow_count_r <= '0;
+    end else if (overflow_r && overflow_count_r != '1) begin
+      overflow_count_r <= overflow_count_r + 1'b1;
+    end
+  end
+
+  assign o_level          = level_r - LEVEL_W'(out_dws);
+  assign o_overflow       = overflow_r;
+  assign o_overflow_count = overflow_count_r;
 
   // Assertions
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !overflow);
 
+  a_level_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      empty && overflow_count_r == '0 |-> level_r == '0);
+
+  a_rows_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) open_r |-> ahead_r == $signed(
+      {1'b0, rows_r}
+  ) - $signed(
+      {1'b0, since_r}
+  ));
+
+  a_readable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      readable_r == rows_r - ROWS_W'(wr_pending_r));
+
   a_window_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      int'(held_r) + int'(inflight_r) <= SLOTS);
+      int'(held) + int'(inflight_r) <= SLOTS);
 
   a_bypass_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
@@ -582,17 +452,13 @@ module kus_dll_rx_fifo
 
   a_bypass_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      bypass |-> !wr_en && !rd_valid_r && int'(held_r) < SLOTS);
+      bypass |-> !wr_en && !rd_valid_r && int'(held) < SLOTS);
 
   a_bypass_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) bypass |=> held_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) bypass |=> held != '0);
 
   a_partial_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       row_write && fill_sum < (POS_W + 2)'(DWS) && add_count != '0 |-> bypass && !frame_open);
-
-  a_output_prefix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (seg_valid_r & (seg_valid_r + 1'b1)) == '0);
 
 endmodule
