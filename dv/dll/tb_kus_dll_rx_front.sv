@@ -156,6 +156,13 @@ module tb_kus_dll_rx_front
   // beat between packets once a beat is owed.
   real idle_owed = 0.0;
 
+  // Paced packing, as a link partner that starts a packet only while it has line-rate bytes in
+  // hand: a packet runs on without a gap once started, the next one may start on the DW after its
+  // end, and the beat stays idle from there once the bytes are spent
+  bit paced = 0;
+  int paced_idle_chance;
+  real paced_bytes = 0.0;
+
   function void push_idle(int count);
     link_dw_t item;
     item.dw = '0;
@@ -166,6 +173,7 @@ module tb_kus_dll_rx_front
 
 
   function void pace(int packet_dws);
+    if (paced) return;
     idle_owed += packet_dws * (32.0 / (105.0256 / 4.0) - 1.0);
     if (idle_owed >= ndw) push_idle(ndw);
   endfunction
@@ -301,6 +309,34 @@ module tb_kus_dll_rx_front
   endfunction
 
   bit hold_gen = 0;
+
+  // Fill one beat from packets started at the line rate
+  task automatic fill_paced_beat(ref link_dw_t row[DWS]);
+    int pos;
+    paced_bytes += 105.0256 * real'(lanes) / 4.0;
+    if (paced_bytes > 256.0) paced_bytes = 256.0;
+    pos = 0;
+    while (pos < ndw) begin
+      if (link.size() == 0) begin
+        if (hold_gen || paced_bytes < 0.0) break;
+        if (($urandom % 100) < paced_idle_chance) push_idle($urandom_range(3, 1));
+        begin
+          int queued;
+          queued = link.size();
+          if (($urandom % 100) < dllp_chance) push_random_dllp();
+          else push_random_tlp();
+          paced_bytes -= 4.0 * real'(link.size() - queued);
+        end
+      end
+      row[pos] = link.pop_front();
+      pos++;
+    end
+    while (pos < DWS) begin
+      row[pos].dw = '0;
+      row[pos].crc_good = 0;
+      pos++;
+    end
+  endtask
 
   function void fill_link();
     if (hold_gen) begin
@@ -789,6 +825,17 @@ module tb_kus_dll_rx_front
         allow_loss = 1;
         $assertoff(0, u_fifo);
       end
+      "paced": begin
+        // Completions of 128 DW payload between small TLPs and DLLPs, packed as the cocotb link
+        // partner packs them
+        paced = 1;
+        paced_idle_chance = 20;
+        dllp_chance = 15;
+        mix_dup = 0;
+        mix_gap = 0;
+        mix_null = 0;
+        tlp_sizes = '{133, 133, 133, 6, 7, 8, 69};
+      end
       "dllp_storm": begin
         storm = 1;
         dllp_chance = 85;
@@ -814,16 +861,20 @@ module tb_kus_dll_rx_front
   // Drive one beat from the link stream
   task automatic drive_beat(int beat);
     link_dw_t row[DWS];
-    fill_link();
-    for (int pos = 0; pos < DWS; pos++) begin
-      if (pos < ndw) begin
-        row[pos] = link.pop_front();
-      end else begin
-        row[pos].dw = '0;
-        row[pos].crc_good = 0;
+    if (paced) begin
+      fill_paced_beat(row);
+    end else begin
+      fill_link();
+      for (int pos = 0; pos < DWS; pos++) begin
+        if (pos < ndw) begin
+          row[pos] = link.pop_front();
+        end else begin
+          row[pos].dw = '0;
+          row[pos].crc_good = 0;
+        end
       end
-      rx[pos] = row[pos].dw;
     end
+    for (int pos = 0; pos < DWS; pos++) rx[pos] = row[pos].dw;
     beats.push_back(row);
   endtask
 
