@@ -190,29 +190,34 @@ module kus_dll_rx_fifo_drain
     end
   end
 
-  // Build the segment that would start at every DW of the window
+  // Build the segment that would start at every DW of the window. The DW index is held in an
+  // unsigned variable because a size cast keeps the sign of the int sum, which would read the
+  // second row at negative indices.
   seg_t [WIN-1:0]      candidate;
   logic [WIN-1:0][3:0] candidate_dws;
 
   always_comb begin
     for (int pos = 0; pos < WIN; pos++) begin
-      logic [2:0] span;
-      logic       ended;
+      logic [      2:0] span;
+      logic             ended;
+      logic [WIN_W-2:0] at;
       span  = 3'(SEG_DWS - 1);
       ended = 1'b0;
       for (int step = SEG_DWS - 1; step >= 0; step--) begin
-        if (pos + step < WIN && ends[(WIN_W-1)'(pos+step)]) begin
+        at = (WIN_W - 1)'(pos + step);
+        if (pos + step < WIN && ends[at]) begin
           span = 3'(step);
         end
       end
       candidate[pos] = '0;
       candidate[pos].sop = window[pos].sop;
       for (int step = 0; step < SEG_DWS; step++) begin
+        at = (WIN_W - 1)'(pos + step);
         if (pos + step < WIN && step <= int'(span)) begin
-          candidate[pos].data[32*step+:32] = window[(WIN_W-1)'(pos+step)].data;
-          if (step == int'(span) && window[(WIN_W-1)'(pos+step)].eop) begin
+          candidate[pos].data[32*step+:32] = window[at].data;
+          if (step == int'(span) && window[at].eop) begin
             ended = 1'b1;
-            candidate[pos].nullify = window[(WIN_W-1)'(pos+step)].nullify;
+            candidate[pos].nullify = window[at].nullify;
           end
         end
       end
@@ -277,6 +282,12 @@ module kus_dll_rx_fifo_drain
     a_lane_start :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
         emit[lane] |-> lane_start[lane] != '0);
+
+    a_lane_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+        seg_valid_r[lane] |-> !$isunknown(
+        seg_r[lane]
+    ));
   end
 
   a_output_prefix :
