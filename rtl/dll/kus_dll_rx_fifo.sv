@@ -454,8 +454,11 @@ module kus_dll_rx_fifo
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       bypass |-> !wr_en && !rd_valid_r && int'(held) < SLOTS);
 
+  // A flush pulse from a register has already fallen when the next cycle is checked, so the
+  // implication leaves out the cycle of a flush
   a_bypass_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) bypass |=> held != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      bypass && !i_flush |=> held != '0);
 
   a_partial_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
