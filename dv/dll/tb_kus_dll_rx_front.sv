@@ -108,7 +108,7 @@ module tb_kus_dll_rx_front
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_lanes         (lanes),
-      .i_flush         (flush),
+      .i_flush         (flush || rewind),
       .i_rx            (filtered),
       .o_seg           (fifo_seg),
       .o_level         (fifo_level),
@@ -406,6 +406,20 @@ module tb_kus_dll_rx_front
     skip_taken_back(seg);
   endfunction
 
+  // The FIFO drops every DW it holds with the rewind. The TLPs that end in the dropped DWs give
+  // their credits back, because the replay spends them again.
+  function void drop_tail();
+    foreach (admitted_dws[i]) begin
+      if (admitted_dws[i].eop && !admitted_dws[i].nullify) credits++;
+    end
+    if (admitted_dws.size() > 0) tails_dropped++;
+    tail_dws_dropped += admitted_dws.size();
+    admitted_dws.delete();
+    admitted_starts.delete();
+    admitted_must_back.delete();
+    if (fifo_level != 0) error($sformatf("FIFO level %0d after the rewind", fifo_level));
+  endfunction
+
   task automatic check_fifo(int beat);
     int emitted = 0;
     for (int lane = 0; lane < WIDTH; lane++) begin
@@ -415,6 +429,7 @@ module tb_kus_dll_rx_front
       seg = fifo_seg[lane];
       if (!seg.valid) continue;
       emitted++;
+      if (seg.sop) out_seq = seg.data[11:0];
       if (seg.sop && !allow_loss) begin
         skip_taken_back(seg);
         if (admitted_must_back.size() > 0 && admitted_must_back.pop_front()) begin
@@ -524,6 +539,12 @@ module tb_kus_dll_rx_front
   int   gaps = 0;
   int   nullified = 0;
   int   rewinds = 0;
+  int   rewind_every = 0;
+  int   rewind_hold = 40;
+  int   tails_dropped = 0;
+  int   tail_dws_dropped = 0;
+  bit   rewind_at_out = 0;
+  seq_t out_seq = '0;
 
   // Reference: DLLPs one by one
   seq_t ref_ackd;
@@ -836,6 +857,19 @@ module tb_kus_dll_rx_front
         mix_null = 0;
         tlp_sizes = '{133, 133, 133, 6, 7, 8, 69};
       end
+      "rewind_tail": begin
+        // Rewind to the last TLP out of the FIFO while it holds a backlog, as after its LCRC
+        // failed behind the FIFO
+        storm = 1;
+        dllp_chance = 0;
+        mix_dup = 0;
+        mix_gap = 0;
+        mix_null = 0;
+        tlp_sizes = '{5, 6, 9};
+        rewind_every = 120;
+        rewind_hold = 10;
+        rewind_at_out = 1;
+      end
       "dllp_storm": begin
         storm = 1;
         dllp_chance = 85;
@@ -887,7 +921,6 @@ module tb_kus_dll_rx_front
   endtask
 
   initial begin
-    int rewind_every;
     int phase;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -910,7 +943,7 @@ module tb_kus_dll_rx_front
     ref_open = 0;
     ref_after_null = 0;
     nullify_next_same = 0;
-    rewind_every = (test_name == "random" || test_name == "replay") ? 500 : 0;
+    if (test_name == "random" || test_name == "replay") rewind_every = 500;
 
     // Start each run at a random DW phase
     phase = $urandom % DWS;
@@ -938,11 +971,11 @@ module tb_kus_dll_rx_front
             drive_beat(beat);
           end else begin
             // Rewind with the pipeline empty, as after a bad LCRC behind the FIFO
-            hold_gen = rewind_every > 0 && beat % rewind_every >= rewind_every - 40;
+            hold_gen = rewind_every > 0 && beat % rewind_every >= rewind_every - rewind_hold;
             if (rewind_every > 0 && beat % rewind_every == rewind_every - 1 &&
                 beat - last_busy > LAT_FILTER + 2) begin
               rewind = 1'b1;
-              rewind_seq = gen_seq - $urandom_range(5, 0);
+              rewind_seq = rewind_at_out ? out_seq : gen_seq - $urandom_range(5, 0);
               gen_seq = rewind_seq;
             end
             drive_beat(beat);
@@ -955,6 +988,7 @@ module tb_kus_dll_rx_front
             rewinds++;
             ref_nrs = rewind_seq;
             rewind  = 1'b0;
+            drop_tail();
           end
           cycle++;
           if (beat >= LAT_FILTER) check_filter(beat - LAT_FILTER);
@@ -1006,6 +1040,11 @@ module tb_kus_dll_rx_front
     end else if (4 * fifo_peak > bound_bytes()) begin
       error("FIFO peak above the bound");
     end
+    if (rewind_every > 0) begin
+      $display("%0d rewinds dropped the FIFO tail, %0d DWs in all", tails_dropped,
+               tail_dws_dropped);
+    end
+    if (test_name == "rewind_tail" && tails_dropped == 0) error("no rewind found DWs in the FIFO");
     if (test_name == "nullify_storm") begin
       $display("%0d nullified TLPs ended with their first row behind the drain", must_back_total);
       if (must_back_total == 0) error("no nullified TLP ended behind a backlog");

@@ -147,7 +147,10 @@ module kus_dll_rx
     rewind_seq_r <= rewind_seq;
   end
 
-  // Expand the admitted TLPs into segments
+  // Expand the admitted TLPs into segments. The FIFO is emptied with the rewind of the filter,
+  // because every DW it holds then was admitted behind the TLP whose LCRC failed, and the replay
+  // sends those TLPs again.
+  logic             fifo_drop;
   seg_t [WIDTH-1:0] fifo_seg;
   logic             fifo_overflow;
   // The register block counts the overflow pulses, so the FIFO's own count is for its testbench
@@ -162,7 +165,7 @@ module kus_dll_rx
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_lanes         (i_lanes),
-      .i_flush         (link_flush),
+      .i_flush         (fifo_drop),
       .i_rx            (admitted),
       .o_seg           (fifo_seg),
       .o_level         (o_fifo_level),
@@ -170,6 +173,7 @@ module kus_dll_rx
       .o_overflow_count(fifo_overflow_count)
   );
 
+  assign fifo_drop = link_flush || rewind_r;
   assign o_ev_fifo_overflow = fifo_overflow;
 
   // Take the segments of the FIFO
@@ -488,5 +492,8 @@ module kus_dll_rx
 
   a_fifo_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fifo_overflow);
+
+  a_fifo_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rewind_r |=> o_fifo_level == '0);
 
 endmodule
