@@ -81,9 +81,11 @@ register, a cycle late, which no TLP can meet because the filter and the FIFO
 take longer. The Ack or Nak that the filter schedules for a
 TLP it discarded joins the scheduling of the commit stage. A rewind of the
 commit stage after a bad LCRC is passed to the filter one cycle later with the
-sequence number of the failed TLP. The TLPs already in the FIFO behind it are
-not dropped there: they reach the sequence stage as a gap and are discarded,
-and NAK_SCHEDULED is already set, so they schedule nothing.
+sequence number of the failed TLP, and the receive FIFO is emptied in the same
+cycle. Every DW it holds then was admitted behind the failed TLP, and the
+replay sends those TLPs again. The segments already past the FIFO reach the
+sequence stage as a gap and are discarded, and NAK_SCHEDULED is already set,
+so they schedule nothing.
 
 .. list-table:: Segment pipeline behind the FIFO
    :header-rows: 1
@@ -422,6 +424,12 @@ the count of RAM rows ahead of the frame's rows is kept beside the row count.
 Once the drain has read its first row, or the row has taken the bypass, the
 TLP leaves with ``nullify`` set and the sequence stage discards it.
 
+A rewind after a bad LCRC empties the FIFO through ``i_flush`` in the cycle
+that the filter rewinds, so the replayed TLPs do not queue behind TLPs that
+the sequence stage would discard, and their credits never stand for two
+copies in the FIFO. A frame cut by the drop leaves without ``eop``, as after a
+rewind of the filter.
+
 ``o_level`` gives the DWs held, from the gather stage to the drain. A row that
 finds the RAM full is lost: ``o_overflow`` is asserted for a cycle and
 ``o_overflow_count`` counts the lost rows, saturating at 65,535 and cleared
@@ -456,7 +464,8 @@ LCRC check and are replayed. ``o_overflow`` leaves ``kus_dll_rx`` as
      - A bypassed row is not written to the RAM, does not arrive beside a row
        read from the RAM, and finds a free held row.
    * - ``a_bypass_taken``
-     - A bypassed row is held in the next cycle.
+     - A bypassed row is held in the next cycle, unless a flush falls in its
+       cycle.
    * - ``a_partial_closed``
      - A partial row is written in a beat with new DWs only through the bypass
        and with no frame left open.
@@ -468,9 +477,12 @@ LCRC check and are replayed. ``o_overflow`` leaves ``kus_dll_rx`` as
      - Every lane that sends a segment has its start DW in the window.
    * - ``a_output_prefix``
      - The valid segments on ``o_seg`` form a prefix of the lanes.
+   * - ``a_lane_known``
+     - A valid segment on ``o_seg`` has no unknown bit.
+   * - ``a_fifo_dropped`` (``kus_dll_rx``)
+     - The FIFO level is zero in the cycle after a rewind.
 
-Not built yet: the drop of the FIFO tail behind a TLP whose LCRC
-fails behind the FIFO, and the credit guard below.
+Not built yet: the credit guard below.
 
 Timing of the front end
 ~~~~~~~~~~~~~~~~~~~~~~~
