@@ -172,21 +172,26 @@ Each line names the issue and its reason. Tests listed in
 
 Receive path and data link layer
 - The unloaded 64-byte read meets the 48-cycle limit with no cycle to spare.
-- A pipelined receive FIFO (gather, staging and RAM, drain stages; -163 ps
-  against the -2,821 ps of the FIFO in the tree, nullified TLPs giving their
-  space back, lost rows counted) was built and taken out again before it
-  landed: with it, `cocotb_enum` failed. Port 1's FIFO fired `a_level_empty`,
-  and about 37 cycles later the copy forwarded to port 0 carried X bytes and
-  an idle segment inside its frame (`kus_dll_tx_arb` `a_input_in_packet`).
-  The same test passes on the tree without it. The SystemVerilog PHY model's
-  packing did not show the fault in any top-level test; the cause was not
-  analysed.
-- The receive FIFO drops no FIFO tail behind a TLP whose LCRC fails; those
-  TLPs reach the sequence stage and are discarded there as a gap. The
+- The pipelined receive FIFO failed `cocotb_enum` when it was first merged:
+  its drain indexed the second row of its window through a size cast of a
+  signed int sum, which is a negative index by the language rules. The
+  simulator's four-state runs read it as out of range, so a short last
+  segment in that row left as eight DWs with X bytes; Verilator and the
+  simulator's two-state runs wrap the index and hide the fault. Every
+  top-level row starts `kus_top` in two states, and only `cocotb_enum` runs
+  the switch in four, which is why no top-level test showed it. The drain now
+  indexes through an unsigned variable. `dll_front_paced_*` run the front
+  end in four states and failed on the old drain in the simulator (5 of 5
+  runs), while their Verilator runs passed on it. `dll_front_rewind_tail_*`
+  run in four states too.
+- A rewind after a bad LCRC empties the receive FIFO, so the TLPs behind the
+  failed one that are still in it are dropped there instead of at the
+  sequence stage. The
   credit-release guard that keeps the size bound of `doc/dll.rst` is not
   built, so the bound holds only if the partner does not spend credits
-  returned while a backlog drains. A nullified TLP does not give back its
-  FIFO space. Rows lost to an overflow are counted per port
+  returned while a backlog drains. A nullified TLP gives back its FIFO space
+  only while its first row has not reached the drain. Rows lost to an
+  overflow are counted per port
   in `PORTp_RX_FIFO_LOST`; at the top level that count is tested only by
   forcing the overflow pulse (`top_rx_fifo_lost`, simulator only), because
   the partner model cannot send beyond its credits. A filter rewind drops TLPs inside the filter (the unit test rewinds
