@@ -504,8 +504,7 @@ Timing of the front end
        compares every lane with every expected value, runs the lower half of
        the lanes and picks one of the precomputed runs of the upper half.
    * - ``kus_dll_rx_fifo``
-     - -163 (+46 by the layout estimate), measured before the fix of the
-       drain's window index
+     - -162.7 (+37.0 by the layout estimate)
      - The drain, from the head of the ring of held rows through the window
        select and the ranks of the segment starts to the segment of each
        lane, and its loop back to the head, the held count and the
