@@ -147,24 +147,33 @@ module kus_dll_rx
     rewind_seq_r <= rewind_seq;
   end
 
-  // Expand the admitted TLPs into segments
+  // Expand the admitted TLPs into segments. The FIFO is emptied with the rewind of the filter,
+  // because every DW it holds then was admitted behind the TLP whose LCRC failed, and the replay
+  // sends those TLPs again.
+  logic             fifo_drop;
   seg_t [WIDTH-1:0] fifo_seg;
   logic             fifo_overflow;
+  // The register block counts the overflow pulses, so the FIFO's own count is for its testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [     15:0] fifo_overflow_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   kus_dll_rx_fifo #(
       .WIDTH(WIDTH),
       .WORDS(FIFO_WORDS)
   ) u_fifo (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_lanes   (i_lanes),
-      .i_flush   (link_flush),
-      .i_rx      (admitted),
-      .o_seg     (fifo_seg),
-      .o_level   (o_fifo_level),
-      .o_overflow(fifo_overflow)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_lanes         (i_lanes),
+      .i_flush         (fifo_drop),
+      .i_rx            (admitted),
+      .o_seg           (fifo_seg),
+      .o_level         (o_fifo_level),
+      .o_overflow      (fifo_overflow),
+      .o_overflow_count(fifo_overflow_count)
   );
 
+  assign fifo_drop = link_flush || rewind_r;
   assign o_ev_fifo_overflow = fifo_overflow;
 
   // Take the segments of the FIFO
@@ -483,5 +492,8 @@ module kus_dll_rx
 
   a_fifo_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fifo_overflow);
+
+  a_fifo_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rewind_r |=> o_fifo_level == '0);
 
 endmodule

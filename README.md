@@ -115,12 +115,12 @@ run one unit at a time (see Known issues for what that leaves out).
 | Re-bifurcation with an egress stalled past `BIF_DRAIN_LIMIT` | no hang | stack back 3,128 cycles after a 3,072-cycle limit | `top_bif_timeout` |
 | Receive storms at line rate, 20/24/36/52-byte TLPs spending every header credit against a stalled egress, FIFO peak at x16/x8/x4 | no loss, within the bound of `doc/dll.rst` (8,098/4,049/2,025 bytes) | no loss, credits restored; 36-byte peaks 3,816/2,016/1,144 bytes | `top_rx_storm_x16`, `_x8`, `_x4` |
 | Receive front end alone, 36-byte storm and 16 DLLPs and 7 TLP starts per x16 beat at every DW phase | within the bound | 8,064/4,032/2,016 bytes | `dll_front_*` |
-| Receive FIFO peak with every Ack lost for one REPLAY_TIMER period under a 36-byte storm, then every credit spent, x16 (R3-1) | within 8,098 bytes, no loss | 3,816 bytes, one replay of 924 frames, no loss | `top_rx_ack_loss` |
-| Receive FIFO peak in a Nak loop under a 36-byte storm, x16 (R3-1) | within 8,098 bytes, no loss | 4,068 bytes, 22 Naks and 22 replays, no loss | `top_rx_nak_loop` |
+| Receive FIFO peak with every Ack lost for one REPLAY_TIMER period under a 36-byte storm, then every credit spent, x16 (R3-1) | within 8,098 bytes, no loss | 4,284 bytes, one replay of 956 frames, no loss | `top_rx_ack_loss` |
+| Receive FIFO peak in a Nak loop under a 36-byte storm, x16 (R3-1) | within 8,098 bytes, no loss | 4,140 bytes, 22 Naks and 22 replays, no loss | `top_rx_nak_loop` |
 | Posted writes while 24 completions toward port 5 are held for 20,000 cycles | every write delivered | every write delivered within 64 cycles of the sources stopping | `top_rx_cpl_hold`, `top_min_rx_cpl_hold` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 35 cycles | `top_linkup_first_tlps` |
 | UR for requests left in a stack at the re-bifurcation drain timeout | within 4,096 cycles | 48 of 48 reads answered, the last 74 cycles after the links went down | `top_bif_timeout_ur` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,017.9 (-1,097.5 on the same flow before its last restructuring, which had given -1,283.5 in an earlier run), `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -2,821, `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`, and `kus_csr` with its loss counters) have not been measured again | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,017.9 (-1,097.5 on the same flow before its last restructuring, which had given -1,283.5 in an earlier run), `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -162.7 (+37.0 by the layout estimate), `kus_dll_rx` -98.1 (+16.0). Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`, and `kus_csr` with its loss counters) have not been measured again | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `dll_replay_counts` (replay buffer sequence numbers and Acks, 8 entries) proved without a bound (abc pdr); bounded with abc bmc3: `ing_credit` to depth 8, `dll_replay` (replay order and content, 8 entries) to depth 21, `voq_order` (ordering queues at 8 entries, one path) to depth 9; `ing_banks` undecided | `make formal` |
@@ -172,21 +172,26 @@ Each line names the issue and its reason. Tests listed in
 
 Receive path and data link layer
 - The unloaded 64-byte read meets the 48-cycle limit with no cycle to spare.
-- A pipelined receive FIFO (gather, staging and RAM, drain stages; -163 ps
-  against the -2,821 ps of the FIFO in the tree, nullified TLPs giving their
-  space back, lost rows counted) was built and taken out again before it
-  landed: with it, `cocotb_enum` failed. Port 1's FIFO fired `a_level_empty`,
-  and about 37 cycles later the copy forwarded to port 0 carried X bytes and
-  an idle segment inside its frame (`kus_dll_tx_arb` `a_input_in_packet`).
-  The same test passes on the tree without it. The SystemVerilog PHY model's
-  packing did not show the fault in any top-level test; the cause was not
-  analysed.
-- The receive FIFO drops no FIFO tail behind a TLP whose LCRC fails; those
-  TLPs reach the sequence stage and are discarded there as a gap. The
+- The pipelined receive FIFO failed `cocotb_enum` when it was first merged:
+  its drain indexed the second row of its window through a size cast of a
+  signed int sum, which is a negative index by the language rules. The
+  simulator's four-state runs read it as out of range, so a short last
+  segment in that row left as eight DWs with X bytes; Verilator and the
+  simulator's two-state runs wrap the index and hide the fault. Every
+  top-level row starts `kus_top` in two states, and only `cocotb_enum` runs
+  the switch in four, which is why no top-level test showed it. The drain now
+  indexes through an unsigned variable. `dll_front_paced_*` run the front
+  end in four states and failed on the old drain in the simulator (5 of 5
+  runs), while their Verilator runs passed on it. `dll_front_rewind_tail_*`
+  run in four states too.
+- A rewind after a bad LCRC empties the receive FIFO, so the TLPs behind the
+  failed one that are still in it are dropped there instead of at the
+  sequence stage. The
   credit-release guard that keeps the size bound of `doc/dll.rst` is not
   built, so the bound holds only if the partner does not spend credits
-  returned while a backlog drains. A nullified TLP does not give back its
-  FIFO space. Rows lost to an overflow are counted per port
+  returned while a backlog drains. A nullified TLP gives back its FIFO space
+  only while its first row has not reached the drain. Rows lost to an
+  overflow are counted per port
   in `PORTp_RX_FIFO_LOST`; at the top level that count is tested only by
   forcing the overflow pulse (`top_rx_fifo_lost`, simulator only), because
   the partner model cannot send beyond its credits. A filter rewind drops TLPs inside the filter (the unit test rewinds
@@ -293,10 +298,12 @@ Timing, synthesis and layout
   the estimate with the buffers layout adds is +35 ps), `kus_ing` (-183.8 ps,
   from the registered start through the cell bank queues, header lists and
   age matrix, which accept a start and push its cells in one cycle; the
-  retire choice is now registered and meets), `kus_dll_rx_fifo` (-2,821 ps,
-  the drain finds, checks and moves segment starts in one stage) and
+  retire choice is now registered and meets), `kus_dll_rx_fifo` (-162.7 ps,
+  776 failing endpoints, the drain's loop of 37 logic levels from the head
+  of the held rows through the window and the ranks of the segment starts
+  back to the head, the held count and the pointer) and
   `kus_dll_rx`
-  (-93.2 ps, from the segment valids through the nullify chain to the
+  (-98.1 ps, from the segment valids through the nullify chain to the
   speculative NEXT_RCV_SEQ).
 - The deeper egress FIFO of slot 0 (120 segments) has not been synthesized;
   its banks use the same macro shape as before by the RAM wrapper's choice.
