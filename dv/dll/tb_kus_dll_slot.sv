@@ -217,6 +217,9 @@ module tb_kus_dll_slot
       .i_fc_alloc      (i_fc_alloc),
       .i_fc_rcvd       (i_fc_rcvd),
       .i_fc_init_ok    (i_fc_init_ok),
+      // Leave the credit guard open, because the UpdateFC timing checks of this testbench count
+      // from the change of i_fc_alloc
+      .i_rx_backlog    (1'b0),
       .o_fc_limit      (o_fc_limit),
       .o_fc_limit_valid(o_fc_limit_valid),
       .o_fc_req        (fc_req),

@@ -28,6 +28,8 @@ module kus_dlcm
     input  fc_set_t                                 i_fc_alloc,
     input  fc_set_t                                 i_fc_rcvd,
     input  logic                                    i_fc_init_ok,
+    // receive FIFO holds more than one beat
+    input  logic                                    i_rx_backlog,
     output fc_lim_set_t                             o_fc_limit,
     output logic                                    o_fc_limit_valid,
     output logic                                    o_fc_req,
@@ -254,6 +256,7 @@ module kus_dlcm
       .i_fc_alloc      (i_fc_alloc),
       .i_fc_rcvd       (i_fc_rcvd),
       .i_fc_init_ok    (i_fc_init_ok),
+      .i_rx_backlog    (i_rx_backlog),
       .o_init_recorded (init_recorded),
       .o_init_sent     (init_sent),
       .o_fc_limit      (o_fc_limit),

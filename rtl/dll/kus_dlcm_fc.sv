@@ -19,6 +19,8 @@ module kus_dlcm_fc
     input  fc_set_t                         i_fc_alloc,
     input  fc_set_t                         i_fc_rcvd,
     input  logic                            i_fc_init_ok,
+    // receive FIFO holds more than one beat
+    input  logic                            i_rx_backlog,
     output logic                            o_init_recorded,
     output logic                            o_init_sent,
     output fc_lim_set_t                     o_fc_limit,
@@ -88,11 +90,29 @@ module kus_dlcm_fc
   fc_set_t                    rcvd_q_r;
   logic    [NUM_CLS-1:0]      changed_r;
 
+  // Hold the header credits while the receive FIFO holds more than one beat. Every TLP takes a
+  // header credit, so the held headers bound the TLPs that can still arrive, and the data credits
+  // go on as released. The hold applies only while TLPs are accepted, because the InitFC offer is
+  // taken from the allocation directly and a held value must never fall behind it.
+  fc_set_t                    alloc_guarded;
+  logic                       guard_hold;
+
+  assign guard_hold = i_rx_backlog && (i_state == DL_INIT2 || i_state == DL_ACTIVE);
+
+  always_comb begin
+    alloc_guarded = i_fc_alloc;
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      if (guard_hold) begin
+        alloc_guarded[cls].hdr = alloc_q_r[cls].hdr;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    alloc_q_r <= i_fc_alloc;
+    alloc_q_r <= alloc_guarded;
     rcvd_q_r  <= i_fc_rcvd;
     for (int cls = 0; cls < NUM_CLS; cls++) begin
-      changed_r[cls] <= i_fc_alloc[cls] != alloc_q_r[cls];
+      changed_r[cls] <= alloc_guarded[cls] != alloc_q_r[cls];
       room_limit_r[cls].hdr <= i_fc_rcvd[cls].hdr + (HDR_FIELD_MAX << shift_of(
           own_hdr_scale_r[cls]
       ));
@@ -544,6 +564,12 @@ module kus_dlcm_fc
   ));
 
   for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_check
+    a_hdr_held_on_backlog :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     guard_hold |=> alloc_q_r[cls].hdr == $past(
+        alloc_q_r[cls].hdr
+    ));
+
     a_hdr_offered_within_field :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_state != DL_ACTIVE)
                      (last_adv_r[cls].hdr - i_fc_rcvd[cls].hdr) <=

@@ -60,6 +60,7 @@ module kus_stack_slot
 );
 
   localparam int OOR_W = $clog2(WIDTH * SEG_DWS / 2 + 1);
+  localparam int RX_LEVEL_W = $clog2(64 * WIDTH * SEG_DWS + 1);
 
   // Receive side toward transmit side and kus_dlcm
   logic                                                rcvd_acknak_valid;
@@ -74,9 +75,8 @@ module kus_stack_slot
   dllp_t                                               rcvd_feature;
   logic  [                  PM_KINDS-1:0]              rcvd_pm_valid;
   seq_t                                                nts;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic  [$clog2(64*WIDTH*SEG_DWS+1)-1:0]              rx_fifo_level;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [                 RX_LEVEL_W-1:0]              rx_fifo_level;
+  logic                                                rx_backlog_r;
   logic                                                acknak_req;
   logic                                                acknak_nak;
   seq_t                                                acknak_seq;
@@ -154,6 +154,15 @@ module kus_stack_slot
       .o_ev_fifo_overflow  (o_ev_rx_overflow)
   );
 
+  // Flag a receive FIFO backlog over one beat of the active lanes for the credit guard
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_backlog_r <= 1'b0;
+    end else begin
+      rx_backlog_r <= rx_fifo_level > RX_LEVEL_W'(SEG_DWS * int'(i_lanes));
+    end
+  end
+
   kus_dll_tx #(
       .WIDTH        (WIDTH),
       .RB_BANK_WORDS(RB_BANK_WORDS)
@@ -228,6 +237,7 @@ module kus_stack_slot
       .i_fc_alloc          (i_fc_alloc),
       .i_fc_rcvd           (i_fc_rcvd),
       .i_fc_init_ok        (i_fc_init_ok),
+      .i_rx_backlog        (rx_backlog_r),
       .o_fc_limit          (o_fc_limit),
       .o_fc_limit_valid    (o_fc_limit_valid),
       .o_fc_req            (fc_req),
