@@ -63,62 +63,62 @@ module kus_stack_slot
   localparam int RX_LEVEL_W = $clog2(64 * WIDTH * SEG_DWS + 1);
 
   // Receive side toward transmit side and kus_dlcm
-  logic                                                rcvd_acknak_valid;
-  logic                                                rcvd_acknak_nak;
-  seq_t                                                rcvd_acknak_seq;
-  logic  [                     OOR_W-1:0]              rcvd_oor_count;
-  logic                                                rcvd_oor_nak;
-  seq_t                                                rcvd_oor_seq;
-  logic  [                  FC_KINDS-1:0][NUM_CLS-1:0] rcvd_fc_valid;
-  dllp_t [                  FC_KINDS-1:0][NUM_CLS-1:0] rcvd_fc;
-  logic                                                rcvd_feature_valid;
-  dllp_t                                               rcvd_feature;
-  logic  [                  PM_KINDS-1:0]              rcvd_pm_valid;
-  seq_t                                                nts;
-  logic  [                 RX_LEVEL_W-1:0]              rx_fifo_level;
-  logic                                                rx_backlog_r;
-  logic                                                acknak_req;
-  logic                                                acknak_nak;
-  seq_t                                                acknak_seq;
-  logic                                                acknak_sent;
-  logic                                                ev_bad_tlp;
-  logic                                                ev_bad_dllp;
+  logic                                rcvd_acknak_valid;
+  logic                                rcvd_acknak_nak;
+  seq_t                                rcvd_acknak_seq;
+  logic  [     OOR_W-1:0]              rcvd_oor_count;
+  logic                                rcvd_oor_nak;
+  seq_t                                rcvd_oor_seq;
+  logic  [  FC_KINDS-1:0][NUM_CLS-1:0] rcvd_fc_valid;
+  dllp_t [  FC_KINDS-1:0][NUM_CLS-1:0] rcvd_fc;
+  logic                                rcvd_feature_valid;
+  dllp_t                               rcvd_feature;
+  logic  [  PM_KINDS-1:0]              rcvd_pm_valid;
+  seq_t                                nts;
+  logic  [RX_LEVEL_W-1:0]              rx_fifo_level;
+  logic                                rx_backlog_r;
+  logic                                acknak_req;
+  logic                                acknak_nak;
+  seq_t                                acknak_seq;
+  logic                                acknak_sent;
+  logic                                ev_bad_tlp;
+  logic                                ev_bad_dllp;
 
   // kus_dlcm toward the transmit side
-  logic                                                tlp_enable;
-  logic                                                purge;
-  logic                                                dl_up;
-  logic                                                fc_req;
-  logic                                                fc_urgent;
-  dllp_t                                               fc_dllp;
-  logic                                                fc_sent;
-  logic                                                pm_req;
-  dllp_t                                               pm_dllp;
-  logic                                                pm_sent;
-  logic                                                ev_dl_protocol;
-  logic                                                ev_dl_down;
+  logic                                tlp_enable;
+  logic                                purge;
+  logic                                dl_up;
+  logic                                fc_req;
+  logic                                fc_urgent;
+  dllp_t                               fc_dllp;
+  logic                                fc_sent;
+  logic                                pm_req;
+  dllp_t                               pm_dllp;
+  logic                                pm_sent;
+  logic                                ev_dl_protocol;
+  logic                                ev_dl_down;
 
   // Transmit side
-  seg_t  [                     WIDTH-1:0]              eg_tlp;
-  logic                                                eg_tlp_valid;
-  logic                                                eg_tlp_ready;
-  logic                                                eg_draining;
-  logic                                                tx_retrain;
-  logic                                                tx_idle;
-  logic                                                ev_replay;
-  logic                                                ev_replay_timeout;
-  logic                                                ev_replay_rollover;
-  logic                                                ev_nak_rcvd;
-  logic                                                ev_nak_sent;
-  logic                                                ev_oor;
-  logic                                                ev_oor_is_nak;
-  seq_t                                                ev_oor_seq;
-  logic  [                           2:0]              ev_oor_count;
+  seg_t  [     WIDTH-1:0]              eg_tlp;
+  logic                                eg_tlp_valid;
+  logic                                eg_tlp_ready;
+  logic                                eg_draining;
+  logic                                tx_retrain;
+  logic                                tx_idle;
+  logic                                ev_replay;
+  logic                                ev_replay_timeout;
+  logic                                ev_replay_rollover;
+  logic                                ev_nak_rcvd;
+  logic                                ev_nak_sent;
+  logic                                ev_oor;
+  logic                                ev_oor_is_nak;
+  seq_t                                ev_oor_seq;
+  logic  [           2:0]              ev_oor_count;
 
   // Retrain hold
-  logic                                                retrain_r;
-  logic                                                linkup_r;
-  logic                                                link_fell_r;
+  logic                                retrain_r;
+  logic                                linkup_r;
+  logic                                link_fell_r;
 
   kus_dll_rx #(
       .WIDTH(WIDTH)
