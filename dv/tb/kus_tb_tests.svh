@@ -67,7 +67,8 @@ task automatic run_test(string name);
     "perf_size", "perf_p2p_x4", "perf_x8_acks", "perf_one_credit": run_test_perf(name);
     "rx_storm": test_rx_storm();
     "rx_fifo_lost": test_rx_fifo_lost();
-    "rx_ack_loss", "rx_nak_loop", "rx_null_phase", "rx_min_phase", "rx_dllp_storm", "rx_cpl_hold":
+    "rx_ack_loss", "rx_nak_loop", "rx_null_phase", "rx_min_phase", "rx_dllp_storm", "rx_cpl_hold",
+        "rx_release_guard":
     run_test_rx(name);
     "spec_slot_gates", "spec_acs_rewrite", "spec_reset_rx", "spec_retrain_exact",
         "spec_reset_stack":

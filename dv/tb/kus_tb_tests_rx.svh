@@ -534,6 +534,112 @@ task automatic test_rx_cpl_hold();
   check_credits_shares();
 endtask
 
+// Busy periods of the receive FIFO seen by the release guard test
+typedef struct {
+  longint returned;
+  longint spent;
+  longint spent_most;
+} rx_busy_t;
+
+// Keep the partner's queue full of 36-byte writes for a number of cycles, and count the posted
+// credits returned and spent while the receive FIFO of src is not empty
+task automatic rx_guard_feed(int src, int dst, int cycles, ref int index, ref rx_busy_t busy);
+  kus_dl_ref dl = agent[src].dl;
+  longint limit_before;
+  longint spent_before;
+  repeat (cycles) begin
+    while (dl.tx_queue.size() < 16) rx_write36(src, dst, index);
+    limit_before = dl.limit[CLS_P].hdr;
+    spent_before = dl.consumed[CLS_P].hdr;
+    wait_cycles(1);
+    if (phy[src].vif.rx_fifo_level > 0) begin
+      busy.returned += dl.limit[CLS_P].hdr - limit_before;
+      busy.spent += dl.consumed[CLS_P].hdr - spent_before;
+      if (busy.spent > busy.spent_most) busy.spent_most = busy.spent;
+    end else begin
+      busy.spent = 0;
+    end
+  end
+endtask
+
+// A storm of 36-byte writes from port 1 to port 5 against an egress that is stalled and then
+// released in steps. The partner keeps its queue full, so it spends every posted credit the
+// moment an UpdateFC returns it, also while the receive FIFO still drains a backlog. The FIFO
+// peak is checked against the premise of the credit guard, one beat plus 11.32 bytes for each
+// posted header credit offered, with 256 bytes added for the line budget that the PHY model
+// banks while the link is quiet, and against the bound of doc/dll.rst.
+task automatic test_rx_release_guard();
+  localparam int SRC = 1;
+  localparam int DST = 5;
+  localparam int STALL_CYCLES = 1200;
+  localparam int STEP_CYCLES = 600;
+  localparam int PHY_BANK_BYTES = 256;
+  int ready_steps[$] = '{10, 25, 50, 75, 100};
+  kus_dl_ref dl = agent[SRC].dl;
+  rx_busy_t busy = '{0, 0, 0};
+  int index = 0;
+  int width;
+  int beat_bytes;
+  longint hdr_credits;
+  longint spent_before;
+  int premise_bytes;
+  int peak_bytes;
+  int bound;
+
+  bring_up_modes();
+  wait_idle();
+  width = 4 * int'(phy[SRC].vif.slot_segs);
+  beat_bytes = 4 * SEG_DWS * int'(phy[SRC].vif.slot_segs);
+  hdr_credits = dl.limit[CLS_P].hdr - dl.consumed[CLS_P].hdr;
+  premise_bytes = beat_bytes + int'(real'(hdr_credits) * 11.32);
+  bound = storm_fifo_bound(int'(phy[SRC].vif.slot_segs));
+  kus_tb_log::info($sformatf("port %0d (x%0d) offers %0d posted header credits, beat %0d bytes",
+                             SRC, width, hdr_credits, beat_bytes));
+
+  // Stall the egress while the partner spends its credits and those that come back
+  phy[DST].ready_pct = 0;
+  phy[SRC].idle_pct = 0;
+  phy[SRC].rx_fifo_peak = 0;
+  spent_before = dl.consumed[CLS_P].hdr;
+  rx_guard_feed(SRC, DST, STALL_CYCLES, index, busy);
+  kus_tb_log::info($sformatf("egress stalled: %0d writes sent, FIFO peak %0d bytes",
+                             dl.consumed[CLS_P].hdr - spent_before, 4 * phy[SRC].rx_fifo_peak));
+
+  // Release the egress in steps
+  foreach (ready_steps[i]) begin
+    phy[DST].ready_pct = ready_steps[i];
+    rx_guard_feed(SRC, DST, STEP_CYCLES, index, busy);
+    kus_tb_log::info($sformatf("egress ready %0d%%: %0d writes sent, FIFO peak %0d bytes",
+                               ready_steps[i], dl.consumed[CLS_P].hdr - spent_before,
+                               4 * phy[SRC].rx_fifo_peak));
+  end
+
+  // Report the peak against the premise and the bound
+  peak_bytes = 4 * phy[SRC].rx_fifo_peak;
+  $display("RELEASE_GUARD x%0d: %0d writes, %0d posted credits returned while the FIFO held data, at most %0d writes in one busy period",
+           width, dl.consumed[CLS_P].hdr - spent_before, busy.returned, busy.spent_most);
+  $display("RELEASE_GUARD x%0d: FIFO peak %0d bytes, premise %0d bytes (one beat plus %0d credits of 11.32 bytes), bound %0d bytes",
+           width, peak_bytes, premise_bytes, hdr_credits, bound);
+  if (busy.returned == 0) begin
+    kus_tb_log::error("no posted credit came back while the FIFO held data");
+  end
+  if (peak_bytes > premise_bytes + PHY_BANK_BYTES) begin
+    kus_tb_log::error($sformatf("receive FIFO peak %0d bytes over the premise of %0d and %0d banked bytes",
+                                peak_bytes, premise_bytes, PHY_BANK_BYTES));
+  end
+  if (peak_bytes > bound) begin
+    kus_tb_log::error($sformatf("receive FIFO peak %0d bytes over the bound of %0d", peak_bytes,
+                                bound));
+  end
+
+  // Drain, and find every write delivered once and every credit back
+  phy[DST].ready_pct = 100;
+  phy[SRC].idle_pct = 20;
+  wait_idle(80000);
+  check_credits_idle();
+  check_fifo_lost_zero("after the storm");
+endtask
+
 task automatic run_test_rx(string name);
   case (name)
     "rx_ack_loss": test_rx_replay_storm(0);
@@ -542,6 +648,7 @@ task automatic run_test_rx(string name);
     "rx_min_phase": test_rx_min_phase();
     "rx_dllp_storm": test_rx_dllp_storm();
     "rx_cpl_hold": test_rx_cpl_hold();
+    "rx_release_guard": test_rx_release_guard();
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask
