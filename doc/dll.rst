@@ -401,8 +401,7 @@ with ``nullify`` set.
 is then lost, so an overflow is a design fault, and an assertion checks it.
 
 Not built yet: the drop of the FIFO tail behind a TLP whose LCRC
-fails behind the FIFO, the error counter behind ``o_overflow``, and the
-credit guard below.
+fails behind the FIFO and the error counter behind ``o_overflow``.
 
 Timing of the front end
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -450,10 +449,81 @@ A partner holds at most the advertised header credits ``H`` of the slot at the
 start of a busy period of the FIFO. If no credit is returned during the busy
 period, at most ``H`` TLPs arrive in it, and the backlog stays below ``H *
 11.32`` bytes. Credits returned during the busy period can be spent in it, and
-the backlog can then grow towards ``H`` whole TLPs. The release of credits
-must therefore be held while the FIFO backlog of the slot exceeds one beat
-(``8 * W`` DW). The backlog then stays below one beat plus ``H * 11.32`` bytes
-after the last release. This guard is not built yet.
+the backlog can then grow towards ``H`` whole TLPs. ``kus_dlcm`` therefore
+holds the header credits that it advertises while the FIFO backlog of the slot
+exceeds one beat (``8 * W`` DW, with ``W`` the active segments). Released
+credits accumulate in ``i_fc_alloc`` and are advertised once the backlog has
+fallen to one beat or less. The backlog then stays below one beat plus ``H *
+11.32`` bytes after the last release.
+
+Only the header credits of the three types are held. Every TLP takes one header
+credit whatever its size, so the header credits alone limit the number of TLPs
+that can still arrive, and that number is what the derivation counts. Data
+credits go on being advertised as they are released. The hold applies in
+FC_INIT2 and DL_Active, where TLPs are accepted. It is not applied in FC_INIT1,
+because the InitFC offer is taken from ``i_fc_alloc`` directly and a held value
+must never fall behind it.
+
+``kus_stack_slot`` registers the compare of ``o_fifo_level`` with one beat
+(``rx_backlog_r``), so a release can rest on a level two cycles old. The TLPs
+that this lag lets in are no more than those that left the FIFO in the same
+two cycles, and each TLP that left took more from the backlog than a 36-byte
+TLP adds, so the bound is unchanged. The assertion ``a_hdr_held_on_backlog``
+checks that no header count advances while the hold is on.
+
+The top-level tests ``top_rx_release_guard_x16``, ``_x8`` and ``_x4`` show the
+case that the guard covers. A storm of 36-byte writes first runs against a
+stalled egress, which is then released in steps while the partner keeps its
+queue full and spends every credit as soon as an UpdateFC returns it. The
+tests fail when the FIFO peak exceeds the bound of the table below, or one
+beat plus ``H * 11.32`` bytes plus the 256 bytes of line budget that the PHY
+model can bank while the link is quiet. They also fail when no credit came
+back while the FIFO held data. The same tests were run once on a copy of the
+design with the guard input tied low, which gave the first column.
+
+.. list-table:: Receive FIFO peak under the release guard test (bytes)
+   :header-rows: 1
+
+   * - Slot
+     - Without the guard
+     - With the guard
+     - One beat plus ``H * 11.32``
+     - Bound
+   * - x16 (port 1, ``H`` = 320)
+     - 4,320
+     - 3,816
+     - 3,750
+     - 8,098
+   * - x8 (port 1, ``H`` = 160)
+     - 3,276
+     - 2,016
+     - 1,875
+     - 4,049
+   * - x4 (port 1, ``H`` = 80)
+     - 1,692
+     - 1,144
+     - 938
+     - 2,025
+
+With the guard the peaks equal those of the storms without returned credits
+(table below), and at most 289, 144 and 72 writes arrived in one busy period
+of the FIFO at x16, x8 and x4, fewer than ``H``. Without it 349, 1,300 and
+1,197 did. The guard costs rate where 36-byte writes arrive faster than the
+FIFO drains them. In the last 600 cycles of those tests (egress always ready)
+port 1 took 481 writes at x8 and 237 at x4 with the guard, against 600 and
+299 without it. The FIFO runs empty while the partner waits for the UpdateFC
+that follows a release. At x16 the rate is 600 in both cases, because the
+switch routes one TLP per cycle, which is below the drain rate of 36-byte
+writes at x16.
+
+The guard relies on ``o_fifo_level`` being exact. In ``dll_faults_w4`` (seed 1)
+the level of the FIFO in this tree falls below zero: the drain reports 32 DWs
+leaving while 28 are held, and the counter wraps to 4,092. With the guard
+connected in that testbench, the header credits were held for as long as the
+wrapped level read above one beat, and the test ended with 12 posted, 4
+non-posted and 4 completion header credits never advertised. The data link testbench therefore ties ``i_rx_backlog`` low
+(see ``doc/dll_tests.rst``), and the fault of the level is a known issue of
+the FIFO.
 
 The registers accept at most 704 header credits for a stack at x16, shared as
 the slot table shares the banks, and a partner without Scaled Flow Control is
@@ -775,6 +845,11 @@ sent exceed a sixteenth of the InitFC offer of the type, in headers or in data
 compared from registers, two cycles behind a take, so the compare is ignored
 for two cycles after each take.
 
+While ``i_rx_backlog`` is high in FC_INIT2 and DL_Active, the header counts of
+``i_fc_alloc`` are not taken. The unit keeps the header counts it took last,
+so a header release is seen only when ``i_rx_backlog`` falls, and the
+releases held until then are reported together (see Receive FIFO size).
+
 ``o_fc_req`` is held until ``i_fc_sent``, and falls in the cycle of
 ``o_purge``. An InitFC keeps a stable ``o_fc_dllp``. The UpdateFC of every type
 is built into a register each cycle, so ``o_fc_dllp`` of an UpdateFC comes from
@@ -869,6 +944,11 @@ Signals between the three modules
      - ``kus_dlcm``
      - ``o_idle``
      - ``i_tx_idle``: every TLP sent is acknowledged.
+   * - ``kus_dll_rx``
+     - ``kus_dlcm``
+     - ``o_fifo_level``
+     - ``i_rx_backlog``, registered in ``kus_stack_slot``: the receive FIFO
+       holds more than one beat, so header credits are held.
 
 Control inputs
 --------------

@@ -478,6 +478,7 @@ Parameters: ``KUS_EN_ASPM_L1``, ``UPSTREAM`` (1 for port 0).
    input  fc_set_t                 i_fc_alloc,          // credits allocated, cumulative
    input  fc_set_t                 i_fc_rcvd,           // credits received, cumulative
    input  logic                    i_fc_init_ok,
+   input  logic                    i_rx_backlog,        // receive FIFO holds more than one beat
    output fc_lim_set_t             o_fc_limit,          // partner's credit limit
    output logic                    o_fc_limit_valid,
    output logic                    o_fc_req,
@@ -503,7 +504,10 @@ buffer sets ``i_fc_alloc`` to the port's share less the credits still held by
 its earlier TLPs while ``o_dl_up`` is low, so the InitFC1 values are
 ``i_fc_alloc`` as sampled on entry to DL_Init. ``o_fc_limit`` is the partner's
 limit in credits, unscaled, and ``o_fc_limit_valid`` is high from FC_INIT2 on.
-The crossbar resets its consumed counters while it is low.
+The crossbar resets its consumed counters while it is low. ``kus_stack_slot``
+drives ``i_rx_backlog`` from a register that compares the slot's receive FIFO
+level with one beat of the active lanes, and the header credits of
+``i_fc_alloc`` are held while it is high (``doc/dll.rst``, Receive FIFO size).
 
 kus_ing
 ~~~~~~~

@@ -928,6 +928,8 @@ test also checks that each write arrives once, that each read completes, and
 that the credits offered at idle are back at their InitFC values. Each row
 runs x16 in the default and the minimum build, and ``rx_null_phase`` and
 ``rx_min_phase`` run once more with port 1 at x4 (stack 1 in 4x4).
+``rx_release_guard`` runs in the default build only, with port 1 at x16, x8
+and x4, in both simulators.
 
 .. list-table::
    :header-rows: 1
@@ -999,6 +1001,17 @@ runs x16 in the default and the minimum build, and ``rx_null_phase`` and
        delivered before the completions are released. Every read then
        completes.
      - Requirement 3
+   * - ``rx_release_guard``
+     - Port 1's partner keeps its queue full of 36-byte writes to port 5, so
+       it spends every posted credit as soon as an UpdateFC returns it. Port
+       5's egress is stalled for 1,200 cycles and then ready in 10%, 25%,
+       50%, 75% and 100% of cycles for 600 cycles each. Some posted credit
+       must come back while port 1's receive FIFO holds data, and the FIFO
+       peak must stay within one beat plus 11.32 bytes per posted header
+       credit offered plus the 256 bytes the PHY model banks, and within the
+       bound of ``doc/dll.rst``. Every write is then delivered once and the
+       credits return to their initial values.
+     - Receive FIFO bound
 
 The figures below come from the simulator with seed 1 on the default build,
 through ``make test TEST_ARGS="--sim sim -k ROW dv/suites/top_rx.tsv"``. The
@@ -1020,9 +1033,16 @@ of the Nak loop) to its last queued write.
        receive FIFO peak 3,816 bytes against a bound of 8,098, one replay,
        no Nak.
    * - ``top_rx_nak_loop``
-     - 22 Naks and 22 replays in 900 cycles, 2,054 frames replayed of which
-       68 damaged (new or replayed), then 260 new writes at 100.2% of line
-       rate, ``NAK_SENT`` 22, FIFO peak 4,068 bytes.
+     - 14 Naks and 14 replays in 900 cycles, 1,157 frames replayed of which
+       36 damaged (new or replayed), then 12,012 bytes in 845 cycles (13.5%
+       of line rate), ``NAK_SENT`` 14, FIFO peak 3,780 bytes. Before the
+       credit-release guard this tree gave 12 Naks, 12,060 bytes in 632
+       cycles (18.2%) and a peak of 4,320 bytes.
+   * - ``top_rx_release_guard_x16``, ``_x8``, ``_x4``
+     - FIFO peaks 3,816, 2,016 and 1,144 bytes, at most 289, 144 and 72
+       writes in one busy period of the FIFO, and 24, 296 and 259 posted
+       credits returned while the FIFO held data. A copy with the guard
+       input tied low gave 4,320, 3,276 and 1,692 bytes and failed.
    * - ``top_rx_null_phase``
      - 1,024 writes behind nullified copies, 32 nullified starts at every DW
        and 31 or 32 good TLPs right behind one at every DW (x4: 64 writes, 7

@@ -46,7 +46,8 @@ packets packed by DW and takes transmitted ones in 32-byte segments.
   buffer per x16 in four single-port banks, REPLAY_TIMER and REPLAY_NUM with
   retraining on rollover (the replay waits for the retrain to finish), DLLP
   priority, DL_Feature with Scaled FC, InitFC1/InitFC2 with the credits still
-  held by buffered TLPs taken off at a relink, UpdateFC, ASPM L1 (with
+  held by buffered TLPs taken off at a relink, UpdateFC with the header
+  credits held while the receive FIFO holds more than one beat, ASPM L1 (with
   PM_Active_State_Nak through the local port) and PCI-PM L1 handshakes.
 - 64 KB shared ingress buffer per stack with header and data credit
   accounting, malformed-TLP checks and ECRC passed through.
@@ -114,13 +115,14 @@ run one unit at a time (see Known issues for what that leaves out).
 | Relink with TLPs still buffered (DR-6) | whole share back at idle | InitFC 112 of 1,636 posted data credits, 320 of 320 headers and 2,048 of 2,048 at idle | `top_dr6` |
 | Re-bifurcation with an egress stalled past `BIF_DRAIN_LIMIT` | no hang | stack back 3,128 cycles after a 3,072-cycle limit | `top_bif_timeout` |
 | Receive storms at line rate, 20/24/36/52-byte TLPs spending every header credit against a stalled egress, FIFO peak at x16/x8/x4 | no loss, within the bound of `doc/dll.rst` (8,098/4,049/2,025 bytes) | no loss, credits restored; 36-byte peaks 3,816/2,016/1,144 bytes | `top_rx_storm_x16`, `_x8`, `_x4` |
+| Receive FIFO peak, 36-byte storm against an egress stalled and then released in steps, credits spent as soon as they return, x16/x8/x4 | within one beat plus 11.32 bytes per posted header credit and the PHY model's 256 banked bytes, and within the bound of `doc/dll.rst`; no loss, credits restored | 3,816/2,016/1,144 bytes with the credit-release guard, against 4,320/3,276/1,692 on a copy with the guard input tied low | `top_rx_release_guard_x16`, `_x8`, `_x4` |
 | Receive front end alone, 36-byte storm and 16 DLLPs and 7 TLP starts per x16 beat at every DW phase | within the bound | 8,064/4,032/2,016 bytes | `dll_front_*` |
 | Receive FIFO peak with every Ack lost for one REPLAY_TIMER period under a 36-byte storm, then every credit spent, x16 (R3-1) | within 8,098 bytes, no loss | 3,816 bytes, one replay of 924 frames, no loss | `top_rx_ack_loss` |
-| Receive FIFO peak in a Nak loop under a 36-byte storm, x16 (R3-1) | within 8,098 bytes, no loss | 4,068 bytes, 22 Naks and 22 replays, no loss | `top_rx_nak_loop` |
+| Receive FIFO peak in a Nak loop under a 36-byte storm, x16 (R3-1) | within 8,098 bytes, no loss | 3,780 bytes, 14 Naks and 14 replays, no loss; 4,320 bytes and 12 Naks on this tree before the credit-release guard | `top_rx_nak_loop` |
 | Posted writes while 24 completions toward port 5 are held for 20,000 cycles | every write delivered | every write delivered within 64 cycles of the sources stopping | `top_rx_cpl_hold`, `top_min_rx_cpl_hold` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 35 cycles | `top_linkup_first_tlps` |
 | UR for requests left in a stack at the re-bifurcation drain timeout | within 4,096 cycles | 48 of 48 reads answered, the last 74 cycles after the links went down | `top_bif_timeout_ur` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,283.5, `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -2,821, `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`, and `kus_csr` with its loss counters) have not been measured again | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +700.9, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dll_rx_filter` +77.7; missed: `kus_dlcm` -20.0 (-1.2 on this tree before the credit-release guard, on a path from the registered allocation through the UpdateFC's CRC that the guard does not lengthen), `kus_xbar` -1,283.5, `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -2,821, `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_route`, and `kus_csr` with its loss counters) have not been measured again, while `kus_dlcm` and `kus_stack_slot` were measured on this tree with the credit-release guard | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
@@ -182,15 +184,23 @@ Receive path and data link layer
   packing did not show the fault in any top-level test; the cause was not
   analysed.
 - The receive FIFO drops no FIFO tail behind a TLP whose LCRC fails; those
-  TLPs reach the sequence stage and are discarded there as a gap. The
-  credit-release guard that keeps the size bound of `doc/dll.rst` is not
-  built, so the bound holds only if the partner does not spend credits
-  returned while a backlog drains. A nullified TLP does not give back its
-  FIFO space. Rows lost to an overflow are counted per port
+  TLPs reach the sequence stage and are discarded there as a gap. A
+  nullified TLP does not give back its FIFO space. The FIFO level that the
+  credit-release guard reads can wrap below zero: in `dll_faults_w4` (seed 1)
+  the drain reports 32 DWs leaving while 28 are held. A wrapped level holds
+  the slot's header credits until it reads one beat or less again, so the
+  data link testbench ties the guard input low; the top-level tests did not
+  show a wrap. Rows lost to an overflow are counted per port
   in `PORTp_RX_FIFO_LOST`; at the top level that count is tested only by
   forcing the overflow pulse (`top_rx_fifo_lost`, simulator only), because
   the partner model cannot send beyond its credits. A filter rewind drops TLPs inside the filter (the unit test rewinds
   only when idle).
+- The credit-release guard costs rate where small TLPs arrive faster than the
+  receive FIFO drains them: with the egress always ready, a stream of 36-byte
+  writes into port 1 delivered 481 and 237 writes in 600 cycles at x8 and x4,
+  against 600 and 299 with the guard input tied low on a copy
+  (`top_rx_release_guard_x8`, `_x4`). The FIFO runs empty while the partner
+  waits for the UpdateFC that follows a release. At x16 both gave 600.
 - TLPs that a partner sends from its FC_INIT2 before this port has entered
   DL_Init2 are dropped by the sequence filter, which is flushed while TLPs
   are refused. The partner recovers them by a Nak or its replay timer.
