@@ -189,8 +189,9 @@ Receive path and data link layer
   credit-release guard reads can wrap below zero: in `dll_faults_w4` (seed 1)
   the drain reports 32 DWs leaving while 28 are held. A wrapped level holds
   the slot's header credits until it reads one beat or less again, so the
-  data link testbench ties the guard input low; the top-level tests did not
-  show a wrap. Rows lost to an overflow are counted per port
+  data link testbench ties the guard input low. No wrap was seen at the top
+  level: a probe of every port's level in `top_rx_nak_loop` stayed in range,
+  and the top-level rows run with the guard ended with every credit back. Rows lost to an overflow are counted per port
   in `PORTp_RX_FIFO_LOST`; at the top level that count is tested only by
   forcing the overflow pulse (`top_rx_fifo_lost`, simulator only), because
   the partner model cannot send beyond its credits. A filter rewind drops TLPs inside the filter (the unit test rewinds
