@@ -90,10 +90,9 @@ module kus_dlcm_fc
   fc_set_t                    rcvd_q_r;
   logic    [NUM_CLS-1:0]      changed_r;
 
-  // Hold the header credits while the receive FIFO holds more than one beat. Every TLP takes a
-  // header credit, so the held headers bound the TLPs that can still arrive, and the data credits
-  // go on as released. The hold applies only while TLPs are accepted, because the InitFC offer is
-  // taken from the allocation directly and a held value must never fall behind it.
+  // Hold the header credits while the receive FIFO holds more than one beat. The hold is off in
+  // FC_INIT1, because the InitFC offer is taken from i_fc_alloc directly and the held value must
+  // not fall behind it.
   fc_set_t                    alloc_guarded;
   logic                       guard_hold;
 
