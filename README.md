@@ -209,7 +209,9 @@ Receive path and data link layer
   carry the current credits, so the order of several UpdateFCs in one beat is
   checked only by the data link front-end tests.
 - The new receive and replay tests (`dv/suites/top_rx.tsv`) run in the
-  simulator only and at seed 1.
+  simulator only and at seed 1, except `top_rx_release_guard_*`, which also
+  run in Verilator (same FIFO peaks) and were run by hand at seeds 2 (x4) and
+  3 (x8) in the simulator with the same peaks.
 - The DLLP intake logs the first out-of-range Ack or Nak of a beat, as the log
   register captures the first, and counts every one.
 - A Nak during a replay schedules one more replay after the one in progress
