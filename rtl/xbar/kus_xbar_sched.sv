@@ -61,8 +61,12 @@ module kus_xbar_sched
   // Segments that a burst may reserve while the previous burst of its sink still sends, enough
   // to fill the source's pipeline for the handover
   localparam int AHEAD_SEGS = 24;
+  // Quanta are twice the weights at an x16 port, so they need one bit more
+  localparam int QUANTUM_W = 9;
+  localparam int SPENT_W = QUANTUM_W + 1;
 
   typedef logic [IN_W-1:0] in_idx_t;
+  typedef logic [QUANTUM_W-1:0] quantum_t;
 
   function automatic int port_at(int stack, int slot);
     if (stack == 0) return 0;
@@ -82,7 +86,9 @@ module kus_xbar_sched
   in_idx_t   [  NUM_DESTS-1:0]                                        drr_owner;
   logic      [  NUM_DESTS-1:0]                                        drr_accept;
   logic      [  NUM_DESTS-1:0]                                        drr_end;
-  logic      [  NUM_DESTS-1:0][                     7:0]              drr_cost;
+  quantum_t  [  NUM_DESTS-1:0]                                        drr_cost;
+  logic      [  NUM_DESTS-1:0]                                        wide_r;
+  quantum_t  [  NUM_DESTS-1:0][           NUM_DESTS-1:0]              quantum;
   logic      [  NUM_SINKS-1:0][                     3:0]              sink_req;
   logic      [  NUM_SINKS-1:0][                     3:0]              sink_grant;
   logic      [  NUM_SINKS-1:0][                     1:0]              sink_grant_idx;
@@ -111,7 +117,7 @@ module kus_xbar_sched
   logic      [NUM_SOURCES-1:0]                                        owner_now;
   logic      [NUM_SOURCES-1:0][                     2:0]              wait_r;
   logic      [NUM_SOURCES-1:0][                     5:0]              ahead_r;
-  logic      [NUM_SOURCES-1:0][                     8:0]              spent_r;
+  logic      [NUM_SOURCES-1:0][             SPENT_W-1:0]              spent_r;
   logic      [NUM_SOURCES-1:0]                                        spent;
   logic      [NUM_SOURCES-1:0]                                        other_work_r;
   logic      [NUM_SOURCES-1:0]                                        ahead_ok;
@@ -174,15 +180,39 @@ module kus_xbar_sched
     end
   end
 
+  // Mark the x16 ports, whose quanta are twice the weights
+  // A change of source costs an x16 sink about a beat while the next source finishes its burst
+  // toward another stack, so its bursts are made twice as long. The ports of a split stack keep
+  // the weights, because a longer burst toward one of them drains the small FIFOs of the others.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wide_r <= '0;
+    end else begin
+      wide_r    <= '0;
+      wide_r[0] <= 1'b1;
+      for (int e = 1; e < LOCAL_SOURCE; e++) begin
+        wide_r[port_at(e, 0)] <= (i_bif_mode[e] == BIF_X16);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_DESTS; p++) begin
+      for (int i = 0; i < NUM_DESTS; i++) begin
+        quantum[p][i] = wide_r[p] ? {i_weight[i], 1'b0} : {1'b0, i_weight[i]};
+      end
+    end
+  end
+
   for (genvar p = 0; p < NUM_DESTS; p++) begin : g_drr
     kus_drr_arb #(
         .N        (NUM_DESTS),
-        .QUANTUM_W(8)
+        .QUANTUM_W(QUANTUM_W)
     ) u_drr (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_req        (drr_req[p]),
-        .i_weight     (i_weight),
+        .i_weight     (quantum[p]),
         .i_cost       (drr_cost[p]),
         .i_accept     (drr_accept[p]),
         .i_burst_end  (drr_end[p]),
@@ -303,7 +333,7 @@ module kus_xbar_sched
       owner = owner_now[s];
       path_paid[s] = |paid_r[p][i];
       // The quantum ends the burst only when the source has TLPs for another port waiting
-      spent[s] = (spent_r[s] >= 9'(i_weight[i])) && other_work_r[s];
+      spent[s] = (spent_r[s] >= SPENT_W'(quantum[p][i])) && other_work_r[s];
       ahead_ok[s] = ((turn_cnt_r[bsink_r[s]] != '0) && (turn_q_r[bsink_r[s]][0] == 2'(s))) ||
           (ahead_r[s] < 6'(AHEAD_SEGS));
       for (int c = 0; c < NUM_CLS; c++) begin
@@ -355,7 +385,7 @@ module kus_xbar_sched
       if (admit[s]) begin
         o_take[bport_r[s]][admit_cls[s]] = 1'b1;
         drr_accept[bport_r[s]]           = 1'b1;
-        drr_cost[bport_r[s]]             = 8'(admit_head[s].segs);
+        drr_cost[bport_r[s]]             = quantum_t'(admit_head[s].segs);
       end
       // A burst that only waited for FIFO space keeps its port's turn, because the space comes
       // back whatever the other ingress ports do; it is offered the sink again once it fits
@@ -470,8 +500,8 @@ module kus_xbar_sched
         end
         if (bind_now[s]) begin
           spent_r[s] <= '0;
-        end else if (admit[s] && (spent_r[s] < 9'(256))) begin
-          spent_r[s] <= spent_r[s] + 9'(admit_head[s].segs);
+        end else if (admit[s] && (spent_r[s] < SPENT_W'(512))) begin
+          spent_r[s] <= spent_r[s] + SPENT_W'(admit_head[s].segs);
         end
         // Count the segments a burst admits before its sink's turn comes
         if (bind_now[s]) begin
