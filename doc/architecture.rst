@@ -311,8 +311,10 @@ quanta. A grant binds a burst of TLPs from one ingress slot to one egress
 port, packed back to back by segment, until the quantum is spent or no
 eligible TLP is left. The next burst of a sink is granted while the TLPs of
 the previous one are still in the previous source's pipeline, and a sink
-takes the beats of its bursts in grant order, so a sink that changes source
-loses at most one beat. Credits, FIFO space and deficit are taken in the one
+takes the beats of its bursts in grant order. A sink that changes source
+loses at most one beat when the next source is free, but waits while that
+source finishes a burst toward another stack, so the quanta of an x16 port
+are twice the weights. Credits, FIFO space and deficit are taken in the one
 stage that admits a TLP, against the limit less what is consumed and
 reserved, and the next admission sees them. A reservation becomes
 consumption when the frame has been sent and is released when the TLP is

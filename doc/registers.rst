@@ -599,7 +599,8 @@ per ingress port: port p is in register p/4, bits 8*(p%4)+7 to 8*(p%4). Port 9
 is the local port. Bits 31:16 of ``ARB_WEIGHT2`` are reserved.
 
 A weight is the quantum, in segments, that the ingress port adds to its
-deficit in each round of the deficit round robin at an egress stack. A weight
+deficit in each round of the deficit round robin at an egress port, and twice
+that at an x16 port (port 0, and port 1 or 5 when its stack is x16). A weight
 of 0 acts as 1. Every weight resets to 32 segments. Equal weights give every
 ingress port the same share of a congested egress port, and 32 segments is
 more than one maximum TLP frame (17 segments), so every turn sends at least

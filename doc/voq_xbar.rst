@@ -419,8 +419,9 @@ The request, grant and accept round runs over registered stages:
    registered with it: whether the partner's credits less what is consumed
    and reserved cover the frame, and whether the FIFO space does as well.
 2. *Grant.* One deficit round-robin arbiter per egress port
-   (``kus_drr_arb``, weights ``i_weight`` in segments) keeps an owner among
-   the ingress ports that request it, whatever the room at the port. An
+   (``kus_drr_arb``, quanta of ``i_weight`` in segments, doubled at an x16
+   port) keeps an owner among the ingress ports that request it, whatever
+   the room at the port. An
    egress stack whose burst is not admitting, or whose burst ends in this
    cycle because its port's arbiter moved on, and whose order queue has room
    offers one of its ports, in round robin, to the source of that port's
@@ -435,8 +436,8 @@ The request, grant and accept round runs over registered stages:
    registered counts, which include the admission of the previous cycle), and
    which may leave the ingress buffer. It charges the arbiter with the
    frame's segments and reserves the credits and FIFO space. The burst ends
-   when the arbiter moves on, when the burst has admitted its ingress port's
-   weight in segments and its source has heads for another egress port
+   when the arbiter moves on, when the burst has admitted its port's quantum
+   in segments and its source has heads for another egress port
    waiting (a source whose port the arbiter keeps granting, being the only
    requester, must still serve its other sinks), when the path has no head,
    or when its heads have been blocked for seven cycles (FIFO space,
@@ -489,7 +490,18 @@ sources of its bursts in grant order; a source sends beats to a sink only
 while it is at the head of that queue, and the marker of its burst pops it.
 When the last TLP of a burst ends in a beat and the marker is next, the
 marker is taken in the same cycle, so a sink that changes source loses at
-most one beat, and none when the next source's first beat is ready.
+most one beat, and none when the next source's first beat is ready. A source
+sends its bursts in the order it bound them, so the next source of a sink
+is often still sending its previous burst to another stack when its turn
+comes, and the sink then gets nothing. The arbiter of an x16 port therefore
+uses twice the ingress port's weight as its quantum, and so do the bursts
+toward it. In ``top_utilization`` (seed 1, x16 port 1) the wait averaged 4.9
+segments per change of source and took 11.8% of the sink's segments with
+quanta equal to the weights of 32, with a change every 10.4 cycles. With
+quanta of 64 it takes 5.4%, and the changes come every 18.6 cycles. The ports
+of a split stack keep the weights as quanta, because quanta of 64 at every
+port lowered ``top_perf_x8_acks`` (seed 1), where port 3 fell from 65.5% to
+59.8% of its beats and port 1 with 500 ns Acks from 86.8% to 74.7%.
 
 Credits and FIFO space
 ~~~~~~~~~~~~~~~~~~~~~~
