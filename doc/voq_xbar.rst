@@ -668,22 +668,26 @@ Measured figures
 
 ``xbar_unit`` prints the source throughput of 96 back-to-back 128-byte writes
 toward the x16 sink: 480 segments in 120 cycles, 4.00 segments per cycle
-(R3-5), and 3.45 to 3.62 segments per cycle for 200 back-to-back TLPs of 1 to 17
-segments of every class from one slot, whose short TLPs are bound by one start
-per cycle. In the shared sink of ``xbar_unit`` each port gets 0.45 to 0.52 of
-the segments at equal weights and 0.68 to 0.69 at 2 to 1 (seeds 1 to 3), and
-port 0 takes 3.20 segments per cycle from four-segment writes with equal
-weights of 16 segments, one admission cycle being lost at each change of
-source. 33 one-segment reads of one queue start in 33 consecutive cycles
-in ``xbar_unit``, and eight pops of one queue take eight consecutive cycles in
-``voq_unit``. ``top_utilization`` (writes of 4 to 512 bytes, all stacks x16)
-gives 90.0% egress utilization on the worst port (91.7%, 90.0%, 90.4%) with
-the x16 egress FIFO at 120 segments. With 64 segments it gave 85.2%, because
-about 36 segments of FIFO space are reserved for TLPs still in the source
-pipeline, so the egress ran dry while every queue held TLPs for it. A
-register between the admission and the source's table, tried for timing,
-gave 78.2% in an earlier run and was removed. ``top_latency`` and
-``top_min_latency`` give 48 cycles against the 48-cycle limit.
+(R3-5), and 3.45 to 3.62 segments per cycle for 200 back-to-back TLPs of 1 to
+17 segments of every class from one slot, whose short TLPs are bound by one
+start per cycle. In the shared sink of ``xbar_unit`` each port gets 0.43 to
+0.54 of the segments at equal weights and 0.68 to 0.69 at 2 to 1 (seeds 1 to
+3), and port 0 takes 3.55 segments per cycle from four-segment writes with
+equal weights of 16 segments, whose quanta are 32 at the x16 port. With quanta
+equal to the weights it took 3.20, one admission cycle being lost at each
+change of source. 33 one-segment reads of one queue start in 33 consecutive
+cycles in ``xbar_unit``, and eight pops of one queue take eight consecutive
+cycles in ``voq_unit``. ``top_utilization`` (writes of 4 to 512 bytes, all
+stacks x16) gave 90.0% egress utilization on the worst port (91.7%, 90.0%,
+90.4%) with the x16 egress FIFO at 120 segments, on the branch that deepened
+it, and 88.5% once the other crossbar and receive changes were merged with it.
+The doubled quanta of x16 ports give 94.8% (seed 1). With an egress FIFO of 64
+segments it gave 85.2%, because about 36 segments of FIFO space are reserved
+for TLPs still in the source pipeline, so the egress ran dry while every queue
+held TLPs for it. A register between the admission and the source's table,
+tried for timing, gave 78.2% in an earlier run and was removed.
+``top_latency`` and ``top_min_latency`` give 48 cycles against the 48-cycle
+limit.
 
 Both units miss 600 MHz at the ASAP7 slow corner in ``make synth``, each
 synthesized alone. The inputs ``i_xfer_slot``, ``i_xfer_dest``,

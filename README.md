@@ -102,11 +102,11 @@ run one unit at a time (see Known issues for what that leaves out).
 | Figure | Target | Measured | Make target or test |
 |---|---|---|---|
 | Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 48 cycles, default and minimum build: met | `top_latency`, `top_min_latency` |
-| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 88.5% on the merged tree in the simulator (ports 0, 1 and 5: 90.5%, 88.5%, 89.7%) and 87.9% in Verilator: missed; 90.0% (TLP beats alone 88.5%) on the branch that deepened the egress FIFO, before the other fixes were merged | `top_utilization` |
-| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes), worst port | at least 90% | 54.2%: missed (reported by the test, not asserted); the sources wait for their open reads, not for credits | `top_utilization_mix` |
-| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | 628 of 628 writes delivered in order on seeds 1 to 4; worst port 89.1% on seed 1 (missed, reported and not asserted), 94.1%, 94.9% and 94.9% on seeds 2 to 4 | `top_perf_p2p_x4` |
-| Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, no loss from the Ack delay | port 1 99.7% and 86.3%, port 3 64.6% and 68.1% as the test prints them, no replay; under 90% and not analysed | `top_perf_x8_acks` |
-| TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; read requests of 0 to 128 bytes 0.57 to 0.66; writes of 128 to 512 bytes at the line bound | `top_perf_size` |
+| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 94.8% in the simulator (ports 0, 1 and 5: 95.1%, 95.2%, 94.8%; TLP beats alone 93.3% at port 5): met in the simulator, not yet measured in Verilator on this tree. Before the quanta of x16 ports were doubled, 88.5% in the simulator and 87.9% in Verilator | `top_utilization` |
+| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes), worst port | at least 90% | 55.4% (54.2% before the quanta of x16 ports were doubled): missed (reported by the test, not asserted); the sources wait for their open reads, not for credits | `top_utilization_mix` |
+| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | 628 of 628 writes delivered in order on seeds 1 to 4; worst port 91.1%, 90.8%, 89.1% and 91.2% on seeds 1 to 4 (seed 3 missed, reported and not asserted). Seeds 2 and 3 give the same figures with the quanta of x16 ports not doubled, since no x16 port carries this test's writes | `top_perf_p2p_x4` |
+| Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, no loss from the Ack delay | port 1 99.9% and 86.8%, port 3 65.5% and 67.1% as the test prints them, no replay; under 90% and not analysed | `top_perf_x8_acks` |
+| TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; read requests of 0 to 128 bytes 0.58 to 0.60; writes of 128 to 512 bytes at the line bound | `top_perf_size` |
 | TLPs sent beyond the partner's credits, one maximum TLP of credit, two sources | none | none | `top_perf_one_credit`, `top_model_r3_2` |
 | Posted writes sent while completions are held, ingress unit, seeds 1 to 50 | 1,000 of 1,000 | 1,000 on every seed | `ing_unit` |
 | UR for queued non-posted requests after a card is pulled | within 4,096 cycles of DL_Down | 46 to 180 cycles for the last UR; requests the data link layer had taken count as sent and get none | `top_surprise_*`, `top_contain`, `top_min_contain` |
@@ -215,34 +215,66 @@ Receive path and data link layer
   model the ingress at a relink.
 
 Crossbar, queues, ingress and cut-through
-- Egress utilization of the write mix misses 90%: 88.5% on the worst port of
-  the merged tree (`top_utilization`, listed). The egress FIFO of a x16 port
-  was deepened from 64 to 120 segments because the crossbar holds space
-  reserved for about 36 segments in flight, and an UpdateFC now also leaves
-  once a sixteenth of the InitFC offer has been released; on their own branch
-  the two gave 90.0% (88.5% counting TLP beats alone). They were not measured
-  apart, and the drop on the merged tree was not analysed. The tray mix reaches
-  54.2% (`top_utilization_mix`), where the sources wait for their open reads.
+- The egress beats that `top_utilization` loses are charged to their causes
+  by a probe that was added to a scratch copy of the testbench and is not in
+  the tree. It charges each idle segment of a ready transmit beat to the state
+  of the transmitter, the egress FIFO and the crossbar in the same cycle, and
+  each segment the crossbar does not write to the port's FIFO to the state of
+  the sink. The table gives x16 port 1 on seed 1 in the simulator, with the
+  quanta equal to the weights (worst port 88.5%) and with the quanta of x16
+  ports doubled (worst port 94.8%, at port 5).
+
+  | Cause | Quanta equal to weights | x16 quanta doubled |
+  |---|---|---|
+  | Transmit slots used | 88.5% | 95.2% |
+  | Beat ended early after a DLLP or a frame end | 1.8% | 2.1% |
+  | FIFO group shorter than the beat | 3.1% | 2.3% |
+  | Frame start held by the FIFO | 1.8% | 0.2% |
+  | FIFO read in flight | 2.2% | 0.2% |
+  | FIFO empty with a crossbar burst under way | 2.6% | 0.1% |
+  | FIFO empty for want of TLPs, credits, FIFO space or a grant | 0 | 0 |
+  | Replay or replay buffer full | 0 | 0 |
+  | Crossbar segments written, of 4 per cycle | 81.6% | 85.6% |
+  | Sink waiting for a source still sending to another stack | 11.8% | 5.4% |
+  | Partial crossbar beats (TLP ends, short TLPs) | 5.2% | 4.7% |
+  | Source waiting for header or cells | 0.8% | 2.4% |
+  | No burst queued at the sink | 0.4% | 1.9% |
+  | Changes of source in 20,000 cycles | 1,931 | 1,073 |
+
+  With the quanta equal to the weights the crossbar fed the sink 3.27
+  segments per cycle, below what the transmitter took, so the FIFO ran low.
+  The crossbar never waited for a partner's credits, and the sources always
+  had TLPs queued. The remaining transmit loss is mostly in the data link
+  transmitter, which takes an egress FIFO group whole or up to a frame end,
+  so a DLLP placed in a beat can push the rest of a group to the next beat.
+  The tray mix reaches 54.2% (`top_utilization_mix`), where the sources wait
+  for their open reads.
 - `top_perf_p2p_x4` delivers every write in order, but its worst port reaches
-  89.1% on seed 1 against the 90% it reports.
+  89.1% on seed 3 (port 7) against the 90% it reports. On seeds 1, 2 and 4
+  port 5 is the worst at 90.8% to 91.2% while the other ports reach 99% or
+  more. Not analysed.
 - No cut-through copy starts from a x16 source at 32 GT/s: the header of a
   512-byte write reaches the crossbar queue head after its last cell has
   arrived, so the x16 source-drop and bad-LCRC corner cases are not reached
   (`top_ct_drop_x16`, `top_ct_badlcrc_x16`). The start rule would have to
   judge arrival by the negotiated speed and width.
-- A sink loses one admission cycle at each change of source: with two sources
-  at equal weights, x16 port 0 takes 3.20 rather than about 3.6 segments per
-  cycle (`xbar_unit`).
+- A sink loses one admission cycle at each change of source, and waits
+  while its next source finishes a burst toward another stack. With two
+  sources at equal weights of 16 segments, x16 port 0 takes 3.55 segments per
+  cycle with its doubled quanta and took 3.20 with quanta equal to the weights
+  (`xbar_unit`, seed 1).
 - The clear prefix that lets a held non-posted request survive a wrap of the
   posted stamps is checked by the queue unit test (3,000 passing writes); the
   top-level test `top_model_stamp_wrap` passes 1,100 writes, below the wrap
   point. An unlink behind the head shortens the prefix by one entry, which can
   hold a clear entry longer than needed.
-- In 2x8 the second x8 port (port 3) uses about 76% of its transmit segments
-  against 96% to 100% at port 1 under the same offered load
-  (`top_perf_x8_acks`). Not analysed.
-- Read requests on x16 reach 0.57 to 0.66 TLPs per cycle against one
-  (`top_perf_size`).
+- In 2x8 the second x8 port (port 3) uses 65.5% of its transmit segments
+  against 99.9% at port 1 under the same offered load with prompt Acks
+  (`top_perf_x8_acks`, seed 1). Not analysed. Its egress FIFO (slot 2) holds
+  34 segments against 120 at slot 0, and quanta of 64 segments at every port
+  lowered it to 59.8%, which is why only x16 ports have doubled quanta.
+- Read requests on x16 reach 0.58 to 0.60 TLPs per cycle against one
+  (`top_perf_size`, seed 1).
 - The ingress tracker offers its free entries from a register a cycle ahead,
   so it needs 8 free entries of 32 where 4 were enough. No bound on its
   occupancy is proved; only its assertions check it.
