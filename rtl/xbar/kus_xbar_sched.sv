@@ -183,7 +183,8 @@ module kus_xbar_sched
   // Mark the x16 ports, whose quanta are twice the weights
   // A change of source costs an x16 sink about a beat while the next source finishes its burst
   // toward another stack, so its bursts are made twice as long. The ports of a split stack keep
-  // the weights, because a longer burst toward one of them drains the small FIFOs of the others.
+  // the weights, because longer bursts there cost the other ports of the stack more than the
+  // changes of source they save.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wide_r <= '0;
