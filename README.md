@@ -127,6 +127,43 @@ run one unit at a time (see Known issues for what that leaves out).
 | Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 62 s; commit pipeline 132,834 states in 55 s; 9 of 9 planted faults caught; 2,081 s in all with the model builds, at load 30 to 50 | `make model` |
 | CI time on 8 cores | about 10 minutes | missed: 3,649 s on the CI machine for the previous tree, whose test step failed on a full disk. A local run of this tree before its receive FIFO revert and last fixes, on the machine at load 25 to 30, was stopped after 88 minutes: lint (1,376 s), formal (828 s) and mutants (637 s, 10 of 10 killed) passed, and the tests had 139 of 323 runs passed and 3 failed (`top_utilization` in both simulators, listed; `cocotb_enum`, caused by the receive FIFO that was then taken out). Peak build folder 3.3 GB in an earlier local run | `.ci/run` |
 
+### Egress beats lost in `top_utilization`
+
+A probe added to a scratch copy of the testbench, which is not in the tree,
+charged each idle segment of a ready transmit beat to the state of the
+transmitter, the egress FIFO and the crossbar in the same cycle, and each
+segment the crossbar did not write to the port's FIFO to the state of the
+sink. The table gives x16 port 1 on seed 1 in the simulator, with the quanta
+equal to the weights (worst port 88.5%) and with the quanta of x16 ports
+doubled (worst port 94.8%, at port 5). Transmit figures are shares of the
+segment slots of ready beats, crossbar figures shares of four segments a
+cycle.
+
+| Cause | Quanta equal to weights | x16 quanta doubled |
+|---|---|---|
+| Transmit slots used | 88.5% | 95.2% |
+| Beat ended early after a DLLP or a frame end | 1.8% | 2.1% |
+| FIFO group shorter than the beat | 3.1% | 2.3% |
+| Frame start held by the FIFO | 1.8% | 0.2% |
+| FIFO read in flight | 2.2% | 0.2% |
+| FIFO empty with a crossbar burst under way | 2.6% | 0.1% |
+| FIFO empty for want of TLPs, credits, FIFO space or a grant | 0 | 0 |
+| Replay or replay buffer full | 0 | 0 |
+| Crossbar segments written | 81.6% | 85.6% |
+| Sink waiting for a source still sending to another stack | 11.8% | 5.4% |
+| Partial crossbar beats (TLP ends, short TLPs) | 5.2% | 4.7% |
+| Source waiting for header or cells | 0.8% | 2.4% |
+| No burst queued at the sink | 0.4% | 1.9% |
+| Changes of source in 20,000 cycles | 1,931 | 1,073 |
+
+With the quanta equal to the weights the crossbar fed the sink 3.27 segments
+per cycle, less than the transmitter took, so the FIFO ran low. No idle
+segment was charged to a partner's credits, and the sources always had TLPs
+queued. Of the 4.8% still lost, 2.1% is in the data link transmitter, which
+takes an egress FIFO group whole or up to a frame end, so a DLLP placed in a
+beat can push the rest of a group to the next beat, and 2.3% is in FIFO
+groups shorter than a beat.
+
 ## Timer reset values
 
 The PCIe base specification sets the replay, AckNak latency and UpdateFC
@@ -215,40 +252,9 @@ Receive path and data link layer
   model the ingress at a relink.
 
 Crossbar, queues, ingress and cut-through
-- The egress beats that `top_utilization` loses are charged to their causes
-  by a probe that was added to a scratch copy of the testbench and is not in
-  the tree. It charges each idle segment of a ready transmit beat to the state
-  of the transmitter, the egress FIFO and the crossbar in the same cycle, and
-  each segment the crossbar does not write to the port's FIFO to the state of
-  the sink. The table gives x16 port 1 on seed 1 in the simulator, with the
-  quanta equal to the weights (worst port 88.5%) and with the quanta of x16
-  ports doubled (worst port 94.8%, at port 5).
-
-  | Cause | Quanta equal to weights | x16 quanta doubled |
-  |---|---|---|
-  | Transmit slots used | 88.5% | 95.2% |
-  | Beat ended early after a DLLP or a frame end | 1.8% | 2.1% |
-  | FIFO group shorter than the beat | 3.1% | 2.3% |
-  | Frame start held by the FIFO | 1.8% | 0.2% |
-  | FIFO read in flight | 2.2% | 0.2% |
-  | FIFO empty with a crossbar burst under way | 2.6% | 0.1% |
-  | FIFO empty for want of TLPs, credits, FIFO space or a grant | 0 | 0 |
-  | Replay or replay buffer full | 0 | 0 |
-  | Crossbar segments written, of 4 per cycle | 81.6% | 85.6% |
-  | Sink waiting for a source still sending to another stack | 11.8% | 5.4% |
-  | Partial crossbar beats (TLP ends, short TLPs) | 5.2% | 4.7% |
-  | Source waiting for header or cells | 0.8% | 2.4% |
-  | No burst queued at the sink | 0.4% | 1.9% |
-  | Changes of source in 20,000 cycles | 1,931 | 1,073 |
-
-  With the quanta equal to the weights the crossbar fed the sink 3.27
-  segments per cycle, below what the transmitter took, so the FIFO ran low.
-  The crossbar never waited for a partner's credits, and the sources always
-  had TLPs queued. The remaining transmit loss is mostly in the data link
-  transmitter, which takes an egress FIFO group whole or up to a frame end,
-  so a DLLP placed in a beat can push the rest of a group to the next beat.
-  The tray mix reaches 54.2% (`top_utilization_mix`), where the sources wait
-  for their open reads.
+- Egress utilization of the tray mix is 55.4% on the worst port
+  (`top_utilization_mix`, seed 1), where the sources wait for their open
+  reads.
 - `top_perf_p2p_x4` delivers every write in order, but its worst port reaches
   89.1% on seed 3 (port 7) against the 90% it reports. On seeds 1, 2 and 4
   port 5 is the worst at 90.8% to 91.2% while the other ports reach 99% or
