@@ -102,7 +102,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Figure | Target | Measured | Make target or test |
 |---|---|---|---|
 | Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 48 cycles, default and minimum build: met | `top_latency`, `top_min_latency` |
-| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 94.8% in the simulator (ports 0, 1 and 5: 95.1%, 95.2%, 94.8%; TLP beats alone 93.3% at port 5) and 93.9% in Verilator (ports 0, 1 and 5: 95.3%, 93.9%, 94.1%): met. Before the quanta of x16 ports were doubled, 88.5% in the simulator and 87.9% in Verilator | `top_utilization` |
+| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 94.8% in the simulator (ports 0, 1 and 5: 95.1%, 95.2%, 94.8%; TLP beats alone 93.3% at port 5) and 93.9% in Verilator (ports 0, 1 and 5: 95.3%, 93.9%, 94.1%): met. Before the quanta of x16 ports were doubled, 88.5% in the simulator and 87.9% in Verilator. Seed 2, run by hand in the simulator: 94.5%, and 89.8% before | `top_utilization` |
 | Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes), worst port | at least 90% | 55.4% (54.2% before the quanta of x16 ports were doubled): missed (reported by the test, not asserted); the sources wait for their open reads, not for credits | `top_utilization_mix` |
 | Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | 628 of 628 writes delivered in order on seeds 1 to 4; worst port 91.1%, 90.8%, 89.1% and 91.2% on seeds 1 to 4 (seed 3 missed, reported and not asserted). Seeds 2 and 3 give the same figures with the quanta of x16 ports not doubled, since no x16 port carries this test's writes | `top_perf_p2p_x4` |
 | Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, no loss from the Ack delay | port 1 99.9% and 86.8%, port 3 65.5% and 67.1% as the test prints them, no replay; under 90% and not analysed | `top_perf_x8_acks` |
