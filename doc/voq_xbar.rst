@@ -426,8 +426,9 @@ The request, grant and accept round runs over registered stages:
    registered with it: whether the partner's credits less what is consumed
    and reserved cover the frame, and whether the FIFO space does as well.
 2. *Grant.* One deficit round-robin arbiter per egress port
-   (``kus_xbar_drr``, weights ``i_weight`` in segments) keeps an owner among
-   the ingress ports that request it, whatever the room at the port. An
+   (``kus_xbar_drr``, quanta of ``i_weight`` in segments, doubled at an x16
+   port) keeps an owner among the ingress ports that request it, whatever
+   the room at the port. An
    egress stack whose burst is not admitting, or whose burst ends in this
    cycle because its port's arbiter moved on, and whose order queue has room
    offers one of its ports, in round robin, to the source of that port's
@@ -442,8 +443,8 @@ The request, grant and accept round runs over registered stages:
    registered counts, which include the admission of the previous cycle), and
    which may leave the ingress buffer. It charges the arbiter with the
    frame's segments and reserves the credits and FIFO space. The burst ends
-   when the arbiter moves on, when the burst has admitted its ingress port's
-   weight in segments and its source has heads for another egress port
+   when the arbiter moves on, when the burst has admitted its port's quantum
+   in segments and its source has heads for another egress port
    waiting (a source whose port the arbiter keeps granting, being the only
    requester, must still serve its other sinks), when the path has no head,
    or when its heads have been blocked for seven cycles (FIFO space,
@@ -506,6 +507,17 @@ marker is taken in the same cycle, so a sink that changes source loses at
 most one beat, and none when the next source's first beat is ready. The pop
 is decided late in the cycle, so the order queue only registers it and
 applies it in the next cycle, before its head and count are shown again.
+A source sends its bursts in the order it bound them, so the next source of a sink
+is often still sending its previous burst to another stack when its turn
+comes, and the sink then gets nothing. The arbiter of an x16 port therefore
+uses twice the ingress port's weight as its quantum, and so do the bursts
+toward it. In ``top_utilization`` (seed 1, x16 port 1) the wait averaged 4.9
+segments per change of source and took 11.8% of the sink's segments with
+quanta equal to the weights of 32, with a change every 10.4 cycles. With
+quanta of 64 it takes 5.4%, and the changes come every 18.6 cycles. The ports
+of a split stack keep the weights as quanta, because quanta of 64 at every
+port lowered ``top_perf_x8_acks`` (seed 1), where port 3 fell from 65.5% to
+59.8% of its beats and port 1 with 500 ns Acks from 86.8% to 74.7%.
 
 Credits and FIFO space
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -674,22 +686,26 @@ Measured figures
 
 ``xbar_unit`` prints the source throughput of 96 back-to-back 128-byte writes
 toward the x16 sink: 480 segments in 120 cycles, 4.00 segments per cycle
-(R3-5), and 3.45 to 3.62 segments per cycle for 200 back-to-back TLPs of 1 to 17
-segments of every class from one slot, whose short TLPs are bound by one start
-per cycle. In the shared sink of ``xbar_unit`` each port gets 0.45 to 0.52 of
-the segments at equal weights and 0.68 to 0.69 at 2 to 1 (seeds 1 to 3), and
-port 0 takes 3.20 segments per cycle from four-segment writes with equal
-weights of 16 segments, one admission cycle being lost at each change of
-source. 33 one-segment reads of one queue start in 33 consecutive cycles
-in ``xbar_unit``, and eight pops of one queue take eight consecutive cycles in
-``voq_unit``. ``top_utilization`` (writes of 4 to 512 bytes, all stacks x16)
-gives 90.0% egress utilization on the worst port (91.7%, 90.0%, 90.4%) with
-the x16 egress FIFO at 120 segments. With 64 segments it gave 85.2%, because
-about 36 segments of FIFO space are reserved for TLPs still in the source
-pipeline, so the egress ran dry while every queue held TLPs for it. A
-register between the admission and the source's table, tried for timing,
-gave 78.2% in an earlier run and was removed. ``top_latency`` and
-``top_min_latency`` give 48 cycles against the 48-cycle limit.
+(R3-5), and 3.45 to 3.62 segments per cycle for 200 back-to-back TLPs of 1 to
+17 segments of every class from one slot, whose short TLPs are bound by one
+start per cycle. In the shared sink of ``xbar_unit`` each port gets 0.43 to
+0.54 of the segments at equal weights and 0.68 to 0.69 at 2 to 1 (seeds 1 to
+3), and port 0 takes 3.55 segments per cycle from four-segment writes with
+equal weights of 16 segments, whose quanta are 32 at the x16 port. With quanta
+equal to the weights it took 3.20, one admission cycle being lost at each
+change of source. 33 one-segment reads of one queue start in 33 consecutive
+cycles in ``xbar_unit``, and eight pops of one queue take eight consecutive
+cycles in ``voq_unit``. ``top_utilization`` (writes of 4 to 512 bytes, all
+stacks x16) gave 90.0% egress utilization on the worst port (91.7%, 90.0%,
+90.4%) with the x16 egress FIFO at 120 segments, on the branch that deepened
+it, and 88.5% once the other crossbar and receive changes were merged with it.
+The doubled quanta of x16 ports give 94.8% (seed 1). With an egress FIFO of 64
+segments it gave 85.2%, because about 36 segments of FIFO space are reserved
+for TLPs still in the source pipeline, so the egress ran dry while every queue
+held TLPs for it. A register between the admission and the source's table,
+tried for timing, gave 78.2% in an earlier run and was removed.
+``top_latency`` and ``top_min_latency`` give 48 cycles against the 48-cycle
+limit.
 
 Both units miss 600 MHz at the ASAP7 slow corner in ``make synth``, each
 synthesized alone. The inputs ``i_xfer_slot``, ``i_xfer_dest``,
