@@ -505,6 +505,8 @@ module kus_top
       .i_weight        (weight),
       .i_csr_dl        (csr_dl),
       .i_bif_mode      (bif_mode),
+      .i_pl_speed      (i_pl_speed),
+      .i_pl_width      (i_pl_width),
       .o_stack_idle    (xbar_stack_idle)
   );
 

@@ -46,6 +46,8 @@ module kus_xbar
     input  csr_dl_t                                                   i_csr_dl,
     /* verilator lint_on UNUSEDSIGNAL */
     input  bif_e            [            2:0]                         i_bif_mode,
+    input  logic            [  NUM_PORTS-1:0][              2:0]      i_pl_speed,
+    input  logic            [  NUM_PORTS-1:0][              4:0]      i_pl_width,
     output logic            [            2:0]                         o_stack_idle,
     // queue heads and transfers, one set per source
     input  voq_head_valid_t [NUM_SOURCES-1:0]                         i_head_valid,
@@ -131,6 +133,8 @@ module kus_xbar
       .i_rx_end        (i_rx_end),
       .i_rx_end_bad    (i_rx_end_bad),
       .i_bif_mode      (i_bif_mode),
+      .i_pl_speed      (i_pl_speed),
+      .i_pl_width      (i_pl_width),
       .i_ct_enable     (i_csr_dl.ct_enable),
       .i_ct_margin     (i_csr_dl.ct_margin),
       .i_weight        (i_weight),

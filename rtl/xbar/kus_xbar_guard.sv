@@ -18,6 +18,8 @@ module kus_xbar_guard
     input  logic            [            2:0][3:0]                    i_rx_end,
     input  logic            [            2:0][3:0]                    i_rx_end_bad,
     input  bif_e            [            2:0]                         i_bif_mode,
+    input  logic            [  NUM_PORTS-1:0][              2:0]      i_pl_speed,
+    input  logic            [  NUM_PORTS-1:0][              4:0]      i_pl_width,
     input  logic            [            4:0]                         i_ct_margin,
     // retries of the sources; the local source reads no cells and never retries
     /* verilator lint_off UNUSEDSIGNAL */
@@ -37,20 +39,88 @@ module kus_xbar_guard
 
   localparam int GUARD_CYCLES = 31;
 
+  // Arrival time of one 32-byte cell in sixteenths of a cycle, rounded up. A x16 link carries
+  // 6.7, 13.3, 26.3, 52.5 and 105 bytes a cycle at 2.5 to 32 GT/s, and each halving of the width
+  // doubles the time. A slot never takes more than its own width of the receive stream.
+  localparam int CELL_TIME_W = 11;
+  localparam int SPEED_CODES = 6;
+  localparam logic [SPEED_CODES-1:0][CELL_TIME_W-1:0] X16_CELL_TIME = {
+    11'd5, 11'd10, 11'd20, 11'd39, 11'd77, 11'd77
+  };
+  localparam logic [CELL_TIME_W-1:0] SLOT_X16_CELL_TIME = 11'd4;
+  localparam logic [CELL_TIME_W-1:0] SLOT_X8_CELL_TIME = 11'd8;
+  localparam logic [CELL_TIME_W-1:0] SLOT_X4_CELL_TIME = 11'd16;
+  localparam logic [2:0] SLOT_X16_BEAT_CELLS = 3'd4;
+  localparam logic [2:0] SLOT_X8_BEAT_CELLS = 3'd2;
+  localparam logic [2:0] SLOT_X4_BEAT_CELLS = 3'd1;
+
   logic [2:0][3:0][GUARD_ENTRIES-1:0][4:0] guard_timer_r;
   hid_t [2:0][3:0] rx_hid_r;
   logic [2:0][3:0] ct_ok_r;
+  logic [2:0][3:0][CELL_TIME_W-1:0] cell_time_r;
+  logic [2:0][3:0][2:0] beat_cells_r;
 
-  // Judge the cut-through start rule for the TLP arriving on each slot
+  // Cell time of a link at its negotiated speed and width, the slowest for a code out of range
+  function automatic logic [CELL_TIME_W-1:0] link_cell_time(logic [2:0] speed, logic [4:0] width);
+    logic [CELL_TIME_W-1:0] x16_time;
+    logic [CELL_TIME_W-1:0] link_time;
+    x16_time = X16_CELL_TIME[0];
+    if (int'(speed) < SPEED_CODES) begin
+      x16_time = X16_CELL_TIME[speed];
+    end
+    case (width)
+      5'd16:   link_time = x16_time;
+      5'd8:    link_time = x16_time << 1;
+      5'd4:    link_time = x16_time << 2;
+      5'd2:    link_time = x16_time << 3;
+      default: link_time = x16_time << 4;
+    endcase
+    return link_time;
+  endfunction
+
+  // Register the arrival pace of each slot: its link's cell time, never below the slot's own, and
+  // the cells of one beat of the slot, because a link slower than its slot hands over whole beats
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cell_time_r  <= '0;
+      beat_cells_r <= '0;
+    end else begin
+      for (int s = 0; s < 3; s++) begin
+        for (int k = 0; k < 4; k++) begin
+          logic [CELL_TIME_W-1:0] slot_time;
+          logic [CELL_TIME_W-1:0] link_time;
+          logic [            2:0] beat_cells;
+          int                     port;
+          port = (s == 0) ? 0 : 1 + 4 * (s - 1) + k;
+          slot_time  = SLOT_X4_CELL_TIME;
+          beat_cells = SLOT_X4_BEAT_CELLS;
+          if ((s == 0) || ((i_bif_mode[s] == BIF_X16) && (k == 0))) begin
+            slot_time  = SLOT_X16_CELL_TIME;
+            beat_cells = SLOT_X16_BEAT_CELLS;
+          end else if ((i_bif_mode[s] == BIF_X8) && ((k == 0) || (k == 2))) begin
+            slot_time  = SLOT_X8_CELL_TIME;
+            beat_cells = SLOT_X8_BEAT_CELLS;
+          end
+          link_time = link_cell_time(i_pl_speed[port], i_pl_width[port]);
+          cell_time_r[s][k]  <= (link_time > slot_time) ? link_time : slot_time;
+          beat_cells_r[s][k] <= beat_cells;
+        end
+      end
+    end
+  end
+
+  // Judge the cut-through start rule for the TLP arriving on each slot. The cells still to come
+  // and one more beat of the slot must arrive before the crossbar needs the last cell:
+  // (C - a + b) t + 16 m <= 4 (C + 7), in sixteenths of a cycle.
   always_comb begin
     for (int s = 0; s < 3; s++) begin
       for (int k = 0; k < 4; k++) begin
         logic [ 7:0] credits;
-        logic [11:0] total;
-        logic [11:0] arrived;
-        logic [11:0] behind;
-        logic [11:0] ahead;
-        logic [ 1:0] rate_log;
+        logic [ 8:0] total;
+        logic [ 8:0] arrived;
+        logic [ 8:0] remaining;
+        logic [19:0] behind;
+        logic [19:0] ahead;
         logic        matched;
         credits = '0;
         matched = 1'b0;
@@ -62,16 +132,11 @@ module kus_xbar_guard
             end
           end
         end
-        rate_log = 2'd0;
-        if ((s == 0) || ((i_bif_mode[s] == BIF_X16) && (k == 0))) begin
-          rate_log = 2'd2;
-        end else if ((i_bif_mode[s] == BIF_X8) && ((k == 0) || (k == 2))) begin
-          rate_log = 2'd1;
-        end
-        total = (12'(credits) + 12'd1) >> 1;
-        arrived = 12'(i_rx_cells[s][k]);
-        behind = ((total - arrived) << 2) + (12'(i_ct_margin) << (2 + rate_log));
-        ahead = (total + 12'd7) << rate_log;
+        total = (9'(credits) + 9'd1) >> 1;
+        arrived = 9'(i_rx_cells[s][k]);
+        remaining = total - arrived + 9'(beat_cells_r[s][k]);
+        behind = (20'(remaining) * 20'(cell_time_r[s][k])) + (20'(i_ct_margin) << 4);
+        ahead = 20'(total + 9'd7) << 2;
         o_ct_ok_nxt[s][k] = matched && ((arrived >= total) || (behind <= ahead));
       end
     end

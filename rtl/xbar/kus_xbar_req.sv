@@ -21,6 +21,8 @@ module kus_xbar_req
     input  logic            [            2:0][          3:0]              i_rx_end,
     input  logic            [            2:0][          3:0]              i_rx_end_bad,
     input  bif_e            [            2:0]                             i_bif_mode,
+    input  logic            [  NUM_PORTS-1:0][          2:0]              i_pl_speed,
+    input  logic            [  NUM_PORTS-1:0][          4:0]              i_pl_width,
     input  logic                                                          i_ct_enable,
     input  logic            [            4:0]                             i_ct_margin,
     // room at each egress port, registered
@@ -130,6 +132,8 @@ module kus_xbar_req
       .i_rx_end     (i_rx_end),
       .i_rx_end_bad (i_rx_end_bad),
       .i_bif_mode   (i_bif_mode),
+      .i_pl_speed   (i_pl_speed),
+      .i_pl_width   (i_pl_width),
       .i_ct_margin  (i_ct_margin),
       .i_retry      (i_retry),
       .i_retry_slot (i_retry_slot),

@@ -43,6 +43,8 @@ module tb_kus_xbar;
   logic            [  NUM_DESTS-1:0][7:0]                    weight;
   csr_dl_t                                                   csr_dl;
   bif_e            [            2:0]                         bif_mode;
+  logic            [  NUM_PORTS-1:0][              2:0]      pl_speed;
+  logic            [  NUM_PORTS-1:0][              4:0]      pl_width;
   logic            [            2:0]                         stack_idle;
   voq_head_valid_t [NUM_SOURCES-1:0]                         head_valid;
   voq_heads_t      [NUM_SOURCES-1:0]                         head;
@@ -91,6 +93,8 @@ module tb_kus_xbar;
       .i_weight        (weight),
       .i_csr_dl        (csr_dl),
       .i_bif_mode      (bif_mode),
+      .i_pl_speed      (pl_speed),
+      .i_pl_width      (pl_width),
       .o_stack_idle    (stack_idle),
       .i_head_valid    (head_valid),
       .i_head          (head),
@@ -150,6 +154,8 @@ module tb_kus_xbar;
   int                         arrive_tlp     [        3] [        4];
   int                         arrive_rate    [        3] [        4];
   int                         arrive_stall   [        3] [        4];
+  int                         arrive_milli   [        3] [        4];
+  longint                     arrive_budget  [        3] [        4];
   int                         end_wait       [        3] [        4];
   bit                         was_shown      [        3] [        4];
   bit                         prev_busy      [        3] [        4];
@@ -440,8 +446,18 @@ module tb_kus_xbar;
           if (arrive_stall[s][k] > 0) begin
             arrive_stall[s][k]--;
           end else if (int'(rx_cells[s][k]) < total) begin
-            rx_cells[s][k] = 5'((int'(rx_cells[s][k]) + arrive_rate[s][k] > total) ? total :
-                                int'(rx_cells[s][k]) + arrive_rate[s][k]);
+            // A link slower than its slot hands over a beat of the slot once it has carried it
+            bit beat_in;
+            beat_in = 1'b1;
+            if (arrive_milli[s][k] > 0) begin
+              arrive_budget[s][k] += arrive_milli[s][k];
+              beat_in = arrive_budget[s][k] >= 32000 * arrive_rate[s][k];
+              if (beat_in) arrive_budget[s][k] -= 32000 * arrive_rate[s][k];
+            end
+            if (beat_in) begin
+              rx_cells[s][k] = 5'((int'(rx_cells[s][k]) + arrive_rate[s][k] > total) ? total :
+                                  int'(rx_cells[s][k]) + arrive_rate[s][k]);
+            end
           end else if (end_wait[s][k] > 0) begin
             end_wait[s][k]--;
           end else if (!was_shown[s][k]) begin
@@ -561,20 +577,37 @@ module tb_kus_xbar;
     end
   endfunction
 
+  // Link bytes per cycle and lane, in thousandths, for 2.5 to 32 GT/s at 600 MHz
+  function automatic int lane_milli(int speed);
+    case (speed)
+      1: return 417;
+      2: return 833;
+      3: return 1641;
+      4: return 3281;
+      default: return 6563;
+    endcase
+  endfunction
+
   // A TLP still arriving may start only on the start rule judged a cycle before, while the slot
-  // already showed it: 4 (C - a) + 4 r m <= r (C + 7), with C payload cells, a arrived, r
-  // segments per cycle of the slot and m the margin
+  // already showed it. The cells still to come and one beat of the slot, at the slower of the slot
+  // and its link, must arrive within (C + 7) / 4 cycles less the margin.
   function automatic void check_start_rule(int s, int k, int n);
-    int total;
-    int rate;
+    int  total;
+    int  slot_cells;
+    int  port;
+    real cell_cycles;
+    real link_cells;
     total = (t_cr[n] + 1) / 2;
-    rate  = (s == 0) ? 4 : ((s == 1) ? 2 : 1);
+    slot_cells = (s == 0) ? 4 : ((s == 1) ? 2 : 1);
+    port = (s == 0) ? 0 : 1 + 4 * (s - 1) + k;
+    link_cells = real'(int'(pl_width[port]) * lane_milli(int'(pl_speed[port]))) / 32000.0;
+    cell_cycles = 1.0 / ((link_cells < real'(slot_cells)) ? link_cells : real'(slot_cells));
     if (!prev_busy[s][k] || (prev_hid[s][k] != t_hid[n])) begin
       fail($sformatf(
            "TLP %0d started while arriving, but its slot did not show it a cycle before", n));
     end else if ((prev_cells[s][k] < total) &&
-                 (4 * (total - prev_cells[s][k]) + 4 * rate * int'(csr_dl.ct_margin) >
-                  rate * (total + 7))) begin
+                 (real'(total - prev_cells[s][k] + slot_cells) * cell_cycles +
+                  real'(csr_dl.ct_margin) > real'(total + 7) / 4.0)) begin
       fail($sformatf(
            "TLP %0d started with %0d of %0d cells in, against the start rule",
            n,
@@ -1014,6 +1047,8 @@ module tb_kus_xbar;
       for (int k = 0; k < 4; k++) begin
         arrive_tlp[s][k]   = -1;
         arrive_stall[s][k] = 0;
+        arrive_milli[s][k] = 0;
+        arrive_budget[s][k] = 0;
         end_wait[s][k]     = 0;
         was_shown[s][k]    = 1'b0;
         prev_busy[s][k]    = 1'b0;
@@ -1023,6 +1058,10 @@ module tb_kus_xbar;
     end
     // Stack 0 at x16, stack 1 as two x8, stack 2 as four x4
     bif_mode = '{BIF_X4, BIF_X8, BIF_X16};
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pl_speed[p] = 3'd5;
+      pl_width[p] = (p == 0) ? 5'd16 : ((p <= 4) ? 5'd8 : 5'd4);
+    end
     for (int k = 0; k < 4; k++) begin
       arrive_rate[0][k] = 4;
       arrive_rate[1][k] = 2;
@@ -1083,8 +1122,11 @@ module tb_kus_xbar;
     wait_idle("cut-through");
     if (retries != 0) fail($sformatf("%0d retries while every link kept its rate", retries));
 
-    // Single large TLPs on an idle crossbar start before they have fully arrived
+    // Single large TLPs on an idle crossbar start before they have fully arrived. The margin is
+    // 0 from here to the late ends, because at 2 a TLP must wait for all but one beat of its
+    // link, and the x8 and x16 TLPs and the 16 GT/s source have then fully arrived.
     $display("[%0d] cut-through on an idle crossbar", cycle);
+    csr_dl.ct_margin = 5'd0;
     begin
       int good_x16;
       int good_x8;
@@ -1111,6 +1153,39 @@ module tb_kus_xbar;
         fail("the TLP that ended bad during its transfer was not dropped and nullified");
       end
     end
+
+    // A x16 source trained below 32 GT/s hands over its beats at the link rate. Its copy must
+    // never start so early that it runs out of cells. At 8 GT/s it waits for the whole TLP, at
+    // 16 GT/s it starts while the last beat is still on the link.
+    for (int speed = 1; speed <= 4; speed++) begin
+      int n;
+      int starts_before;
+      $display("[%0d] x16 source at speed %0d", cycle, speed);
+      expect_retries = retries;
+      starts_before = ct_starts[0];
+      pl_speed[0] = 3'(speed);
+      arrive_milli[0][0] = 16 * lane_milli(speed);
+      run(2);
+      for (int i = 0; i < 4; i++) begin
+        force_pay = 128;
+        n = make_tlp(0, 0, 5 + (i % 4), CLS_P, 1'b1, 1'b0);
+        force_pay = 0;
+        wait_idle("slow x16 source");
+        if (!t_good[n]) fail($sformatf("TLP %0d from the x16 source at speed %0d was lost", n, speed));
+      end
+      $display("[%0d] x16 source at speed %0d: %0d retries, %0d cut-through starts", cycle, speed,
+               retries - expect_retries, ct_starts[0] - starts_before);
+      if (retries != expect_retries) begin
+        fail($sformatf("%0d retries from the x16 source at speed %0d", retries - expect_retries,
+                       speed));
+      end
+      if ((speed == 4) && (ct_starts[0] == starts_before)) begin
+        fail("no TLP from the x16 source at 16 GT/s started before it had arrived");
+      end
+    end
+    pl_speed[0] = 3'd5;
+    arrive_milli[0][0] = 0;
+    run(2);
 
     // An arriving TLP stalls mid-way: the copy is nullified and sent again
     $display("[%0d] stalled arrival", cycle);
@@ -1147,6 +1222,7 @@ module tb_kus_xbar;
         $display("[%0d] end %0d cycles after the last cell: delivered", cycle, wait_cycles);
       end
     end
+    csr_dl.ct_margin = 5'd2;
 
     // No TLP starts toward a port blocked for L1, and infinite credits never stall a port
     $display("[%0d] L1 block and infinite credits", cycle);
