@@ -109,9 +109,9 @@ module kus_xbar_guard
     end
   end
 
-  // Judge the cut-through start rule for the TLP arriving on each slot. The cells still to come
-  // and one more beat of the slot must arrive before the crossbar needs the last cell:
-  // (C - a + b) t + 16 m <= 4 (C + 7), in sixteenths of a cycle.
+  // Judge the cut-through start rule for the TLP arriving on each slot. The beats that still hold
+  // cells must arrive before the crossbar needs the last cell: ceil((C - a) / b) b t + 16 m <=
+  // 4 (C + 7), in sixteenths of a cycle. The next beat can be up to one beat time away.
   always_comb begin
     for (int s = 0; s < 3; s++) begin
       for (int k = 0; k < 4; k++) begin
@@ -134,7 +134,8 @@ module kus_xbar_guard
         end
         total = (9'(credits) + 9'd1) >> 1;
         arrived = 9'(i_rx_cells[s][k]);
-        remaining = total - arrived + 9'(beat_cells_r[s][k]);
+        remaining = (total - arrived + 9'(beat_cells_r[s][k]) - 9'd1) &
+            ~(9'(beat_cells_r[s][k]) - 9'd1);
         behind = (20'(remaining) * 20'(cell_time_r[s][k])) + (20'(i_ct_margin) << 4);
         ahead = 20'(total + 9'd7) << 2;
         o_ct_ok_nxt[s][k] = matched && ((arrived >= total) || (behind <= ahead));

@@ -589,8 +589,8 @@ module tb_kus_xbar;
   endfunction
 
   // A TLP still arriving may start only on the start rule judged a cycle before, while the slot
-  // already showed it. The cells still to come and one beat of the slot, at the slower of the slot
-  // and its link, must arrive within (C + 7) / 4 cycles less the margin.
+  // already showed it. The beats of the slot that still hold cells, at the slower of the slot and
+  // its link, must arrive within (C + 7) / 4 cycles less the margin.
   function automatic void check_start_rule(int s, int k, int n);
     int  total;
     int  slot_cells;
@@ -606,7 +606,8 @@ module tb_kus_xbar;
       fail($sformatf(
            "TLP %0d started while arriving, but its slot did not show it a cycle before", n));
     end else if ((prev_cells[s][k] < total) &&
-                 (real'(total - prev_cells[s][k] + slot_cells) * cell_cycles +
+                 (real'((total - prev_cells[s][k] + slot_cells - 1) / slot_cells * slot_cells) *
+                  cell_cycles +
                   real'(csr_dl.ct_margin) > real'(total + 7) / 4.0)) begin
       fail($sformatf(
            "TLP %0d started with %0d of %0d cells in, against the start rule",
@@ -1155,8 +1156,8 @@ module tb_kus_xbar;
     end
 
     // A x16 source trained below 32 GT/s hands over its beats at the link rate. Its copy must
-    // never start so early that it runs out of cells. At 8 GT/s it waits for the whole TLP, at
-    // 16 GT/s it starts while the last beat is still on the link.
+    // never start so early that it runs out of cells. Below 8 GT/s it waits for the whole TLP, at
+    // 8 and 16 GT/s it starts while the last beat is still on the link.
     for (int speed = 1; speed <= 4; speed++) begin
       int n;
       int starts_before;
@@ -1179,8 +1180,13 @@ module tb_kus_xbar;
         fail($sformatf("%0d retries from the x16 source at speed %0d", retries - expect_retries,
                        speed));
       end
-      if ((speed == 4) && (ct_starts[0] == starts_before)) begin
-        fail("no TLP from the x16 source at 16 GT/s started before it had arrived");
+      if ((speed >= 3) && (ct_starts[0] == starts_before)) begin
+        fail($sformatf("no TLP from the x16 source at speed %0d started before it had arrived",
+                       speed));
+      end
+      if ((speed < 3) && (ct_starts[0] != starts_before)) begin
+        fail($sformatf("a TLP from the x16 source at speed %0d started before it had arrived",
+                       speed));
       end
     end
     pl_speed[0] = 3'd5;
