@@ -824,6 +824,7 @@ package kus_dl_ref_pkg;
     int acks_received;
     int oor_received;
     int nullified_received;
+    int nullified_len_dw[$];  // frame length of each nullified frame received
     int bad_dllps;
     int oor_allowed;  // out-of-range Acks or Naks from the partner that a test expects
     int updatefcs_received;
@@ -868,6 +869,7 @@ package kus_dl_ref_pkg;
       acks_received = 0;
       oor_received = 0;
       nullified_received = 0;
+      nullified_len_dw.delete();
       bad_dllps = 0;
       oor_allowed = 0;
       nullified_sent = 0;
@@ -1454,6 +1456,7 @@ package kus_dl_ref_pkg;
       body = pkt.frame_tlp();
       if (pkt.nullify) begin
         nullified_received++;
+        nullified_len_dw.push_back(pkt.frame_len_dw());
         if (pkt.frame_lcrc() != ~lcrc(pkt.frame_seq(), body)) begin
           error($sformatf("nullified frame seq %0d without an inverted LCRC", pkt.frame_seq()));
         end

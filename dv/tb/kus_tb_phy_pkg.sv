@@ -94,6 +94,7 @@ package kus_tb_phy_pkg;
     int idle_max;  // most idle DWs put before a packet
     int align_dws[$];  // DW of the beat at which each of the next TLPs starts
     bit align_nullified;  // align nullified TLPs only
+    bit rx_paced;  // hand over each receive beat at the link rate, idle beats inside packets
 
     // State
     phy_state_e state;
@@ -102,6 +103,8 @@ package kus_tb_phy_pkg;
     int speed;
     longint rx_budget;
     longint tx_budget;
+    longint pace_budget;
+    bit pace_dllp_open;
     rx_dw_t rx_dws[$];
     bit rx_corrupt;
     bit tx_corrupt;
@@ -158,6 +161,9 @@ package kus_tb_phy_pkg;
       idle_pct = 20;
       idle_max = 3;
       align_nullified = 0;
+      rx_paced = 0;
+      pace_budget = 0;
+      pace_dllp_open = 0;
       state = PHY_DOWN;
       timer = 0;
       lanes = 16;
@@ -238,6 +244,8 @@ package kus_tb_phy_pkg;
       start_info.delete();
       rx_corrupt = 0;
       tx_corrupt = 0;
+      pace_budget = 0;
+      pace_dllp_open = 0;
       assembler.flush();
       vif.linkup = 1'b0;
       vif.l1 = 1'b0;
@@ -367,21 +375,30 @@ package kus_tb_phy_pkg;
 
     // Drive the receive DWs and the transmit ready for the coming rising edge. Packets follow one
     // another on any DW, with a few idle DWs before some of them, as the PHY finds them on the
-    // link.
+    // link. A paced PHY hands over a full beat only once the link has carried it, so below the
+    // slot's rate a packet is spread over beats with whole idle beats between them. It starts each
+    // TLP at a segment boundary and never holds back the CRC DW of a DLLP split over two beats.
     function void drive(longint cycle);
       rx_dw_t    beat   [RX_BEAT_DWS];
       int        width;
       int        used;
       kus_dl_pkt pkt;
       longint    cap;
+      bit        held;
       for (int d = 0; d < RX_BEAT_DWS; d++) beat[d] = '0;
       width = SEG_DWS * int'(vif.slot_segs);
       used = 0;
       cap = 2 * 128000;
+      held = 0;
 
       // Receive direction
-      if (state == PHY_L0 || (state == PHY_RECOVERY && rx_dws.size() > 0) ||
-          (state == PHY_L1 && timer > 0 && rx_dws.size() > 0)) begin
+      if (rx_paced && state != PHY_DOWN && state != PHY_TRAIN) begin
+        pace_budget += rate_milli();
+        if (pace_budget > 4000 * width) pace_budget = 4000 * width;
+        held = (pace_budget < 4000 * width) && !pace_dllp_open;
+      end
+      if (!held && (state == PHY_L0 || (state == PHY_RECOVERY && rx_dws.size() > 0) ||
+          (state == PHY_L1 && timer > 0 && rx_dws.size() > 0))) begin
         if (state == PHY_L0) begin
           rx_budget += rate_milli();
           if (rx_budget > cap) rx_budget = cap;
@@ -399,7 +416,11 @@ package kus_tb_phy_pkg;
             pkt = user.tx_pull();
             if (pkt == null) break;
             if (pkt.drop) continue;
-            if (align_dws.size() > 0 && !pkt.is_dllp && (pkt.nullify || !align_nullified)) begin
+            if (rx_paced && !pkt.is_dllp) begin
+              // Start a TLP at a segment boundary, so that its idle beats fall between segments
+              repeat ((SEG_DWS - used % SEG_DWS) % SEG_DWS) rx_dws.push_back('0);
+            end else if (align_dws.size() > 0 && !pkt.is_dllp &&
+                         (pkt.nullify || !align_nullified)) begin
               // Pad so that this TLP starts at the chosen DW
               repeat ((align_dws.pop_front() - used + 2 * width) % width) rx_dws.push_back('0);
             end else if ($urandom_range(99) < idle_pct) begin
@@ -421,6 +442,10 @@ package kus_tb_phy_pkg;
             rx_corrupt = 0;
           end
           used++;
+        end
+        if (rx_paced && used > 0) begin
+          pace_budget -= 4000 * width;
+          pace_dllp_open = (used == width) && beat[width-1].dllp;
         end
       end
       for (int d = 0; d < RX_BEAT_DWS; d++) vif.rx[d] = beat[d];
