@@ -327,18 +327,19 @@ header and data credits cover it.
 Cut-through
 ~~~~~~~~~~~
 
-On the receive stream a TLP arrives at its slot's width without gaps, so a
-TLP with S segments, R of them still to come, arrives completely within
-ceil(R/w) cycles, where w is the slot's width in the mode in force (4, 2 or
-1). The crossbar needs segment S-1 floor((S-1)/4) cycles after it starts.
-With cut-through enabled, a TLP may start when
-
-   ceil(R/w) + ``CT_MARGIN`` + 1 ≤ floor((S-1)/4)
-
-and otherwise waits until it is complete and good. From an x16 slot a
-512-byte write (17 segments) can start after five segments with a margin of
-0 and after nine with the reset margin of 1, and from an x4 slot it is in effect store-and-forward, so a slow link
-never holds its stack's crossbar source for long. If the ingress still falls
+A TLP arrives no faster than its slot's width and its link's negotiated
+speed and width allow, and a PHY may hand a slower link over a whole beat at
+a time. The crossbar needs the last of C payload cells about (C + 7)/4
+cycles after it admits the TLP. With cut-through enabled, a TLP may start
+once the beats that still hold its cells can arrive in that time less
+``CT_MARGIN`` cycles, judged at the slower of the slot and the link
+(``doc/voq_xbar.rst`` gives the rule), and otherwise waits until it is
+complete and good. A 512-byte write from a x16 link at 8 GT/s can start with
+its last beat to come at a margin of 0, from a x16 link at 5 GT/s or slower
+it waits until it is complete, and from a x4 link at 32 GT/s it starts with
+three cells to come at the reset margin of 1, so a slow link never holds its
+stack's crossbar source for long. At 16 and 32 GT/s a x16 write has arrived
+before its header is admitted. If the ingress still falls
 behind, which the rule prevents unless a cell write is held back, the egress
 copy is nullified, the TLP and every younger TLP of its source go back to the
 front of their queues in order, and they are sent again.

@@ -35,7 +35,10 @@ ordering rules, and moved by the crossbar to the egress port when that port's
 link partner has credits for it. The egress data link layer gives it a new
 sequence number and LCRC, keeps it for replay until it is acknowledged, and
 sends it to the PHY. With cut-through enabled, a TLP can leave before it has
-fully arrived.
+fully arrived, once the rest of it can arrive at its source link's negotiated
+speed and width before the egress copy needs it. From a link too slow for
+that, for example a x16 link at 5 GT/s or less, a TLP is forwarded only once
+it is complete.
 
 Every accepted TLP leaves exactly once at the egress that the routing rules
 give, or is answered or discarded by a rule below. A nullified frame (below)

@@ -242,6 +242,17 @@ idle DW until its end, across beats. A x16 beat therefore carries up to seven
 TLP starts (five-DW frames) or sixteen DLLPs. A DLLP whose first DW is the
 last DW of a beat takes its CRC from DW 0 of the next beat.
 
+A link slower than its slot can be handed over at the link rate: the PHY may
+then leave whole beats of the slot idle inside a TLP, and the TLP continues at
+DW 0 of its next beat. A beat that carries a TLP's DWs carries them up to the
+end of the slot's range or up to the TLP's end. Such a PHY must start every
+TLP at a segment boundary (DW 8*n*), because the receive FIFO writes a partial
+row at an idle beat and a segment split by that row would fail its LCRC
+check. It can do so with idle DWs before the TLP, which costs no link time
+because the slot is faster than the link. The cut-through rule of the
+crossbar (``doc/voq_xbar.rst``) assumes that a TLP arrives no slower than its
+link's ``i_pl_speed`` and ``i_pl_width`` allow.
+
 TLP frames
 ----------
 
@@ -651,6 +662,8 @@ are the stacks, sink 3 the local port.
    input  logic [NUM_DESTS-1:0][7:0]              i_weight,
    input  csr_dl_t                                i_csr_dl,
    input  bif_e [2:0]                             i_bif_mode,
+   input  logic [NUM_PORTS-1:0][2:0]              i_pl_speed,       // for the cut-through rule
+   input  logic [NUM_PORTS-1:0][4:0]              i_pl_width,
    output logic [2:0]                             o_stack_idle
 
 The head and transfer ports between each ``kus_voq`` and ``kus_xbar`` are

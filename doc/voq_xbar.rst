@@ -552,11 +552,54 @@ Cut-through
 With ``KUS_EN_CUT_THROUGH`` and ``ct_enable`` set, a TLP still arriving on its
 slot (``i_rx_busy`` with its header entry) may be admitted once
 
-    4 (C - a) + 4 r m <= r (C + 7)
+    ceil((C - a) / b) b t + 16 m <= 4 (C + 7)
 
-where C is its payload cells, a the cells already written, r the segments per
-cycle of the slot in the mode ``i_bif_mode`` (4, 2 or 1) and m is
-``ct_margin``. The admission uses the rule judged in the cycle before, and
+where C is its payload cells, a the cells already written, m is
+``ct_margin``, b the cells of one beat of the slot in the mode ``i_bif_mode``
+(4, 2 or 1) and t the time one cell takes to arrive, in sixteenths of a
+cycle. The right side is the time after admission at which the crossbar
+needs the last cell. The time t is the larger of the slot's own (4, 8 or 16) and that of
+the source port's link at its ``i_pl_speed`` and ``i_pl_width``, rounded up,
+as this table gives it for x16. Each halving of the width doubles it, and a
+code out of range counts as 2.5 GT/s at x1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Speed
+     - Link bytes a cycle at x16
+     - t at x16
+   * - 2.5 GT/s
+     - 6.7
+     - 77
+   * - 5 GT/s
+     - 13.3
+     - 39
+   * - 8 GT/s
+     - 26.3
+     - 20
+   * - 16 GT/s
+     - 52.5
+     - 10
+   * - 32 GT/s
+     - 105
+     - 5
+
+The rule counts whole beats because a PHY can hand over a link slower than
+its slot a whole beat at a time, and the next beat can then be a full beat
+time away. It therefore holds whether the PHY delivers at the slot's width or
+at the link rate. The per-slot t and b are registered from
+the port inputs, so a change of speed or width takes effect one cycle later.
+
+With the reset margin of 1 a 512-byte write (C = 16) may start with three
+beats to come from a x16 link at 32 GT/s, with one beat to come at 16 GT/s,
+with three cells to come from a x4 link at 32 GT/s and with six from a x8 link
+at 32 GT/s. From a x16 link at 8 GT/s it may start with its last beat to come
+only at a margin of 0, and at 5 GT/s or slower it waits until it is complete.
+At 32 GT/s and 16 GT/s a x16 write has fully arrived before its header is
+admitted, so in practice a copy from a x16 source starts early only at
+8 GT/s. The admission uses the rule judged in the cycle before, and
 only when the slot was busy with the same TLP in both cycles, so that a TLP
 is never admitted on the rule of the TLP its slot showed before it. Its cell
 numbers are taken from ``i_rx_cellmap`` as the cells arrive, and a cell is
@@ -629,7 +672,10 @@ and run by ``dv/run_tests.sh``.
        the rollback of a retry), the egress FIFOs and the link partners'
        credits: frame contents of every delivered TLP, FIFO fill against its
        size, partner credits against their limits, no cell read before it
-       arrived, no retry at nominal link rates, cut-through starts (each
+       arrived, no retry at nominal link rates, no retry from a x16 source
+       at 2.5 to 16 GT/s whose cells arrive a beat at a time at the link rate
+       (with a start before the TLP has arrived at 16 GT/s), cut-through
+       starts (each
        checked against the start rule of the cycle before, for the TLP its
        slot showed in that cycle), a TLP ending bad during its transfer
        (dropped and nullified at full length), a stalled arrival (retried

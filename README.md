@@ -225,11 +225,35 @@ Crossbar, queues, ingress and cut-through
   54.2% (`top_utilization_mix`), where the sources wait for their open reads.
 - `top_perf_p2p_x4` delivers every write in order, but its worst port reaches
   89.1% on seed 1 against the 90% it reports.
-- No cut-through copy starts from a x16 source at 32 GT/s: the header of a
-  512-byte write reaches the crossbar queue head after its last cell has
-  arrived, so the x16 source-drop and bad-LCRC corner cases are not reached
-  (`top_ct_drop_x16`, `top_ct_badlcrc_x16`). The start rule would have to
-  judge arrival by the negotiated speed and width.
+- The cut-through start rule judges a TLP's arrival by the slower of its
+  slot and its link's negotiated speed and width, in whole beats of the slot,
+  so a copy from a link slower than its slot no longer runs out of cells. The
+  old rule, which took the slot's width alone, retried every 512-byte write
+  from a x16 source at 2.5, 5 and 8 GT/s whose PHY hands over beats at the
+  link rate (`xbar_unit`, run on a copy of the old rule). The rule's
+  multiplier has been synthesized with `kus_xbar` (`make synth`, worst path
+  unchanged in kind, see Timing), but the slack of its own path was not
+  extracted.
+- The x16 cut-through corner cases are still not reached at the top level
+  (`top_ct_drop_x16`, `top_ct_badlcrc_x16`, listed). The rows train the
+  source at 8 GT/s, the one x16 speed at which a 512-byte write may start with
+  a beat still to come (at `CT_MARGIN` 0). The receive path hands such a
+  write to the ingress about 21 cycles after its first beat on the PHY, with
+  its last nine cells within 4 cycles, so its header is admitted only once the
+  write is complete, and DL_Down reaches the ingress within 3 cycles of a link
+  drop, before the header (a probe of one run, not committed). At 16 and
+  32 GT/s the write has fully arrived before its header is admitted; the
+  32 GT/s rows (`top_ct_drop_x16_32g`, `top_ct_badlcrc_x16_32g`) check that no
+  copy starts early and that a write cut by its link drop is never forwarded.
+  From a x4 source the bad-LCRC corner is reached at `CT_MARGIN` 0
+  (`top_ct_badlcrc_x4` asserts it); the x4 source-drop row drops the link in
+  mid-packet at every offset, but no copy had started in any trial, so that
+  corner is covered only by `xbar_unit` at unit level.
+- Only the cut-through rows drive a PHY that hands a link slower than its slot
+  over a beat at a time with idle beats inside a TLP. Such a PHY must start
+  every TLP at a segment boundary (`doc/ports.rst`): a TLP that started
+  elsewhere failed its LCRC check in the receive FIFO, which writes a partial
+  row at an idle beat. The receive FIFO was not changed.
 - A sink loses one admission cycle at each change of source: with two sources
   at equal weights, x16 port 0 takes 3.20 rather than about 3.6 segments per
   cycle (`xbar_unit`).
@@ -269,7 +293,9 @@ Timing, synthesis and layout
   packing decision and the pop of a burst marker into the sink order queue in
   52 logic levels, and from the queue heads and ingress TLP numbers through
   the admission; synthesis relaxes the whole clock at this miss, so the
-  figure moves between runs), `kus_dll_tx` (-688.6 ps, from `i_tlp` at its
+  figure moves between runs; with the speed-aware cut-through rule it gave
+  -1,108.9 ps, from `i_rx_hid` through the admission into an arbiter's
+  deficit register in 37 logic levels), `kus_dll_tx` (-688.6 ps, from `i_tlp` at its
   40% input delay through the beat arbiter, and the retry index read from the
   received Ack sequence), `kus_voq` (-681.9 ps: each node RAM read-address
   bit drives 18 macro pins over one net that the netlist leaves unbuffered;
