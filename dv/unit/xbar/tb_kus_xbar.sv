@@ -155,7 +155,7 @@ module tb_kus_xbar;
   int                         arrive_rate    [        3] [        4];
   int                         arrive_stall   [        3] [        4];
   int                         arrive_milli   [        3] [        4];
-  longint                     arrive_budget  [        3] [        4];
+  int                         arrive_budget  [        3] [        4];
   int                         end_wait       [        3] [        4];
   bit                         was_shown      [        3] [        4];
   bit                         prev_busy      [        3] [        4];
