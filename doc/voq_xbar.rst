@@ -674,7 +674,8 @@ and run by ``dv/run_tests.sh``.
        size, partner credits against their limits, no cell read before it
        arrived, no retry at nominal link rates, no retry from a x16 source
        at 2.5 to 16 GT/s whose cells arrive a beat at a time at the link rate
-       (with a start before the TLP has arrived at 16 GT/s), cut-through
+       (with starts before the TLP has arrived at 8 and 16 GT/s and none
+       below, at a margin of 0), cut-through
        starts (each
        checked against the start rule of the cycle before, for the TLP its
        slot showed in that cycle), a TLP ending bad during its transfer

@@ -230,7 +230,10 @@ Crossbar, queues, ingress and cut-through
   so a copy from a link slower than its slot no longer runs out of cells. The
   old rule, which took the slot's width alone, retried every 512-byte write
   from a x16 source at 2.5, 5 and 8 GT/s whose PHY hands over beats at the
-  link rate (`xbar_unit`, run on a copy of the old rule). The rule's
+  link rate (`xbar_unit`, 4 of 4 at each speed, run on a copy of the old
+  rule). At the top level the old rule sent the unloaded write of
+  `top_ct_drop_x16` (8 GT/s) nullified and then again, 74 cycles from PHY to
+  PHY against 67 with the new rule, which that row now checks. The rule's
   multiplier has been synthesized with `kus_xbar` (`make synth`, worst path
   unchanged in kind, see Timing), but the slack of its own path was not
   extracted.
