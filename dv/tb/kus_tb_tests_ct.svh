@@ -70,10 +70,12 @@ task automatic test_ct_corner();
   bring_up_modes();
   wait_idle();
 
-  // Sweep the event over the arrival of the write and a few cycles past it
+  // Sweep the event over the arrival of the write and a few cycles past it. A drop also sweeps
+  // the 28 cycles after the arrival, while the write's last beats are still in the receive path
+  // and its copy can have started, and then three offsets well past them.
   arrival = (1000 * 4 * 136 + phy[src].rate_milli() - 1) / phy[src].rate_milli();
   trials = arrival + 4;
-  if (which == "drop") trials += 3;
+  if (which == "drop") trials += 28 + 3;
   kus_tb_log::info($sformatf({"%s from port %0d (x%0d at speed %0d, a 512-byte write arrives in ",
                               "%0d cycles) to port 0 (x%0d), %0d trials"}, which, src,
                              phy[src].lanes, phy[src].speed, arrival, phy[0].lanes, trials));
@@ -150,9 +152,11 @@ task automatic test_ct_corner();
                                       drop_at - arrived));
         end
       end
+      // The copy of a write that its link drop cut at the ingress is nullified, and the write is
+      // not forwarded, whether or not its last beat had left the PHY
+      if (trial_copies > 0 && !(e2e.delivered.exists(key) && e2e.delivered[key] != 0)) corner++;
       if (truncated) begin
         cut++;
-        if (trial_copies > 0) corner++;
         if (e2e.delivered.exists(key) && e2e.delivered[key] != 0) begin
           kus_tb_log::error($sformatf("trial %0d: a write cut short by its link drop was delivered",
                                       t));
