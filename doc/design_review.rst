@@ -231,9 +231,10 @@ crossbar, and M-1 from the protocol models.
        and only then ends with the inverted LCRC and the nullify marker.
      - ``xbar_unit`` ends a TLP bad in mid-transfer and checks that the
        nullified copy is filled to its length, and ``dll_nullify_tx_w4``
-       checks the inverted LCRC on the link. ``top_ct_drop_x16`` and
-       ``top_ct_drop_x4`` drop the source link in the middle of a write at
-       the top level, but no copy had started in any of their trials.
+       checks the inverted LCRC on the link. ``top_ct_drop_x4`` drops the
+       source link while a copy is in progress at the top level;
+       ``top_ct_drop_x16`` runs it from a x16 source at 8 GT/s but does not
+       reach it (README, Known issues).
    * - R2-6
      - A payload bank overflowed while the guard was satisfied. 64 one-cell
        NP writes blocked 32, 16, 16 and 0 cells in the four banks (free

@@ -246,10 +246,10 @@ A link slower than its slot can be handed over at the link rate: the PHY may
 then leave whole beats of the slot idle inside a TLP, and the TLP continues at
 DW 0 of its next beat. A beat that carries a TLP's DWs carries them up to the
 end of the slot's range or up to the TLP's end. Such a PHY must start every
-TLP at a segment boundary (DW 8*n*), because the receive FIFO writes a partial
-row at an idle beat and a segment split by that row would fail its LCRC
-check. It can do so with idle DWs before the TLP, which costs no link time
-because the slot is faster than the link. The cut-through rule of the
+TLP at a segment boundary (DW 8*n*), which it can do with idle DWs before the
+TLP at no cost in link time, because the slot is faster than the link. A TLP
+that started inside a segment failed its LCRC check when an idle beat fell
+inside it. The cut-through rule of the
 crossbar (``doc/voq_xbar.rst``) assumes that a TLP arrives no slower than its
 link's ``i_pl_speed`` and ``i_pl_width`` allow.
 

@@ -1119,16 +1119,16 @@ Not covered yet
 
 These parts of the specification have no passing top-level test:
 
-* The source-drop and bad-LCRC cut-through corner cases from a x16 source,
-  and the source-drop case from a x4 source. ``top_ct_drop_x16`` and
+* The source-drop and bad-LCRC cut-through corner cases from a x16 source.
+  ``top_ct_drop_x16`` and
   ``top_ct_badlcrc_x16`` train the source at 8 GT/s and its PHY hands over
   beats at that rate, but the receive path passes the write to the ingress
   close to its last beat, so no copy starts before the event. The 32 GT/s
   rows ``top_ct_drop_x16_32g`` and ``top_ct_badlcrc_x16_32g`` check the
   store-and-forward outcome instead: no copy starts early, and a write cut
-  by its link drop is never forwarded. ``top_ct_drop_x4`` cuts the write at
-  every offset, but no copy had started in any trial. ``top_ct_badlcrc_x4``
-  reaches its corner at ``CT_MARGIN`` 0 and asserts it.
+  by its link drop is never forwarded. From a x4 source both corners are
+  reached at ``CT_MARGIN`` 0, and ``top_ct_drop_x4`` and
+  ``top_ct_badlcrc_x4`` assert it.
 * Scaled FC with more than 127 headers offered to a partner without it.
 * DR-9, DR-10 at maximum size, R2-3 and R2-6 at the top level (several have
   unit tests, see ``doc/design_review.rst``).

@@ -239,24 +239,35 @@ Crossbar, queues, ingress and cut-through
   extracted.
 - The x16 cut-through corner cases are still not reached at the top level
   (`top_ct_drop_x16`, `top_ct_badlcrc_x16`, listed). The rows train the
-  source at 8 GT/s, the one x16 speed at which a 512-byte write may start with
-  a beat still to come (at `CT_MARGIN` 0). The receive path hands such a
-  write to the ingress about 21 cycles after its first beat on the PHY, with
-  its last nine cells within 4 cycles, so its header is admitted only once the
-  write is complete, and DL_Down reaches the ingress within 3 cycles of a link
-  drop, before the header (a probe of one run, not committed). At 16 and
-  32 GT/s the write has fully arrived before its header is admitted; the
-  32 GT/s rows (`top_ct_drop_x16_32g`, `top_ct_badlcrc_x16_32g`) check that no
-  copy starts early and that a write cut by its link drop is never forwarded.
-  From a x4 source the bad-LCRC corner is reached at `CT_MARGIN` 0
-  (`top_ct_badlcrc_x4` asserts it); the x4 source-drop row drops the link in
-  mid-packet at every offset, but no copy had started in any trial, so that
-  corner is covered only by `xbar_unit` at unit level.
+  source at 8 GT/s, the slowest x16 speed at which the start rule lets a
+  512-byte write start with a beat still to come (at `CT_MARGIN` 0). The
+  receive path hands such a write to the ingress about 21 cycles after its
+  first beat on the PHY, with its last nine cells within 4 cycles, so its
+  header is admitted only once the write is complete, and the port's DL_Down
+  reaches the crossbar's port state within 3 cycles of a link drop (a probe
+  of one run, not committed). The drop row sweeps the drop from 0 to 52 cycles
+  after the write's first beat. Shortening the header path was not attempted:
+  under the start rule it could save at most the last beat, about 5 cycles at
+  8 GT/s, and the header path belongs to the ingress, routing and queues. At
+  16 and 32 GT/s the write has fully arrived before its header is admitted;
+  the 32 GT/s rows (`top_ct_drop_x16_32g`, `top_ct_badlcrc_x16_32g`) check
+  that no copy starts early and that a write cut by its link drop is never
+  forwarded.
+  From a x4 source at 32 GT/s both corners are reached at `CT_MARGIN` 0 and
+  asserted: the bad-LCRC row in 25 of 50 trials, and the source-drop row in 2
+  of 112 trials, in which the link dropped 45 and 46 cycles after the write's
+  first beat, after its last beat had left the PHY but while its last cells
+  were still in the receive path (`top_ct_badlcrc_x4`, `top_ct_drop_x4`).
+  Every nullified copy had the write's full frame length and an inverted
+  LCRC, no cut write was delivered, and each bad-LCRC write was delivered
+  once by its replay.
 - Only the cut-through rows drive a PHY that hands a link slower than its slot
   over a beat at a time with idle beats inside a TLP. Such a PHY must start
-  every TLP at a segment boundary (`doc/ports.rst`): a TLP that started
-  elsewhere failed its LCRC check in the receive FIFO, which writes a partial
-  row at an idle beat. The receive FIFO was not changed.
+  every TLP at a segment boundary (`doc/ports.rst`): a paced TLP that started
+  inside a segment failed its LCRC check at the receiving port (a probe of one
+  run). The likely cause, not analysed further, is the partial row that the
+  receive FIFO writes at an idle beat, which splits a segment. The receive
+  FIFO was not changed.
 - A sink loses one admission cycle at each change of source: with two sources
   at equal weights, x16 port 0 takes 3.20 rather than about 3.6 segments per
   cycle (`xbar_unit`).
