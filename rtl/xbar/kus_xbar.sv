@@ -46,8 +46,8 @@ module kus_xbar
     input  csr_dl_t                                                   i_csr_dl,
     /* verilator lint_on UNUSEDSIGNAL */
     input  bif_e            [            2:0]                         i_bif_mode,
-    input  logic            [  NUM_PORTS-1:0][              2:0]      i_pl_speed,
-    input  logic            [  NUM_PORTS-1:0][              4:0]      i_pl_width,
+    input  logic            [  NUM_PORTS-1:0][2:0]                    i_pl_speed,
+    input  logic            [  NUM_PORTS-1:0][4:0]                    i_pl_width,
     output logic            [            2:0]                         o_stack_idle,
     // queue heads and transfers, one set per source
     input  voq_head_valid_t [NUM_SOURCES-1:0]                         i_head_valid,

@@ -18,8 +18,8 @@ module kus_xbar_guard
     input  logic            [            2:0][3:0]                    i_rx_end,
     input  logic            [            2:0][3:0]                    i_rx_end_bad,
     input  bif_e            [            2:0]                         i_bif_mode,
-    input  logic            [  NUM_PORTS-1:0][              2:0]      i_pl_speed,
-    input  logic            [  NUM_PORTS-1:0][              4:0]      i_pl_width,
+    input  logic            [  NUM_PORTS-1:0][2:0]                    i_pl_speed,
+    input  logic            [  NUM_PORTS-1:0][4:0]                    i_pl_width,
     input  logic            [            4:0]                         i_ct_margin,
     // retries of the sources; the local source reads no cells and never retries
     /* verilator lint_off UNUSEDSIGNAL */
@@ -79,11 +79,12 @@ module kus_xbar_guard
   endfunction
 
   // Register the arrival pace of each slot: its link's cell time, never below the slot's own, and
-  // the cells of one beat of the slot, because a link slower than its slot hands over whole beats
+  // the cells of one beat of the slot, because a link slower than its slot hands over whole beats.
+  // Reset takes the slowest pace.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cell_time_r  <= '0;
-      beat_cells_r <= '0;
+      cell_time_r  <= {12{X16_CELL_TIME[0] << 4}};
+      beat_cells_r <= {12{SLOT_X4_BEAT_CELLS}};
     end else begin
       for (int s = 0; s < 3; s++) begin
         for (int k = 0; k < 4; k++) begin
@@ -92,7 +93,7 @@ module kus_xbar_guard
           logic [            2:0] beat_cells;
           int                     port;
           port = (s == 0) ? 0 : 1 + 4 * (s - 1) + k;
-          slot_time  = SLOT_X4_CELL_TIME;
+          slot_time = SLOT_X4_CELL_TIME;
           beat_cells = SLOT_X4_BEAT_CELLS;
           if ((s == 0) || ((i_bif_mode[s] == BIF_X16) && (k == 0))) begin
             slot_time  = SLOT_X16_CELL_TIME;
@@ -211,6 +212,18 @@ module kus_xbar_guard
     a_retry_slot_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_retry[s] |-> (int'(i_retry_slot[s]) < STACK_SLOTS));
+
+    // The rounding to whole beats masks with b - 1, so b must be a power of two
+    for (genvar k = 0; k < 4; k++) begin : g_slot_checks
+      a_beat_cells_power_of_two :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (beat_cells_r[s][k] != '0) &&
+          ((beat_cells_r[s][k] & (beat_cells_r[s][k] - 3'd1)) == '0));
+
+      a_cell_time_at_least_slot :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          cell_time_r[s][k] >= SLOT_X16_CELL_TIME);
+    end
   end
 
 endmodule
