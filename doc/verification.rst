@@ -44,8 +44,8 @@ Every port has the same stack of models:
        framing DW. It also counts the egress utilization. A test can have it
        pad the receive stream so that chosen TLPs start at a chosen DW of
        the beat. With ``rx_paced`` set (the cut-through rows only) it hands
-       over each receive beat only once the link has carried it, so that a
-       packet slower than its slot has whole idle beats inside it, and it
+       over each receive beat only once the link has carried it, so that on a
+       link slower than its slot a packet has whole idle beats inside it, and it
        starts every TLP at a segment boundary.
    * - Link partner (``kus_tb_agent``)
      - Owns a ``kus_dl_ref`` data link layer from ``dv/common`` with its own
