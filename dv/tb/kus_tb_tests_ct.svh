@@ -70,9 +70,9 @@ task automatic test_ct_corner();
   bring_up_modes();
   wait_idle();
 
-  // Sweep the event over the arrival of the write and a few cycles past it. A drop also sweeps
-  // the 28 cycles after the arrival, while the write's last beats are still in the receive path
-  // and its copy can have started, and then three offsets well past them.
+  // Sweep the event over the arrival of the write and a few cycles past it. A drop sweeps 28
+  // cycles further, while the write's last beats are still in the receive path and its copy can
+  // have started, and then takes three offsets well past them.
   arrival = (1000 * 4 * 136 + phy[src].rate_milli() - 1) / phy[src].rate_milli();
   trials = arrival + 4;
   if (which == "drop") trials += 28 + 3;
