@@ -253,7 +253,7 @@ Crossbar, queues, ingress and cut-through
   the 32 GT/s rows (`top_ct_drop_x16_32g`, `top_ct_badlcrc_x16_32g`) check
   that no copy starts early and that a write cut by its link drop is never
   forwarded.
-  From a x4 source at 32 GT/s both corners are reached at `CT_MARGIN` 0 and
+- From a x4 source at 32 GT/s both corners are reached at `CT_MARGIN` 0 and
   asserted: the bad-LCRC row in 25 of 50 trials, and the source-drop row in 2
   of 112 trials, in which the link dropped 45 and 46 cycles after the write's
   first beat, after its last beat had left the PHY but while its last cells
