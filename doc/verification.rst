@@ -43,7 +43,10 @@ Every port has the same stack of models:
        packet while ready is high, DLLP shape, and frame length against the
        framing DW. It also counts the egress utilization. A test can have it
        pad the receive stream so that chosen TLPs start at a chosen DW of
-       the beat.
+       the beat. With ``rx_paced`` set (the cut-through rows only) it hands
+       over each receive beat only once the link has carried it, so that on a
+       link slower than its slot a packet has whole idle beats inside it, and it
+       starts every TLP at a segment boundary.
    * - Link partner (``kus_tb_agent``)
      - Owns a ``kus_dl_ref`` data link layer from ``dv/common`` with its own
        sequence numbers, LCRC, Ack and Nak, replay, flow control, DL_Feature
@@ -1140,8 +1143,15 @@ Not covered yet
 These parts of the specification have no passing top-level test:
 
 * The source-drop and bad-LCRC cut-through corner cases from a x16 source.
-  ``top_ct_drop_x16`` and ``top_ct_badlcrc_x16`` run, but no cut-through copy
-  starts from a x16 source at 32 GT/s, so the corner is not reached.
+  ``top_ct_drop_x16`` and
+  ``top_ct_badlcrc_x16`` train the source at 8 GT/s and its PHY hands over
+  beats at that rate, but the receive path passes the write to the ingress
+  close to its last beat, so no copy starts before the event. The 32 GT/s
+  rows ``top_ct_drop_x16_32g`` and ``top_ct_badlcrc_x16_32g`` check the
+  store-and-forward outcome instead: no copy starts early, and a write cut
+  by its link drop is never forwarded. From a x4 source both corners are
+  reached at ``CT_MARGIN`` 0, and ``top_ct_drop_x4`` and
+  ``top_ct_badlcrc_x4`` assert it.
 * Scaled FC with more than 127 headers offered to a partner without it.
 * DR-9, DR-10 at maximum size, R2-3 and R2-6 at the top level (several have
   unit tests, see ``doc/design_review.rst``).

@@ -270,11 +270,49 @@ Crossbar, queues, ingress and cut-through
   89.1% on seed 3 (port 7) against the 90% it reports. On seeds 1, 2 and 4
   port 5 is the worst at 90.8% to 91.2% while the other ports reach 99% or
   more. Not analysed.
-- No cut-through copy starts from a x16 source at 32 GT/s: the header of a
-  512-byte write reaches the crossbar queue head after its last cell has
-  arrived, so the x16 source-drop and bad-LCRC corner cases are not reached
-  (`top_ct_drop_x16`, `top_ct_badlcrc_x16`). The start rule would have to
-  judge arrival by the negotiated speed and width.
+- The cut-through start rule judges a TLP's arrival by the slower of its
+  slot and its link's negotiated speed and width, in whole beats of the slot,
+  so a copy from a link slower than its slot no longer runs out of cells. The
+  old rule, which took the slot's width alone, retried every 512-byte write
+  from a x16 source at 2.5, 5 and 8 GT/s whose PHY hands over beats at the
+  link rate (`xbar_unit`, 4 of 4 at each speed, run on a copy of the old
+  rule). At the top level the old rule sent the unloaded write of
+  `top_ct_drop_x16` (8 GT/s) nullified and then again, 74 cycles from PHY to
+  PHY against 67 with the new rule, which that row now checks. The rule's
+  multiplier has been synthesized with `kus_xbar` (`make synth`, worst path
+  unchanged in kind, see Timing), but the slack of its own path was not
+  extracted.
+- The x16 cut-through corner cases are still not reached at the top level
+  (`top_ct_drop_x16`, `top_ct_badlcrc_x16`, listed). The rows train the
+  source at 8 GT/s, the slowest x16 speed at which the start rule lets a
+  512-byte write start with a beat still to come (at `CT_MARGIN` 0). The
+  receive path hands such a write to the ingress about 21 cycles after its
+  first beat on the PHY, with its last nine cells within 4 cycles, so its
+  header is admitted only once the write is complete, and the port's DL_Down
+  reaches the crossbar's port state within 3 cycles of a link drop (a probe
+  of one run, not committed). The drop row sweeps the drop from 0 to 52 cycles
+  after the write's first beat. Shortening the header path was not attempted:
+  under the start rule it could save at most the last beat, about 5 cycles at
+  8 GT/s, and the header path belongs to the ingress, routing and queues. At
+  16 and 32 GT/s the write has fully arrived before its header is admitted;
+  the 32 GT/s rows (`top_ct_drop_x16_32g`, `top_ct_badlcrc_x16_32g`) check
+  that no copy starts early and that a write cut by its link drop is never
+  forwarded.
+- From a x4 source at 32 GT/s both corners are reached at `CT_MARGIN` 0 and
+  asserted: the bad-LCRC row in 25 of 50 trials, and the source-drop row in 2
+  of 112 trials, in which the link dropped 45 and 46 cycles after the write's
+  first beat, after its last beat had left the PHY but while its last cells
+  were still in the receive path (`top_ct_badlcrc_x4`, `top_ct_drop_x4`).
+  Every nullified copy had the write's full frame length and an inverted
+  LCRC, no cut write was delivered, and each bad-LCRC write was delivered
+  once by its replay.
+- Only the cut-through rows drive a PHY that hands a link slower than its slot
+  over a beat at a time with idle beats inside a TLP. Such a PHY must start
+  every TLP at a segment boundary (`doc/ports.rst`): a paced TLP that started
+  inside a segment failed its LCRC check at the receiving port (a probe of one
+  run). The likely cause, not analysed further, is the partial row that the
+  receive FIFO writes at an idle beat, which splits a segment. The receive
+  FIFO was not changed.
 - The crossbar admits a TLP only on a registered view of its slot, so a
   queue head must not be shown before its slot has shown its TLP, which
   routing guarantees and `a_arrival_seen_before` checks. `xbar_unit` presents
