@@ -131,8 +131,8 @@ module kus_voq_nodes
   assign o_prev   = prev_fwd_r ? prev_fwd_data_r : prev_word;
 
   // Node information, one copy per read port
-  kus_ram_1r1w #(
-      .DEPTH(NODES),
+  kus_voq_node_ram #(
+      .NODES(NODES),
       .WIDTH(NODE_BITS)
   ) u_info_a (
       .i_clk    (i_clk),
@@ -145,8 +145,8 @@ module kus_voq_nodes
       .o_rd_data(info_a_word)
   );
 
-  kus_ram_1r1w #(
-      .DEPTH(NODES),
+  kus_voq_node_ram #(
+      .NODES(NODES),
       .WIDTH(NODE_BITS)
   ) u_info_b (
       .i_clk    (i_clk),
@@ -159,10 +159,9 @@ module kus_voq_nodes
       .o_rd_data(info_b_word)
   );
 
-
   // Next pointers, one copy per read port
-  kus_ram_1r1w #(
-      .DEPTH(NODES),
+  kus_voq_node_ram #(
+      .NODES(NODES),
       .WIDTH(NODE_W)
   ) u_next_a (
       .i_clk    (i_clk),
@@ -175,8 +174,8 @@ module kus_voq_nodes
       .o_rd_data(next_a_word)
   );
 
-  kus_ram_1r1w #(
-      .DEPTH(NODES),
+  kus_voq_node_ram #(
+      .NODES(NODES),
       .WIDTH(NODE_W)
   ) u_next_b (
       .i_clk    (i_clk),
@@ -190,8 +189,8 @@ module kus_voq_nodes
   );
 
   // Previous pointers
-  kus_ram_1r1w #(
-      .DEPTH(NODES),
+  kus_voq_node_ram #(
+      .NODES(NODES),
       .WIDTH(NODE_W)
   ) u_prev (
       .i_clk    (i_clk),

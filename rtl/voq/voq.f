@@ -1,5 +1,6 @@
 rtl/voq/kus_voq_pkg.sv
 rtl/voq/kus_voq_order.sv
+rtl/voq/kus_voq_node_ram.sv
 rtl/voq/kus_voq_nodes.sv
 rtl/voq/kus_voq_queues.sv
 rtl/voq/kus_voq_open.sv
