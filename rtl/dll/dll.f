@@ -7,6 +7,7 @@ rtl/dll/kus_dll_rx_fifo.sv
 rtl/dll/kus_dll_rx_seq.sv
 rtl/dll/kus_dll_rx.sv
 rtl/dll/kus_dll_tx_replay.sv
+rtl/dll/kus_dll_tx_in.sv
 rtl/dll/kus_dll_tx_arb.sv
 rtl/dll/kus_dll_tx_retry.sv
 rtl/dll/kus_dll_tx.sv

@@ -66,7 +66,7 @@ module kus_dll_tx
 
   localparam int LANE_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
   localparam int PTR_W = RB_ADDR_W + $clog2(WIDTH) + 1;
-  localparam int DELAY = 6;
+  localparam int DELAY = 5;
 
   logic advance;
   assign advance = i_phy_tx_ready;
@@ -81,6 +81,31 @@ module kus_dll_tx
       lanes_r <= i_lanes;
     end
   end
+
+  // Input buffer
+  // The source's beat arrives late in the cycle, so the arbiter takes it from a register. The
+  // LCRC pipeline is one stage shorter to keep the latency from source to PHY.
+  seg_t [WIDTH-1:0] in_head;
+  logic             in_valid;
+  logic             in_pop;
+  logic             in_open;
+  logic             in_empty;
+
+  kus_dll_tx_in #(
+      .WIDTH(WIDTH)
+  ) u_in (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_purge),
+      .i_tlp       (i_tlp),
+      .i_tlp_valid (i_tlp_valid),
+      .o_tlp_ready (o_tlp_ready),
+      .o_head      (in_head),
+      .o_head_valid(in_valid),
+      .i_pop       (in_pop),
+      .o_open      (in_open),
+      .o_empty     (in_empty)
+  );
 
   // Arbiter outputs
   logic                            take_acknak;
@@ -130,9 +155,10 @@ module kus_dll_tx
       .i_advance       (advance),
       .i_tlp_enable    (i_tlp_enable),
       .i_purge         (i_purge),
-      .i_tlp           (i_tlp),
-      .i_tlp_valid     (i_tlp_valid),
-      .o_tlp_ready     (o_tlp_ready),
+      .i_purge_drain   (in_open),
+      .i_tlp           (in_head),
+      .i_tlp_valid     (in_valid),
+      .o_tlp_ready     (in_pop),
       .i_acknak_req    (i_acknak_req),
       .i_acknak_nak    (i_acknak_nak),
       .i_acknak_seq    (i_acknak_seq),
@@ -349,22 +375,26 @@ module kus_dll_tx
   localparam crc_mat_t MAT_BACK2 = crc_mat(-2);
   localparam crc_mat_t MAT_BACK3 = crc_mat(-3);
   localparam crc_mat_t MAT_BACK4 = crc_mat(-4);
+  localparam crc_mat_t MAT_BACK5 = crc_mat(-5);
+  localparam crc_mat_t MAT_BACK6 = crc_mat(-6);
+  localparam crc_mat_t MAT_BACK7 = crc_mat(-7);
+  localparam crc_mat_t MAT_BACK8 = crc_mat(-8);
 
-  logic [WIDTH-1:0][31:0] back1_r;
-  logic [WIDTH-1:0][31:0] back2_r;
+  logic [WIDTH-1:0][31:0] back_r;
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
       for (int slot = 0; slot < WIDTH; slot++) begin
-        case (4'd8 - {1'b0, delay_r[3][slot].last_dw})
-          4'd1, 4'd5: back1_r[slot] <= crc_mul(MAT_BACK1, crc_state[slot]);
-          4'd2, 4'd6: back1_r[slot] <= crc_mul(MAT_BACK2, crc_state[slot]);
-          4'd3, 4'd7: back1_r[slot] <= crc_mul(MAT_BACK3, crc_state[slot]);
-          default: back1_r[slot] <= crc_mul(MAT_BACK4, crc_state[slot]);
+        case (delay_r[3][slot].last_dw)
+          3'd7: back_r[slot] <= crc_mul(MAT_BACK1, crc_state[slot]);
+          3'd6: back_r[slot] <= crc_mul(MAT_BACK2, crc_state[slot]);
+          3'd5: back_r[slot] <= crc_mul(MAT_BACK3, crc_state[slot]);
+          3'd4: back_r[slot] <= crc_mul(MAT_BACK4, crc_state[slot]);
+          3'd3: back_r[slot] <= crc_mul(MAT_BACK5, crc_state[slot]);
+          3'd2: back_r[slot] <= crc_mul(MAT_BACK6, crc_state[slot]);
+          3'd1: back_r[slot] <= crc_mul(MAT_BACK7, crc_state[slot]);
+          default: back_r[slot] <= crc_mul(MAT_BACK8, crc_state[slot]);
         endcase
-        back2_r[slot] <= (delay_r[4][slot].last_dw < 3'd4) ? crc_mul(
-            MAT_BACK4, back1_r[slot]
-        ) : back1_r[slot];
       end
     end
   end
@@ -390,7 +420,7 @@ module kus_dll_tx
         out_r[slot].valid <= 1'b0;
         if (delay_r[DELAY-1][slot].eop && !delay_r[DELAY-1][slot].dllp) begin
           out_r[slot].data[32*delay_r[DELAY-1][slot].last_dw+:32] <=
-              delay_r[DELAY-1][slot].nullify ? back2_r[slot] : ~back2_r[slot];
+              delay_r[DELAY-1][slot].nullify ? back_r[slot] : ~back_r[slot];
         end
       end
     end
@@ -406,9 +436,9 @@ module kus_dll_tx
   assign o_nts = nts;
 
   // DLLP handshakes
-  assign o_acknak_sent = advance && take_acknak;
-  assign o_fc_sent = advance && take_fc;
-  assign o_pm_sent = advance && take_pm;
+  assign o_acknak_sent = advance && take_acknak && !i_purge;
+  assign o_fc_sent = advance && take_fc && !i_purge;
+  assign o_pm_sent = advance && take_pm && !i_purge;
 
   // Purge, REPLAY_TIMER, REPLAY_NUM and index table
   kus_dll_tx_retry #(
@@ -492,7 +522,7 @@ module kus_dll_tx
   assign o_ev_nak_sent = ev_nak_sent_r;
 
   assign o_idle = (outstanding == '0) && !cont && !replay_req && !replay_active && !b_any_r &&
-                  (delay_any_r == '0) && !write_pending_r;
+                  (delay_any_r == '0) && !write_pending_r && in_empty;
 
   // Assertions
   if (RB_BANK_WORDS < MAX_FRAME_SEGS) begin : g_size_check

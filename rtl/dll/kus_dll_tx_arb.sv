@@ -18,6 +18,7 @@ module kus_dll_tx_arb
     input  logic                         i_advance,
     input  logic                         i_tlp_enable,
     input  logic                         i_purge,
+    input  logic                         i_purge_drain,
     input  seg_t  [WIDTH-1:0]            i_tlp,
     input  logic                         i_tlp_valid,
     output logic                         o_tlp_ready,
@@ -220,14 +221,8 @@ module kus_dll_tx_arb
   logic                        drain_now;
   logic                        new_ok;
 
-  // An input beat cut between frames before a purge is dropped whole when it carries the rest of a
-  // frame that the source saw taken, and is left to the source otherwise.
-  logic                        cut_rest;
-
-  assign cut_rest = (new_off_r != '0) && i_tlp_valid && i_tlp[0].valid && !i_tlp[0].sop;
-  assign drain_now = drain_r || (i_purge && ((cont_r && !cont_replay_r) || cut_rest));
-  assign new_ok = i_tlp_enable && !i_replay_req && !i_replay_active && !drain_now && !i_purge &&
-                  start_ok;
+  assign drain_now = drain_r;
+  assign new_ok = i_tlp_enable && !i_replay_req && !i_replay_active && !drain_now && start_ok;
 
   always_comb begin
     seg_t [WIDTH-1:0] view;
@@ -250,8 +245,9 @@ module kus_dll_tx_arb
     first = '0;
     take = '0;
 
-    // Put nothing in the cycle of a purge, since the transmitter drops that beat
-    done = i_purge;
+    // The beat of a purge cycle is dropped behind the arbiter, and its DLLPs are not reported sent,
+    // so the late purge stays out of the arbitration
+    done = 1'b0;
 
     use_replay = cont_r ? cont_replay_r : i_replay_active;
     view = use_replay ? rpl_view : new_view;
@@ -338,11 +334,9 @@ module kus_dll_tx_arb
     // Drop the rest of an input frame cut by a purge in whole beats, since the source sees only
     // whole beats taken. A frame that starts in a dropped beat is dropped to its end as well.
     // A beat that opens with a frame start holds no rest, because a source that drained the rest
-    // itself while the link was down offers the next frame first, and that frame is kept. A beat
-    // cut between frames in the purge cycle is the exception: its view opens with a frame start,
-    // but the source saw the segments before it taken, so the beat is dropped from the cut.
+    // itself while the link was down offers the next frame first, and that frame is kept.
     if (drain_now && i_tlp_valid) begin
-      if (new_view[0].sop && !cut_rest) begin
+      if (new_view[0].sop) begin
         drain_done = 1'b1;
       end else begin
         drain_take = new_count;
@@ -579,7 +573,7 @@ module kus_dll_tx_arb
     end else if (advance) begin
       cont_r <= cont_nxt && !i_purge;
       cont_replay_r <= cont_replay_nxt;
-      drain_r <= drain_now && !drain_done;
+      drain_r <= i_purge ? i_purge_drain : drain_now && !drain_done;
       new_off_r <= (new_pop || i_purge) ? '0 : (i_tlp_valid ? new_off_r + new_taken : new_off_r);
       if (i_purge || o_rpl_pop || !i_replay_active) begin
         rpl_off_r <= '0;
@@ -588,7 +582,7 @@ module kus_dll_tx_arb
       end
     end else if (i_purge) begin
       cont_r    <= 1'b0;
-      drain_r   <= (cont_r && !cont_replay_r) || cut_rest;
+      drain_r   <= i_purge_drain;
       new_off_r <= '0;
       rpl_off_r <= '0;
     end

@@ -50,6 +50,7 @@ module kus_dll_tx_retry
   localparam int LANE_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
 
   seq_t             ackd_r;
+  seq_t             ackd_next_r;
   logic [PTR_W-1:0] tail_r;
   logic             replay_req_r;
   logic             replay_active_r;
@@ -119,6 +120,29 @@ module kus_dll_tx_retry
   end
 
 
+  // Register the combined Ack or Nak of a beat
+  // The index read of an Ack needs the whole cycle, so the received sequence number is taken from
+  // a register here. ACKD_SEQ then moves one cycle after the receiver's own copy, which only holds
+  // the space of the acknowledged frames one cycle longer.
+  logic ack_valid_r;
+  logic ack_nak_r;
+  seq_t ack_seq_r;
+  seq_t ack_next_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_purge) begin
+      ack_valid_r <= 1'b0;
+    end else begin
+      ack_valid_r <= i_acknak_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ack_nak_r  <= i_acknak_nak;
+    ack_seq_r  <= i_acknak_seq;
+    ack_next_r <= i_acknak_seq + 1'b1;
+  end
+
   // An Ack can name the frame just before one whose index entry is written in this cycle, and the
   // RAM then returns the old word. Take the start position from the write instead.
   logic             ack_hit;
@@ -128,7 +152,7 @@ module kus_dll_tx_retry
     ack_hit = 1'b0;
     ack_hit_pos = '0;
     for (int entry = 0; entry < WIDTH; entry++) begin
-      if (i_index_we[entry] && i_acknak_seq == i_index_seq[entry] - 1'b1) begin
+      if (i_index_we[entry] && ack_next_r == i_index_seq[entry]) begin
         ack_hit = 1'b1;
         ack_hit_pos = i_index_pos[entry];
       end
@@ -136,7 +160,7 @@ module kus_dll_tx_retry
   end
 
   // Take the combined Ack or Nak of a beat. The receiver has already dropped the ones outside
-  // ACKD_SEQ to NEXT_TRANSMIT_SEQ-1, with the same ACKD_SEQ as kept here.
+  // ACKD_SEQ to NEXT_TRANSMIT_SEQ-1, and the ACKD_SEQ kept here is never ahead of its own.
   logic       ack_any;
   seq_t       ack_seq;
   logic       ack_nak;
@@ -148,11 +172,11 @@ module kus_dll_tx_retry
   logic [2:0] oor_count;
 
   always_comb begin
-    ack_any   = i_acknak_valid;
-    ack_seq   = ack_any ? i_acknak_seq : ackd_r;
-    ack_nak   = ack_any && i_acknak_nak;
-    ack_moves = ack_any && i_acknak_seq != ackd_r;
-    ack_all   = ack_any ? i_acknak_seq == i_nts - 1'b1 : i_outstanding == '0;
+    ack_any   = ack_valid_r;
+    ack_seq   = ack_any ? ack_seq_r : ackd_r;
+    ack_nak   = ack_any && ack_nak_r;
+    ack_moves = ack_any && ack_seq_r != ackd_r;
+    ack_all   = ack_any ? ack_seq_r == i_nts - 1'b1 : i_outstanding == '0;
   end
 
   // Report the Acks and Naks out of range, the count saturated at the field width
@@ -212,12 +236,15 @@ module kus_dll_tx_retry
                       !tail_read_r && !(i_cont && !i_cont_replay) && !i_write_pending &&
                       (i_outstanding != '0);
 
-  assign idx_re = (purge_ack && !all_acked) || start_read;
-  assign idx_rseq = purge_ack ? ack_seq + 1'b1 : ackd_r + 1'b1;
+  // Read the index at every Ack, so that neither the enable nor the address waits for the
+  // compares. An Ack that does not move ACKD_SEQ reads the word that a replay start would read.
+  assign idx_re = ack_any || start_read;
+  assign idx_rseq = ack_any ? ack_next_r : ackd_next_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_purge) begin
       ackd_r          <= 12'hFFF;
+      ackd_next_r     <= '0;
       tail_r          <= '0;
       replay_num_r    <= '0;
       replay_timer_r  <= '0;
@@ -239,7 +266,8 @@ module kus_dll_tx_retry
 
       // Purge acknowledged frames, the newest Ack last
       if (ack_any) begin
-        ackd_r <= ack_seq;
+        ackd_r      <= ack_seq;
+        ackd_next_r <= ack_next_r;
       end
       if (tail_read_r) begin
         tail_r <= tail_hit_r ? tail_hit_pos_r : idx_pick;
@@ -343,6 +371,9 @@ module kus_dll_tx_retry
   a_all_acked_matches_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_purge)
                    all_acked == (ack_seq == i_nts - 1'b1));
+
+  a_ackd_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ackd_next_r == ackd_r + 1'b1);
 
   a_one_index_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
