@@ -36,7 +36,7 @@ module kus_dll_tx_replay
 
   logic                                      active_r;
   logic  [          PTR_W-1:0]               rd_ptr_r;
-  logic  [          PTR_W-1:0]               end_r;
+  logic  [          PTR_W-1:0]               left_r;
   logic                                      read1_r;
   logic  [          CNT_W-1:0]               count1_r;
   logic  [         LANE_W-1:0]               rot1_r;
@@ -65,19 +65,20 @@ module kus_dll_tx_replay
   endfunction
 
   // Issue reads while the FIFO has room for everything in flight
-  logic [PTR_W-1:0] left;
+  // The segments left to read are counted down in a register, and a read in the cycle of a flush
+  // is let through, because only the read pipeline behind it is cleared. Both keep the RAM pins
+  // off the late inputs and the subtract.
   logic [CNT_W-1:0] read_count;
   logic             issue;
   logic [      3:0] room_used;
 
-  assign left = end_r - rd_ptr_r;
   assign room_used = 4'(fifo_count) + 4'(read1_r) + 4'(read2_r);
-  assign issue = active_r && (left != '0) && (room_used < 4'(DEPTH)) && !i_inhibit && !i_flush;
+  assign issue = active_r && (left_r != '0) && (room_used < 4'(DEPTH)) && !i_inhibit;
 
   always_comb begin
     read_count = i_lanes[CNT_W-1:0];
-    if (left < PTR_W'(i_lanes)) begin
-      read_count = CNT_W'(left);
+    if (left_r < PTR_W'(i_lanes)) begin
+      read_count = CNT_W'(left_r);
     end
   end
 
@@ -97,7 +98,7 @@ module kus_dll_tx_replay
     if (!i_rst_n || i_flush) begin
       active_r <= 1'b0;
       rd_ptr_r <= '0;
-      end_r    <= '0;
+      left_r   <= '0;
       read1_r  <= 1'b0;
       count1_r <= '0;
       rot1_r   <= '0;
@@ -108,9 +109,10 @@ module kus_dll_tx_replay
       if (i_start) begin
         active_r <= 1'b1;
         rd_ptr_r <= i_start_pos;
-        end_r    <= i_end_pos;
+        left_r   <= i_end_pos - i_start_pos;
       end else if (issue) begin
         rd_ptr_r <= rd_ptr_r + PTR_W'(read_count);
+        left_r   <= left_r - PTR_W'(read_count);
       end
       read1_r  <= issue;
       count1_r <= read_count;
@@ -263,7 +265,7 @@ module kus_dll_tx_replay
   assign fifo_count = seg_count[0];
 
   assign o_head_valid = !fifo_empty;
-  assign o_busy = active_r && ((left != '0) || read1_r || read2_r || !fifo_empty);
+  assign o_busy = active_r && ((left_r != '0) || read1_r || read2_r || !fifo_empty);
 
   // Assertions
   a_fifo_no_overflow :
