@@ -32,3 +32,14 @@ set xfer_register_inputs [get_ports -quiet {i_xfer_slot* i_xfer_dest* i_xfer_end
 if {[llength $xfer_register_inputs] > 0} {
   set_input_delay -max [expr {0.1 * $clock_period}] -clock core_clk $xfer_register_inputs
 }
+
+# Link control inputs of the transmitter
+# kus_dll_tx takes its DLLP requests, the purge, the TLP enable, the retrain hold and the replay
+# limit from registers of kus_dll_rx, kus_dlcm, kus_stack_slot and the CSR block, behind at most
+# two gates or the 12-bit decrement of the Ack sequence number, so these inputs get 20% of the
+# cycle. The DLLP contents, the source beat and the PHY ready keep the port budget.
+if {[llength [get_ports -quiet i_acknak_req]] > 0} {
+  set link_register_inputs [get_ports {i_acknak_req i_acknak_nak i_acknak_seq* i_fc_req \
+    i_fc_urgent i_pm_req i_tlp_enable i_purge i_retrain_busy i_replay_limit*}]
+  set_input_delay -max [expr {0.2 * $clock_period}] -clock core_clk $link_register_inputs
+}
