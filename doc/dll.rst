@@ -27,9 +27,9 @@ is ``rtl/dll/dll.f``, which needs ``rtl/kus_pkg.sv``, ``kus_fifo`` and
    * - ``kus_dll_rx_dllp``, ``kus_dll_rx_filter``, ``kus_dll_rx_fifo``
      - DLLP intake, sequence filter and receive FIFO of the DW-packed receive
        stream, instantiated by ``kus_dll_rx``
-   * - ``kus_dll_tx``, ``kus_dll_tx_arb``, ``kus_dll_tx_retry``, ``kus_dll_tx_replay``
-     - Transmitter, its beat arbiter, its Ack, purge and replay control with the
-       index table, and its replay reader
+   * - ``kus_dll_tx``, ``kus_dll_tx_in``, ``kus_dll_tx_arb``, ``kus_dll_tx_retry``, ``kus_dll_tx_replay``
+     - Transmitter, its input buffer, its beat arbiter, its Ack, purge and
+       replay control with the index table, and its replay reader
    * - ``kus_dlcm``, ``kus_dlcm_fc``, ``kus_dlcm_pm``
      - State machine and feature exchange, flow control, L1 handshakes
 
@@ -537,11 +537,19 @@ Transmitter
 stage, the replay RAM writes excepted, holds its contents otherwise, until
 ``i_purge`` drops them.
 
+The beats of ``i_tlp`` first enter a two-entry input buffer
+(``kus_dll_tx_in``), which takes a beat whenever it has room, also while
+``i_phy_tx_ready`` is low. ``o_tlp_ready`` comes from a register and does not
+depend on ``i_tlp_valid``. The arbiter works on the oldest beat in the buffer,
+so the source's late beat never reaches the arbitration.
+
 .. list-table:: Transmit pipeline
    :header-rows: 1
 
    * - Stage
      - Work
+   * - Input
+     - Take the beat of ``i_tlp`` into the input buffer.
    * - A
      - Arbitrate and build the beat, assign sequence numbers and buffer
        positions.
@@ -550,8 +558,9 @@ stage, the replay RAM writes excepted, holds its contents otherwise, until
        segments and index entries to RAM, prepare the LCRC.
    * - 1 to 4
      - LCRC shares, sums and combination, as in the receiver.
-   * - 5 and 6
-     - Take the state back over the cleared DWs.
+   * - 5
+     - Take the state back over the cleared DWs, one to eight DWs in one
+       matrix step.
    * - Output
      - Write the LCRC DW in place, inverted for a nullified frame, and
        register ``o_phy_tx``.
@@ -581,7 +590,8 @@ frame in progress goes on in segment 0 of the next beat, so there is no idle
 beat inside a frame while ``i_phy_tx_ready`` is asserted, as long as
 ``i_tlp_valid`` stays asserted inside a frame. The handshakes
 ``o_acknak_sent``, ``o_fc_sent`` and ``o_pm_sent`` are asserted in the cycle
-in which the DLLP is taken, and its content is sampled in that cycle.
+in which the DLLP is taken, and its content is sampled in that cycle. They are
+not asserted in the cycle of ``i_purge``.
 
 ``RB_BANK_WORDS`` must be at least ``MAX_FRAME_SEGS`` (17), which elaboration
 checks. New frames are taken only while ``i_tlp_enable`` is asserted, no replay is
@@ -621,7 +631,10 @@ and new frames wait while a replay is due or running.
 Ack, Nak and replay
 ~~~~~~~~~~~~~~~~~~~
 
-Received Ack and Nak DLLPs are registered for one cycle. A sequence number is
+Received Ack and Nak DLLPs are registered for one cycle in the receiver, and
+the combined result of a beat is registered once more in the transmitter
+before it acts on it. ACKD_SEQ of the transmitter therefore moves one cycle
+after the receiver's copy, by the same results. A sequence number is
 in range when it lies between ACKD_SEQ and NEXT_TRANSMIT_SEQ-1, both included.
 The Acks and Naks of one beat are taken as if one by one: one that lies
 behind an earlier in-range one of the same beat is out of range, because that
@@ -664,29 +677,25 @@ has fallen and risen again, or for 1,024 cycles when it stays high. A replay
 already on the link when the rollover comes is finished. A fall of PL_LinkUp
 is DL_Down, which purges everything.
 
-``o_idle`` is high when every frame is acknowledged, no replay is due and no
-frame is in progress or in the pipeline.
+``o_idle`` is high when every frame is acknowledged, no replay is due, the
+input buffer is empty and no frame is in progress or in the pipeline.
 
 ``i_purge`` resets NEXT_TRANSMIT_SEQ to 0, ACKD_SEQ to 4095, the buffer
 pointers, REPLAY_NUM, REPLAY_TIMER and the replay, also when a REPLAY_NUM
-rollover has just requested a retrain. It also drops every beat from stage B
-to ``o_phy_tx``, and the arbiter puts nothing in the beat of the purge cycle.
-This does not wait for ``i_phy_tx_ready``, because the PHY may keep the
-transmit stream stopped until the next link is up, and that link must start at
-sequence number 0 without a frame or DLLP of the old one. A frame that the PHY
-had partly taken is not finished, since the PHY discards it when the link goes
-down. If the frame open at the arbiter was a new one, the rest of it is taken
-from ``i_tlp`` and dropped. The source sees only whole beats taken, so every
-beat up to the one that holds the end of the frame is taken whole, and a frame
-that starts in one of those beats is dropped to its end as well. An input beat
-of which only some frames were sent before the purge is dropped the same way
-when it begins with the rest of a frame, since the source saw that frame
-taken. Otherwise it is not taken, the source drops it with its egress FIFO,
-and the next beat is looked at from its first segment. The drop ends without
-taking anything at a beat that begins with a frame start. The egress FIFO of
-the switch drains the rest of a cut frame itself while the slot is down, so
-the first beat it offers after the link is back starts a new frame, and that
-frame must be sent.
+rollover has just requested a retrain. It also empties the input buffer and
+drops every beat from stage B to ``o_phy_tx``, including the beat built in the
+purge cycle. This does not wait for ``i_phy_tx_ready``, because the PHY may
+keep the transmit stream stopped until the next link is up, and that link must
+start at sequence number 0 without a frame or DLLP of the old one. A frame that
+the PHY had partly taken is not finished, since the PHY discards it when the
+link goes down. If the beats taken from ``i_tlp`` up to the purge cycle leave a
+frame open, the rest of it is taken from ``i_tlp`` and dropped. The source sees
+only whole beats taken, so every beat up to the one that holds the end of the
+frame is taken whole, and a frame that starts in one of those beats is dropped
+to its end as well. The drop ends without taking anything at a beat that
+begins with a frame start. The egress FIFO of the switch drains the rest of a
+cut frame itself while the slot is down, so the first beat it offers after the
+link is back starts a new frame, and that frame must be sent.
 
 Control and management
 ----------------------

@@ -155,8 +155,8 @@ The queues are ``kus_voq`` with the parts in this table, listed with
      - Decision stage, its classification and the append of a node
    * - ``kus_voq_queues``
      - Queue registers, pops, push in front, unlink and append
-   * - ``kus_voq_nodes``
-     - Node RAMs with their registered write port
+   * - ``kus_voq_nodes``, ``kus_voq_node_ram``
+     - Node RAMs with their registered write port, each split into banks
    * - ``kus_voq_open``
      - Open transfers and rollback
    * - ``kus_voq_elig``
@@ -201,7 +201,12 @@ Storage
 for a stack with four slots and 30 for the upstream stack and the local port.
 A queue is a doubly linked list of nodes. Node *n* below ``HDR_ENTRIES`` is the
 header entry of the same number, and 16 spare nodes above them carry the extra
-copies of a broadcast. The node RAMs sit behind ``kus_ram_1r1w``:
+copies of a broadcast. Each node RAM is split by ``kus_voq_node_ram`` into
+banks of 128 nodes, the depth of the register file macro, and every bank sits
+behind its own ``kus_ram_1r1w``. The read word address of a bank is gated with
+the bank's read enable. Synthesis leaves a net that reaches several macros
+unbuffered, and the gate gives every bank an address net of its own, so one
+address bit drives at most two macro pins instead of 18:
 
 .. list-table::
    :header-rows: 1
