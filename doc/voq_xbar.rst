@@ -683,16 +683,18 @@ synthesized alone. The inputs ``i_xfer_slot``, ``i_xfer_dest``,
 ``i_xfer_end`` and ``i_xfer_result`` of ``kus_voq`` are timed as register
 outputs of the crossbar (10% of the cycle) in ``syn/constraints.sdc``, and
 every other port at 40% of the cycle. ``kus_voq`` has a worst setup slack of
--681.9 ps (-689.0 ps on the same flow before the start's class, the ID table
-counts and the clear prefix were restructured), while the slack that
-synthesis estimates for the placed unit, with the buffers that layout adds, is
-+35 ps (-214 ps before). The worst paths end at the read address of each node
-RAM port, from ``i_xfer_dest`` through the start's pop on port A and from the
-bad report unlink through port B. Each address bit drives the address pins of
-18 RAM macros through one net that the synthesized netlist leaves unbuffered,
-which takes about 640 ps of the path. The next paths run from the start's
-class into the head registers of the popped queue (-343 ps) and from the
-transfer result into the ID table (-211 ps).
+-293.2 ps (``make synth``, unit ``kus_voq``), with more than 20,000 failing
+endpoints, and the slack that synthesis estimates for the placed unit, with
+the buffers that layout adds, is +35 ps. The read address of a node RAM port no
+longer limits the unit, because each bank has its own gated address net (port
+A meets, port B misses by 152 ps on the unlink read of a bad entry). Before the
+banks, one net from each address bit to 18 macro pins took about 640 ps and
+the unit had -681.9 ps. The worst paths now run from the start's class
+(``i_xfer_cls``, timed at 40% of the cycle) into the loaded flags, counts and
+node registers of the popped queue (-293 ps), from ``i_bad_hid`` into the bad
+report members (-286 ps), and from the bad report's queue number
+(``fix_q_r`` of ``kus_voq_bad``) through the unlink into the queue registers
+(-268 ps).
 ``kus_xbar`` has -1,283 ps (-902 ps by the layout estimate, 15,087 failing
 endpoints). Its worst path runs from a source's pointer to its oldest open TLP
 (``bp_r``) through the packing decision and the pop of a burst marker into the
