@@ -697,6 +697,36 @@ begins with a frame start. The egress FIFO of the switch drains the rest of a
 cut frame itself while the slot is down, so the first beat it offers after the
 link is back starts a new frame, and that frame must be sent.
 
+Timing of the transmitter
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` (unit ``kus_dll_tx``) gives a worst setup slack of -502.7 ps
+at the ASAP7 slow corner, with 1,305 failing endpoints. The DLLP requests,
+``i_purge``, ``i_tlp_enable``, ``i_retrain_busy`` and ``i_replay_limit`` come
+from registers of ``kus_dll_rx``, ``kus_dlcm``, ``kus_stack_slot`` and the
+register block, and ``syn/constraints.sdc`` times them at 20% of the cycle.
+The source beat, the DLLP contents and ``i_phy_tx_ready`` keep 40%.
+
+.. list-table:: Worst paths of ``kus_dll_tx`` (``make synth``)
+   :header-rows: 1
+
+   * - Path
+     - Slack (ps)
+   * - ``i_acknak_req`` through the beat arbiter (33 logic levels) to the
+       beat registers of stage B
+     - -502.7
+   * - The same to ``o_pm_sent``
+     - -429.5
+   * - Replay reader, frame sizing of the rotated read data
+     - -151.1
+   * - ``lanes_r`` to the replay RAM address ``o_rb_addr``
+     - -125.3
+
+Before the input buffer, the Ack register and the purge were moved out of the
+arbitration, the unit had -688.6 ps, from ``i_tlp`` through the arbiter and
+from ``i_rcvd_acknak_seq`` through the index read (-653.9 ps). The arbiter
+must be split over two stages to meet the clock.
+
 Control and management
 ----------------------
 

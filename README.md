@@ -102,7 +102,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Figure | Target | Measured | Make target or test |
 |---|---|---|---|
 | Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 48 cycles, default and minimum build: met | `top_latency`, `top_min_latency` |
-| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 88.5% on the merged tree in the simulator (ports 0, 1 and 5: 90.5%, 88.5%, 89.7%) and 87.9% in Verilator: missed; 90.0% (TLP beats alone 88.5%) on the branch that deepened the egress FIFO, before the other fixes were merged | `top_utilization` |
+| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 88.5% on the merged tree in the simulator (ports 0, 1 and 5: 90.5%, 88.5%, 89.7%) and 87.9% in Verilator, and 88.6% in the simulator with the transmitter's input buffer (89.2%, 88.6%, 89.0%): missed; 90.0% (TLP beats alone 88.5%) on the branch that deepened the egress FIFO, before the other fixes were merged | `top_utilization` |
 | Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes), worst port | at least 90% | 54.2%: missed (reported by the test, not asserted); the sources wait for their open reads, not for credits | `top_utilization_mix` |
 | Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | 628 of 628 writes delivered in order on seeds 1 to 4; worst port 89.1% on seed 1 (missed, reported and not asserted), 94.1%, 94.9% and 94.9% on seeds 2 to 4 | `top_perf_p2p_x4` |
 | Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, no loss from the Ack delay | port 1 99.7% and 86.3%, port 3 64.6% and 68.1% as the test prints them, no replay; under 90% and not analysed | `top_perf_x8_acks` |
@@ -120,7 +120,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Posted writes while 24 completions toward port 5 are held for 20,000 cycles | every write delivered | every write delivered within 64 cycles of the sources stopping | `top_rx_cpl_hold`, `top_min_rx_cpl_hold` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 35 cycles | `top_linkup_first_tlps` |
 | UR for requests left in a stack at the re-bifurcation drain timeout | within 4,096 cycles | 48 of 48 reads answered, the last 74 cycles after the links went down | `top_bif_timeout_ur` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,283.5, `kus_dll_tx` -688.6, `kus_voq` -681.9 (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -2,821, `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`, and `kus_csr` with its loss counters) have not been measured again | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +751, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dlcm` +16.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,283.5, `kus_dll_tx` -502.7 (from -688.6), `kus_voq` -293.2 (from -681.9; +35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -2,821, `kus_dll_rx` -93.2. Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`, and `kus_csr` with its loss counters) have not been measured again | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
@@ -269,11 +269,20 @@ Timing, synthesis and layout
   packing decision and the pop of a burst marker into the sink order queue in
   52 logic levels, and from the queue heads and ingress TLP numbers through
   the admission; synthesis relaxes the whole clock at this miss, so the
-  figure moves between runs), `kus_dll_tx` (-688.6 ps, from `i_tlp` at its
-  40% input delay through the beat arbiter, and the retry index read from the
-  received Ack sequence), `kus_voq` (-681.9 ps: each node RAM read-address
-  bit drives 18 macro pins over one net that the netlist leaves unbuffered;
-  the estimate with the buffers layout adds is +35 ps), `kus_ing` (-183.8 ps,
+  figure moves between runs), `kus_dll_tx` (-502.7 ps, from -688.6 ps: the
+  source beat now comes from an input buffer, the received Ack from a register
+  and the purge no longer enters the arbitration, but the beat arbiter itself
+  is 33 logic levels deep from the DLLP requests to the beat registers, and
+  the replay reader's frame sizing misses by 151 ps and the replay RAM address
+  output by 125 ps; the DLLP requests, purge, TLP enable, retrain hold and
+  replay limit are timed at 20% of the cycle as register outputs of the
+  receiver and control units, which gained about 20 ps), `kus_voq` (-293.2 ps, from the start's class
+  `i_xfer_cls` into the loaded flags and node registers of the popped queue,
+  from `i_bad_hid` into the bad report members, and from the bad report's
+  queue number through the unlink into the queue registers; the node RAM read
+  addresses, at -681.9 ps when one net per address bit reached 18 macro pins,
+  now have a net per bank and miss by at most 152 ps on port B; the estimate
+  with the buffers layout adds is +35 ps), `kus_ing` (-183.8 ps,
   from the registered start through the cell bank queues, header lists and
   age matrix, which accept a start and push its cells in one cycle; the
   retire choice is now registered and meets), `kus_dll_rx_fifo` (-2,821 ps,
