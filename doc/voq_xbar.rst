@@ -159,8 +159,8 @@ The queues are ``kus_voq`` with the parts in this table, listed with
      - Decision stage, its classification and the append of a node
    * - ``kus_voq_queues``
      - Queue registers, pops, push in front, unlink and append
-   * - ``kus_voq_nodes``
-     - Node RAMs with their registered write port
+   * - ``kus_voq_nodes``, ``kus_voq_node_ram``
+     - Node RAMs with their registered write port, each split into banks
    * - ``kus_voq_open``
      - Open transfers and rollback
    * - ``kus_voq_elig``
@@ -206,7 +206,12 @@ Storage
 for a stack with four slots and 30 for the upstream stack and the local port.
 A queue is a doubly linked list of nodes. Node *n* below ``HDR_ENTRIES`` is the
 header entry of the same number, and 16 spare nodes above them carry the extra
-copies of a broadcast. The node RAMs sit behind ``kus_ram_1r1w``:
+copies of a broadcast. Each node RAM is split by ``kus_voq_node_ram`` into
+banks of 128 nodes, the depth of the register file macro, and every bank sits
+behind its own ``kus_ram_1r1w``. The read word address of a bank is gated with
+the bank's read enable. Synthesis leaves a net that reaches several macros
+unbuffered, and the gate gives every bank an address net of its own, so one
+address bit drives at most two macro pins instead of 18:
 
 .. list-table::
    :header-rows: 1
@@ -759,16 +764,18 @@ synthesized alone. The inputs ``i_xfer_slot``, ``i_xfer_dest``,
 ``i_xfer_end`` and ``i_xfer_result`` of ``kus_voq`` are timed as register
 outputs of the crossbar (10% of the cycle) in ``syn/constraints.sdc``, and
 every other port at 40% of the cycle. ``kus_voq`` has a worst setup slack of
--681.9 ps (-689.0 ps on the same flow before the start's class, the ID table
-counts and the clear prefix were restructured), while the slack that
-synthesis estimates for the placed unit, with the buffers that layout adds, is
-+35 ps (-214 ps before). The worst paths end at the read address of each node
-RAM port, from ``i_xfer_dest`` through the start's pop on port A and from the
-bad report unlink through port B. Each address bit drives the address pins of
-18 RAM macros through one net that the synthesized netlist leaves unbuffered,
-which takes about 640 ps of the path. The next paths run from the start's
-class into the head registers of the popped queue (-343 ps) and from the
-transfer result into the ID table (-211 ps).
+-293.2 ps (``make synth``, unit ``kus_voq``), with more than 20,000 failing
+endpoints, and the slack that synthesis estimates for the placed unit, with
+the buffers that layout adds, is +35 ps. The read address of a node RAM port no
+longer limits the unit, because each bank has its own gated address net (port
+A meets, port B misses by 152 ps on the unlink read of a bad entry). Before the
+banks, one net from each address bit to 18 macro pins took about 640 ps and
+the unit had -681.9 ps. The worst paths now run from the start's class
+(``i_xfer_cls``, timed at 40% of the cycle) into the loaded flags, counts and
+node registers of the popped queue (-293 ps), from ``i_bad_hid`` into the bad
+report members (-286 ps), and from the bad report's queue number
+(``fix_q_r`` of ``kus_voq_bad``) through the unlink into the queue registers
+(-268 ps).
 ``kus_xbar`` has -1,017.9 ps (-941 ps by the layout estimate, 13,892 failing
 endpoints). Its worst path runs from the stack resets (``i_stack_rst_n``, an
 input timed at 40% of the cycle) through the port check of the admission into
