@@ -17,13 +17,14 @@ exits with status 0 and its last TEST PASSED or TEST FAILED line reads TEST PASS
 dv/known_failures.txt still run, and do not fail the whole run.
 
 --seeds first runs each row with its first seed only (the CI set), and --seeds all (the default)
-with every seed. --coverage builds the Verilator models with line, toggle and covergroup coverage
+with every seed. --coverage builds the Verilator models with line, branch and covergroup coverage
 and writes one coverage file a run into the build folder's coverage/.
 
 Environment: TEST_BUILD is the build folder (build/test), VERILATOR_FLAGS adds Verilator options,
 VERILATOR_OPT is the C++ optimization level of the Verilator models (-O1), VERILATOR_OPT_SLOW that
-of their code that runs once at the start (-O0), and TEST_SERIAL_BUILDS, when set, builds one
-Verilator model at a time.
+of their code that runs once at the start (-O0), TEST_SERIAL_BUILDS, when set, builds one
+Verilator model at a time, and MODEL_CACHE names a folder that keeps the models between runs
+(dv/build_model.sh), so that a model whose sources and options are unchanged is not built again.
 END
 }
 
@@ -102,7 +103,7 @@ VERILATOR_OPT_SLOW=${VERILATOR_OPT_SLOW:--O0}
 VERILATOR_OPTIONS+=" -MAKEFLAGS OPT_FAST=$VERILATOR_OPT -MAKEFLAGS OPT_GLOBAL=$VERILATOR_OPT"
 VERILATOR_OPTIONS+=" -MAKEFLAGS OPT_SLOW=$VERILATOR_OPT_SLOW"
 if ((coverage)); then
-  VERILATOR_OPTIONS+=" --coverage-line --coverage-toggle --coverage-user"
+  VERILATOR_OPTIONS+=" --coverage-line --coverage-user"
   mkdir -p "$build/coverage"
 fi
 
@@ -205,18 +206,18 @@ echo "Running $total test runs from ${#suites[@]} suite(s) with up to $jobs_max 
 # large model's files compile on every free core while small models finish beside it; each
 # Verilator call joins that job server because it is given no job count of its own.
 verilator_rule() {
-  local key=$1 dir=$build/verilator/$1 waivers=''
+  local key=$1 dir=$build/verilator/$1 log=$logs/build-$1.log waivers=''
   [[ -f rtl/lint_waivers.vlt ]] && waivers=rtl/lint_waivers.vlt
   printf '%s:\n' "$key"
-  printf '\t+@mkdir -p %s; start=$$(date +%%s); ' "$dir"
-  printf 'if timeout 7200 verilator --binary --assert --timing --timescale 1ns/1ps '
-  printf '%s %s %s -f %s --top-module %s -Mdir %s -o sim >%s 2>&1; ' "$VERILATOR_OPTIONS" \
-    "${VERILATOR_FLAGS:-}" "$waivers" "${build_list[$key]}" "${build_top[$key]}" "$dir" \
-    "$logs/build-$key.log"
-  printf 'then find %s -type f ! -name sim -delete; touch %s/built; ' "$dir" "$dir"
-  printf 'echo "built   %s for verilator in $$(($$(date +%%s) - start)) s"; ' "${build_top[$key]}"
-  printf 'else echo "FAILED  build of %s for verilator, see %s"; touch %s/failed; fi\n' \
-    "${build_top[$key]}" "$logs/build-$key.log" "$dir"
+  printf '\t+@start=$$(date +%%s); '
+  printf 'if bash dv/build_model.sh %s %s %s --binary --assert --timing --timescale 1ns/1ps ' \
+    "$dir" "${build_list[$key]}" "${build_top[$key]}"
+  printf '%s %s %s >%s 2>&1; ' "$VERILATOR_OPTIONS" "${VERILATOR_FLAGS:-}" "$waivers" "$log"
+  printf 'then touch %s/built; ' "$dir"
+  printf 'how=built; grep -q "^model: reused" %s && how=reused; ' "$log"
+  printf 'echo "$$how   %s for verilator in $$(($$(date +%%s) - start)) s"; ' "${build_top[$key]}"
+  printf 'else echo "FAILED  build of %s for verilator, see %s"; mkdir -p %s; touch %s/failed; fi\n' \
+    "${build_top[$key]}" "$log" "$dir" "$dir"
 }
 
 # Judge one run from its exit status and log, and write its verdict and time
