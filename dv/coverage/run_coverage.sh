@@ -9,12 +9,17 @@ usage: dv/coverage/run_coverage.sh [-j JOBS] [-k NAME_REGEX] [--seeds first|all]
                                     [SUITE.tsv ...]
 
 Runs the rows of the top-level suites (dv/suites/top*.tsv) that CI runs in Verilator, and the unit
-suites (dv/suites/dll.tsv, ing.tsv, voq.tsv, lib.tsv and unit_reset.tsv), or the suites named, in
-Verilator with line, toggle and covergroup coverage. It merges the coverage files of every run
-with verilator_coverage and prints a summary of line, branch and toggle coverage per RTL unit and
-of every covergroup bin of dv/tb/kus_tb_cov.svh. --all runs the rows that CI runs in the simulator
-only in Verilator as well, which adds the minimum build and many long runs.
-Environment: COVERAGE_BUILD is the build folder (build/coverage).
+suites (dv/suites/dll.tsv, ing.tsv, voq.tsv, lib.tsv, unit_reset.tsv and formal_sim.tsv), or the
+suites named, in Verilator with line, branch and covergroup coverage. It merges the coverage files
+of every run with verilator_coverage and prints the lines and branches of each RTL unit against the
+90% target, and every bin of every coverpoint and cross of dv/tb/kus_tb_cov.svh, hit or missed.
+--all runs the rows that CI runs in the simulator only in Verilator as well, which adds the minimum
+build and many long runs.
+
+Exit status: 0 when every unit and bin meets the target, 3 when the figures miss it, and 1 when a
+run failed or wrote no coverage file, or the data could not be merged or read.
+Environment: COVERAGE_BUILD is the build folder (build/coverage), MODEL_CACHE the folder that keeps
+the Verilator models between runs (build/models).
 END
 }
 
@@ -59,7 +64,7 @@ while (($# > 0)); do
 done
 if ((${#suites[@]} == 0)); then
   suites=(dv/suites/top*.tsv)
-  for unit in dll ing voq lib unit_reset; do
+  for unit in dll ing voq lib unit_reset formal_sim; do
     suites+=("dv/suites/$unit.tsv")
   done
 fi
@@ -72,6 +77,7 @@ for tool in verilator verilator_coverage python3; do
 done
 
 build=${COVERAGE_BUILD:-build/coverage}
+MODEL_CACHE=${MODEL_CACHE:-build/models}
 rm -rf "$build"
 mkdir -p "$build/suites"
 
@@ -83,37 +89,60 @@ for suite in "${suites[@]}"; do
     "$suite" >"$build/suites/$(basename "$suite")"
 done
 
-# Run the tests; a failing test still leaves its coverage, and is listed below
-echo "coverage: running ${#suites[@]} suite(s) in Verilator"
+# Run the tests; a failing test still leaves its coverage if it reached its end, and is listed below
+echo "coverage: running ${#suites[@]} suite(s) in Verilator, models kept in $MODEL_CACHE"
 runner_args=(-j "$jobs_max" --sim verilator --seeds "$seed_mode" --coverage)
 [[ -n "$name_filter" ]] && runner_args+=(-k "$name_filter")
-TEST_BUILD=$build/test bash dv/run_tests.sh "${runner_args[@]}" "$build"/suites/*.tsv \
-  | tee "$build/tests.log"
+MODEL_CACHE=$MODEL_CACHE TEST_BUILD=$build/test bash dv/run_tests.sh "${runner_args[@]}" \
+  "$build"/suites/*.tsv | tee "$build/tests.log"
 test_status=${PIPESTATUS[0]}
 
-shopt -s nullglob
-data=("$build"/test/coverage/*.dat)
-shopt -u nullglob
-if ((${#data[@]} == 0)); then
-  echo "coverage: no run wrote a coverage file"
+# Every run must have written its coverage file
+mapfile -t runs < <(sed -nE 's/^(pass|FAIL) +([^ ]+) \[verilator seed ([0-9]+)\].*/\2.s\3/p' \
+  "$build/tests.log")
+if ((${#runs[@]} == 0)); then
+  echo "coverage: FAIL: the runner reported no Verilator run"
   exit 1
 fi
+data=()
+lost=()
+for run in "${runs[@]}"; do
+  if [[ -s "$build/test/coverage/$run.dat" ]]; then
+    data+=("$build/test/coverage/$run.dat")
+  else
+    lost+=("$run")
+  fi
+done
+echo "coverage: ${#data[@]} of ${#runs[@]} runs wrote a coverage file"
 
 # Merge the runs and annotate the sources
-echo "coverage: merging ${#data[@]} coverage files"
-if ! verilator_coverage --write "$build/merged.dat" "${data[@]}" >"$build/merge.log" 2>&1; then
-  echo "coverage: the merge failed, see $build/merge.log"
-  exit 1
+if ((${#data[@]} > 0)); then
+  echo "coverage: merging ${#data[@]} coverage files"
+  if ! verilator_coverage --write "$build/merged.dat" "${data[@]}" >"$build/merge.log" 2>&1; then
+    echo "coverage: FAIL: the merge failed, see $build/merge.log"
+    exit 1
+  fi
+  if ! verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/merged.dat" \
+    >"$build/annotate.log" 2>&1; then
+    echo "coverage: FAIL: the annotation failed, see $build/annotate.log"
+    exit 1
+  fi
+  python3 dv/coverage/summarize.py "$build/merged.dat" --covergroups dv/tb/kus_tb_cov.svh \
+    --runs "${#data[@]}" | tee "$build/summary.txt"
+  summary_status=${PIPESTATUS[0]}
+else
+  summary_status=1
 fi
-verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/merged.dat" \
-  >"$build/annotate.log" 2>&1 || echo "coverage: annotation failed, see $build/annotate.log"
-
-python3 dv/coverage/summarize.py "$build/merged.dat" --covergroups dv/tb/kus_tb_cov.svh \
-  --runs "${#data[@]}" | tee "$build/summary.txt"
-summary_status=${PIPESTATUS[0]}
 
 echo "coverage: summary in $build/summary.txt, annotated sources in $build/annotated"
-if ((test_status != 0)); then
-  echo "coverage: some tests failed (see $build/tests.log); their coverage up to the failure is counted"
+status=$summary_status
+if ((${#lost[@]} > 0)); then
+  echo "coverage: FAIL: ${#lost[@]} run(s) wrote no coverage file, so their coverage is missing:" \
+    "${lost[*]} (see $build/tests.log)"
+  status=1
 fi
-exit "$summary_status"
+if ((test_status != 0)); then
+  echo "coverage: FAIL: some tests failed or could not be built (see $build/tests.log)"
+  status=1
+fi
+exit "$status"

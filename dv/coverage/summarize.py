@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Coverage summary per RTL unit and per covergroup bin, from a Verilator coverage file."""
+"""Coverage summary per RTL unit and per covergroup bin, from a merged Verilator coverage file."""
 
 import argparse
 import collections
@@ -10,19 +10,36 @@ UNIT_PATTERN = re.compile(r"(?:^|/)rtl/(?:([a-z0-9_]+)/)?[^/]+$")
 COVERGROUP_PATTERN = re.compile(r"^\s*covergroup\s+(\w+)")
 ITEM_PATTERN = re.compile(r"^\s*(\w+)\s*:\s*(coverpoint|cross)\b")
 ENDGROUP_PATTERN = re.compile(r"^\s*endgroup\b")
+RECORD_PATTERN = re.compile(r"^C '(.*)' (\d+)$")
+HEADER = "# SystemC::Coverage-3"
+KINDS = ("line", "branch", "toggle", "covergroup")
 
 
-def parse_point(line):
-    """Return the fields and count of one coverage line, or None for other lines."""
-    if not line.startswith("C '"):
-        return None
-    end = line.rindex("'")
+class ParseError(Exception):
+    pass
+
+
+def parse_record(text, number):
+    """Return the fields and count of one coverage record, or raise on a line of another form."""
+    match = RECORD_PATTERN.match(text)
+    if not match:
+        raise ParseError(f"line {number}: not a coverage record: {text[:120]!r}")
     fields = {}
-    for item in line[3:end].split("\x01"):
-        if "\x02" in item:
-            key, value = item.split("\x02", 1)
-            fields[key] = value
-    return fields, int(line[end + 1:].strip())
+    for item in match.group(1).split("\x01"):
+        if not item:
+            continue
+        if "\x02" not in item:
+            raise ParseError(f"line {number}: field without a value: {item[:60]!r}")
+        key, value = item.split("\x02", 1)
+        fields[key] = value
+    kind = fields.get("t")
+    if kind not in KINDS:
+        raise ParseError(f"line {number}: unknown point type {kind!r}")
+    if kind != "covergroup" and ("f" not in fields or "l" not in fields):
+        raise ParseError(f"line {number}: {kind} point without a file or line")
+    if kind == "covergroup" and ("page" not in fields or "h" not in fields):
+        raise ParseError(f"line {number}: covergroup bin without a page or hierarchy")
+    return fields, int(match.group(2))
 
 
 def unit_of(filename):
@@ -71,111 +88,150 @@ def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "    -"
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("data", help="merged coverage file")
-    parser.add_argument("--covergroups", help="source file that declares the covergroups")
-    parser.add_argument("--runs", type=int, default=0, help="number of runs merged")
-    parser.add_argument("--uncovered", type=int, default=10,
-                        help="uncovered covergroup bins to list per coverpoint")
-    args = parser.parse_args()
-
-    # Collapse instances: a point counts as covered when any instance reached it
+def read_points(path):
+    """Collapse the records of every instance: a point is covered when any instance reached it."""
     lines = collections.defaultdict(int)
-    toggles = collections.defaultdict(int)
     branches = collections.defaultdict(int)
     bins = collections.defaultdict(int)
     bin_kind = {}
-    points = 0
-    with open(args.data, encoding="utf-8", errors="replace") as data:
-        for text in data:
-            parsed = parse_point(text)
-            if parsed is None:
+    records = 0
+    with open(path, encoding="utf-8", errors="strict") as data:
+        for number, text in enumerate(data, 1):
+            text = text.rstrip("\n")
+            if number == 1:
+                if text != HEADER:
+                    raise ParseError(f"line 1: expected {HEADER!r}, found {text[:80]!r}")
                 continue
-            fields, count = parsed
-            points += 1
-            kind = fields.get("t", "")
-            filename = fields.get("f", "")
+            fields, count = parse_record(text, number)
+            records += 1
+            kind = fields["t"]
             if kind == "covergroup":
-                page = fields.get("page", "")
-                group = re.sub(r"^v_covergroup/(__vlAnonCG_)?", "", page)
-                hierarchy = fields.get("h", "").split(".")
-                item = hierarchy[1] if len(hierarchy) > 2 else "?"
-                key = (group, item, fields.get("bin", ""))
+                group = re.sub(r"^v_covergroup/(__vlAnonCG_)?", "", fields["page"])
+                hierarchy = fields["h"].split(".")
+                if len(hierarchy) < 3:
+                    raise ParseError(f"line {number}: covergroup bin {fields['h']!r} names no item")
+                key = (group, hierarchy[1], fields.get("bin", hierarchy[-1]))
                 bins[key] += count
                 bin_kind[key] = fields.get("bin_type", "normal")
                 continue
-            unit = unit_of(filename)
+            unit = unit_of(fields["f"])
             if unit is None:
                 continue
             if kind == "line":
-                for number in expand_lines(fields.get("S", ""), int(fields.get("l", 0))):
-                    lines[(unit, filename, number)] += count
-            elif kind == "toggle":
-                toggles[(unit, filename, fields.get("l"), fields.get("o"))] += count
+                for line in expand_lines(fields.get("S", ""), int(fields["l"])):
+                    lines[(unit, fields["f"], line)] += count
             elif kind == "branch":
-                branches[(unit, filename, fields.get("l"), fields.get("n"), fields.get("o"))] += count
-    if points == 0:
-        print(f"coverage: {args.data} holds no coverage points")
-        return 1
+                key = (unit, fields["f"], fields["l"], fields.get("n"), fields.get("o"))
+                branches[key] += count
+    return records, lines, branches, bins, bin_kind
 
-    # Line, branch and toggle coverage per unit
-    table = collections.defaultdict(lambda: [0, 0, 0, 0, 0, 0])
-    for column, counts in enumerate((lines, branches, toggles)):
+
+def unit_table(lines, branches, target):
+    """Print lines and branches per unit against the target; return the units under it."""
+    table = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for column, counts in enumerate((lines, branches)):
         for key, count in counts.items():
             row = table[key[0]]
             row[2 * column + 1] += 1
             if count > 0:
                 row[2 * column] += 1
-    print(f"Coverage of the RTL units, {args.runs} runs merged (a point counts once over all "
-          "instances)")
-    print(f"{'unit':<10} {'lines':>15} {'':>6} {'branches':>15} {'':>6} {'toggles':>17} {'':>6}")
-    totals = [0] * 6
+    print(f"{'unit':<10} {'lines':>15} {'':>6} {'branches':>15} {'':>6}  result")
+    totals = [0] * 4
+    under = []
     for unit in sorted(table):
         row = table[unit]
         totals = [a + b for a, b in zip(totals, row)]
+        missed = [name for name, hit, total in (("lines", row[0], row[1]), ("branches", row[2], row[3]))
+                  if total and 100.0 * hit / total < target]
+        if missed:
+            under.append((unit, missed))
         print(f"{unit:<10} {row[0]:>7}/{row[1]:<7} {percent(row[0], row[1])} "
-              f"{row[2]:>7}/{row[3]:<7} {percent(row[2], row[3])} "
-              f"{row[4]:>8}/{row[5]:<8} {percent(row[4], row[5])}")
+              f"{row[2]:>7}/{row[3]:<7} {percent(row[2], row[3])}  "
+              + (f"under {target:g}% ({', '.join(missed)})" if missed else "met"))
     print(f"{'all':<10} {totals[0]:>7}/{totals[1]:<7} {percent(totals[0], totals[1])} "
-          f"{totals[2]:>7}/{totals[3]:<7} {percent(totals[2], totals[3])} "
-          f"{totals[4]:>8}/{totals[5]:<8} {percent(totals[4], totals[5])}")
+          f"{totals[2]:>7}/{totals[3]:<7} {percent(totals[2], totals[3])}")
+    return under
 
-    # Covergroup bins, against the covergroups that the testbench declares
-    print()
-    print("Covergroup bins (ignore, illegal and default bins are not counted)")
-    collected = collections.defaultdict(lambda: [0, 0, []])
+
+def covergroup_table(bins, bin_kind, declared):
+    """Print every coverpoint and cross with its bins hit and missed; return the counts."""
+    collected = collections.OrderedDict()
     for (group, item, name), count in sorted(bins.items()):
         if bin_kind[(group, item, name)] != "normal":
             continue
-        entry = collected[(group, item)]
+        entry = collected.setdefault((group, item), [0, 0, []])
         entry[1] += 1
         if count > 0:
             entry[0] += 1
         else:
             entry[2].append(name)
-    declared = declared_covergroups(args.covergroups) if args.covergroups else collections.OrderedDict()
-    for group, item in list(collected):
+    for group, item in collected:
         declared.setdefault(group, [])
         if item not in [name for name, _kind in declared[group]]:
             declared[group].append((item, "item"))
-    missing = 0
+    not_collected = 0
+    items_missed = 0
+    bins_hit = bins_total = 0
     for group, items in declared.items():
         for item, kind in items:
             entry = collected.get((group, item))
             if entry is None:
-                missing += 1
-                print(f"  {group}.{item} ({kind}): not collected, no bins in the coverage file")
+                not_collected += 1
+                print(f"  {group}.{item} ({kind}): NOT COLLECTED, no bins in the coverage file")
                 continue
-            hit, total, uncovered = entry
-            line = f"  {group}.{item}: {hit}/{total} bins {percent(hit, total)}"
-            if uncovered and kind != "cross":
-                shown = ", ".join(uncovered[:args.uncovered])
-                more = len(uncovered) - args.uncovered
-                line += f", not hit: {shown}" + (f" and {more} more" if more > 0 else "")
+            hit, total, missed = entry
+            bins_hit += hit
+            bins_total += total
+            line = f"  {group}.{item} ({kind}): {hit}/{total} bins {percent(hit, total)}"
+            if missed:
+                items_missed += 1
+                line += ", missed: " + ", ".join(missed)
             print(line)
-    if missing:
-        print(f"coverage: {missing} declared coverpoint(s) or cross(es) were not collected")
+    return not_collected, items_missed, bins_hit, bins_total
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("data", help="merged coverage file")
+    parser.add_argument("--covergroups", required=True,
+                        help="source file that declares the covergroups")
+    parser.add_argument("--runs", type=int, default=0, help="number of runs merged")
+    parser.add_argument("--target", type=float, default=90.0,
+                        help="line and branch target per unit, in percent")
+    args = parser.parse_args()
+
+    try:
+        records, lines, branches, bins, bin_kind = read_points(args.data)
+    except (ParseError, UnicodeDecodeError, ValueError) as error:
+        print(f"coverage: {args.data}: {error}")
+        return 1
+    if records == 0 or not lines:
+        print(f"coverage: {args.data} holds no line coverage of rtl/")
+        return 1
+
+    print(f"Lines and branches of the RTL units, {args.runs} runs merged, target {args.target:g}% "
+          "(a point counts once over all instances of its module; no exclusions)")
+    under = unit_table(lines, branches, args.target)
+
+    print()
+    print("Covergroup bins (ignore and illegal bins are not counted)")
+    declared = declared_covergroups(args.covergroups)
+    not_collected, items_missed, bins_hit, bins_total = covergroup_table(bins, bin_kind, declared)
+    print(f"  all: {bins_hit}/{bins_total} bins {percent(bins_hit, bins_total)}")
+
+    print()
+    if under:
+        print(f"coverage: {len(under)} unit(s) under {args.target:g}%: "
+              + "; ".join(f"{unit} ({', '.join(kinds)})" for unit, kinds in under))
+    if items_missed:
+        print(f"coverage: {items_missed} coverpoint(s) or cross(es) with bins missed")
+    if not_collected:
+        print(f"coverage: FAIL: {not_collected} declared coverpoint(s) or cross(es) were not collected")
+        return 1
+    if under or items_missed:
+        print("coverage: target missed")
+        return 3
+    print("coverage: target met")
     return 0
 
 
