@@ -37,19 +37,25 @@ SLANG_LINT := slang -q -Wextra -Werror
 # z3 is the solver that Verilator starts for randomize() with constraints
 OPEN_TOOLS := verilator slang yosys sby z3
 
-# Run a check over every top in CHECK_TOPS: $(1) is the step, $(2) the command with $$top and
-# $$params, which holds the -G options
+# Run a check over every top in CHECK_TOPS, all tops at once: $(1) is the step, $(2) the command
+# with $$top and $$params, which holds the -G options. Each check prints its result once all end.
 define each_top
 	@mkdir -p $(BUILD)/$(1); \
-	failures=0; \
+	failures=0; pids=(); logs=(); names=(); \
 	for entry in $(CHECK_TOPS); do \
 	  top=$${entry%%:*}; settings=$${entry#*:}; params=''; \
 	  for setting in $${settings//,/ }; do params="$$params -G$$setting"; done; \
 	  log=$(BUILD)/$(1)/$$top$${settings:+-}$${settings//[=,]/_}.log; \
-	  if $(2) >$$log 2>&1; then \
-	    echo "$(1): pass  $$top $${settings:-(default parameters)}"; \
+	  ( start=$$SECONDS; $(2) >$$log 2>&1; status=$$?; \
+	    echo "$(1): $$((SECONDS - start)) s" >>$$log; exit $$status ) & \
+	  pids+=($$!); logs+=($$log); names+=("$$top $${settings:-(default parameters)}"); \
+	done; \
+	for index in $${!pids[@]}; do \
+	  log=$${logs[$$index]}; \
+	  if wait $${pids[$$index]}; then \
+	    echo "$(1): pass  $${names[$$index]} in $$(tail -n 1 $$log | cut -d' ' -f2) s"; \
 	  else \
-	    echo "$(1): FAIL  $$top $${settings:-(default parameters)}, see $$log"; \
+	    echo "$(1): FAIL  $${names[$$index]}, see $$log"; \
 	    sed -n '1,40p' $$log; \
 	    failures=$$((failures + 1)); \
 	  fi; \
@@ -62,6 +68,7 @@ endef
 
 all: lint test elab
 
+# Both linters run at once under make -j
 lint: lint-verilator lint-slang
 
 lint-verilator:
