@@ -314,29 +314,44 @@ Coverage
 
 ``make coverage`` runs ``dv/coverage/run_coverage.sh``. It runs the rows of
 ``dv/suites/top*.tsv`` that CI runs in Verilator and the unit suites
-(``dll``, ``ing``, ``voq``, ``lib`` and ``unit_reset``) at their first seed
-in Verilator, with line, branch, toggle and covergroup coverage
-(``--coverage-line --coverage-toggle --coverage-user``). It then merges the
-coverage files of all runs with ``verilator_coverage``, writes the annotated
-sources to ``build/coverage/annotated`` and prints a summary to
+(``dll``, ``ing``, ``voq``, ``lib``, ``unit_reset`` and ``formal_sim``) at
+their first seed in Verilator, with line, branch and covergroup coverage
+(``--coverage-line --coverage-user``). Toggle coverage is not collected,
+because the requirement is stated for lines and branches and toggles of the
+wide data paths would enlarge the top-level model that is already the slowest
+build. The script merges the coverage files of all runs with
+``verilator_coverage``, writes the annotated sources to
+``build/coverage/annotated`` and prints a summary to
 ``build/coverage/summary.txt``. ``COVERAGE_ARGS`` passes ``-j``, ``-k``,
-``--seeds all`` and ``--all`` to the script. With ``--all`` the rows that run
-in the simulator only in CI run in Verilator as well, which adds a Verilator
+``--seeds all`` and ``--all`` to the script, for example
+``make coverage COVERAGE_ARGS="-j 4"``. With ``--all`` the rows that run in
+the simulator only in CI run in Verilator as well, which adds a Verilator
 build of the minimum build and many long runs.
+
+The Verilator models are kept in ``build/models`` (``MODEL_CACHE``) between
+runs. ``dv/build_model.sh`` reuses a model only when its options, its file
+lists and every source that its last build read (as listed in Verilator's
+dependency file) hash to the same stamp, so you can run the target again
+after a change to the summary or the suites without the top-level build.
 
 The summary has two parts:
 
-- Lines, branches and toggles per RTL unit, that is per folder under
-  ``rtl/`` (the package counts as ``package``). A point counts once over all
-  instances of its module, and it is covered when any instance reaches it.
+- Lines and branches per RTL unit, that is per folder under ``rtl/`` (the
+  package counts as ``package``), against the target of 90%. A point counts
+  once over all instances of its module, and it is covered when any instance
+  reaches it. No line or branch is excluded.
 - Every coverpoint and cross of ``dv/tb/kus_tb_cov.svh`` with its bins hit
-  and the coverpoint bins not hit. The covergroup bins come from Verilator's
-  coverage file, because the simulator counts no coverage. A coverpoint or
-  cross that the source declares but that has no bins in the file is printed
-  as not collected.
+  and the names of the bins missed. The bins come from Verilator's coverage
+  file, because the simulator counts no coverage and Verilator's
+  ``get_coverage()`` returns 0. Ignore and illegal bins are not counted.
 
-A failing test is listed in ``build/coverage/tests.log``. Its coverage counts
-only if the model wrote its coverage file before it stopped.
+The target fails with exit status 1 when a run fails, cannot be built or
+writes no coverage file, when the merge or the annotation fails, when the
+coverage file holds a line that the summary cannot parse, or when a
+coverpoint or cross of the source has no bins in the file. It ends with
+status 3 when every run was collected but a unit is under 90% or a bin was
+missed, and with 0 when the target is met. A test that fails before its end
+writes no coverage file, so its coverage is lost and the target fails.
 
 Tests
 =====
