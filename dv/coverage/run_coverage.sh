@@ -19,7 +19,8 @@ build and many long runs.
 Exit status: 0 when every unit and bin meets the target, 3 when the figures miss it, and 1 when a
 run failed or wrote no coverage file, or the data could not be merged or read.
 Environment: COVERAGE_BUILD is the build folder (build/coverage), MODEL_CACHE the folder that keeps
-the Verilator models between runs (build/models).
+the Verilator models between runs (build/models), and COVERAGE_TIMEOUT_SCALE multiplies the
+wall-clock limit of every row (3).
 END
 }
 
@@ -82,11 +83,14 @@ rm -rf "$build"
 mkdir -p "$build/suites"
 
 # Copy the suites, with Verilator added to the simulator-only rows for --all, so that each test
-# counts once in Verilator
+# counts once in Verilator. The wall-clock limit of each row is scaled, because the instrumented
+# models run slower; the cycle watchdog of each test still ends a hang.
+timeout_scale=${COVERAGE_TIMEOUT_SCALE:-3}
 for suite in "${suites[@]}"; do
-  awk -F'\t' -v OFS='\t' -v all_rows="$all_rows" \
-    '!/^#/ && NF >= 7 && $2 == "sim" && all_rows { $2 = "verilator" } { print }' \
-    "$suite" >"$build/suites/$(basename "$suite")"
+  awk -F'\t' -v OFS='\t' -v all_rows="$all_rows" -v scale="$timeout_scale" '
+    !/^#/ && NF >= 7 && $2 == "sim" && all_rows { $2 = "verilator" }
+    !/^#/ && NF >= 7 && $7 ~ /^[0-9]+$/ { $7 = $7 * scale }
+    { print }' "$suite" >"$build/suites/$(basename "$suite")"
 done
 
 # Run the tests; a failing test still leaves its coverage if it reached its end, and is listed below
