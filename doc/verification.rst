@@ -295,9 +295,13 @@ path and then starts ``make lint``, ``make elab``, ``make formal`` and
 ``make mutants`` in the background, each on its own, before it runs
 ``make test`` in the foreground with one job per core. None of the four keeps
 more than four cores busy and the test step is far the longest, so they run
-beside it rather than after it. Their output is printed once the tests end,
-followed by the wall time of every stage, the total and the peak size of
-``build/``, which is sampled every 20 seconds. A stage fails CI when it exits
+beside it rather than after it, at a lower priority (``nice -n 10``) so that
+the top-level Verilator build and the long rows are not slowed by them. Make
+runs the two linters at once (``-j 2``), and every lint and elaboration check
+runs the default and the minimum build at once. Their output is printed once the tests end,
+followed by the wall time of every stage, the build time of every Verilator
+model, the total and the peak size of ``build/``, which is sampled every 20
+seconds. A stage fails CI when it exits
 with an error or writes no status, and a missing tool stops CI before any
 stage starts.
 
