@@ -83,12 +83,13 @@ The test command is `make test`.
 | `make formal` | the SymbiYosys proofs of `dv/formal/proofs.txt`; an undecided proof fails |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` in the units whose tests pass |
 | `make model` | the Murphi models of `dv/model/` and their planted faults (outside CI) |
-| `make coverage` | Verilator line, toggle and covergroup coverage of the top-level rows, summarized per unit (outside CI) |
+| `make coverage` | Verilator line, branch and covergroup coverage of the top-level rows that run in Verilator and of the unit suites, per unit against the 90% target and per covergroup bin (outside CI) |
 | `make synth` | synthesis of the top and every unit for ASAP7 at 600 MHz, slow corner (outside CI) |
 | `make pnr` | the reduced build for layout, and the layout of its units up to global route (outside CI) |
 
-`bash .ci/run` runs lint, then the tests with elab, formal and mutants beside
-them. Tests named in `dv/known_failures.txt` run and are reported, and do not
+`bash .ci/run` runs the tests with lint, elab, formal and mutants beside
+them, and ends with the wall time of each stage and of each Verilator model
+build. Tests named in `dv/known_failures.txt` run and are reported, and do not
 fail the run. The tools, their versions and which one runs each step are in
 `tools/README.rst`.
 
@@ -125,7 +126,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
 | Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 62 s; commit pipeline 132,834 states in 55 s; 9 of 9 planted faults caught; 2,081 s in all with the model builds, at load 30 to 50 | `make model` |
-| CI time on 8 cores | about 10 minutes | missed: 3,649 s on the CI machine for the previous tree, whose test step failed on a full disk. A local run of this tree before its receive FIFO revert and last fixes, on the machine at load 25 to 30, was stopped after 88 minutes: lint (1,376 s), formal (828 s) and mutants (637 s, 10 of 10 killed) passed, and the tests had 139 of 323 runs passed and 3 failed (`top_utilization` in both simulators, listed; `cocotb_enum`, caused by the receive FIFO that was then taken out). Peak build folder 3.3 GB in an earlier local run | `.ci/run` |
+| CI time on 8 cores | about 10 minutes | missed: 3,595 s in the last CI run, before lint and elab ran their builds at once and the checks ran at a lower priority than the tests; `.ci/run` has not been run again since. Parts measured on this shared machine at load 10 to 75: Verilator lint 68 s a build alone (95 s of CPU), all four lint checks at once 1,069 s (206 s of CPU); proofs 11 s, 89 s and 122 s (time limit) one after another; the top-level Verilator build with coverage 2,652 s (1,214 s of CPU, of which Verilator itself 140 s); a simulator compile and start of the top-level testbench 22 s | `.ci/run`, `make lint`, `make formal`, `make coverage` |
 
 ## Timer reset values
 
@@ -314,12 +315,23 @@ Formal, models and mutants
 - `doc/mutants.rst` still lists earlier results for some rows.
 
 Verification and CI
-- `.ci/run` misses the 10-minute aim. The runner now compiles one simulator
+- `.ci/run` misses the 10-minute aim. The runner compiles one simulator
   image per testbench and seed and runs up to four rows from it, starts the
-  longest runs first and builds the Verilator models at -O1, and lint, elab,
-  formal and mutants run beside the tests. The top-level Verilator build is
-  still the longest single step, and the minimum build and 47 default-build
-  rows run in the simulator only to keep the run shorter.
+  longest runs first and builds the Verilator models at -O1. Lint, elab,
+  formal and mutants run beside the tests at a lower priority, and lint and
+  elab check both shipped builds at once. The top-level Verilator build is
+  still the longest single step. With coverage its C++ took about 1,000 s of
+  CPU, and its 214 files of start-up code were compiled one by one, because
+  Verilator groups only the code that runs every cycle; the build without
+  coverage was not measured. The minimum build and 47 default-build
+  rows run in the simulator only to keep the run shorter. The proofs still run
+  one after another.
+- Verilator lint of the top runs every conversion stage (about 95 s of CPU a
+  build, most of it in loop unrolling, parameter elaboration and the DFG
+  passes), since `-Wall` reports circular logic found by ordering. With
+  the DFG passes turned off (`-fno-dfg`) it reports `UNOPTFLAT` on
+  `stage_en` of `kus_route`, a combinational cycle that only those passes
+  remove, so they are kept.
 - The top-level Verilator build is slow: the receive FIFO's packing stage
   alone compiles into one C++ function of several MB. Functions are now split
   at 2,000 statements and compiled in 48 groups, with start-up code at -O0;
