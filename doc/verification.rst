@@ -354,8 +354,12 @@ writes no coverage file, when the merge or the annotation fails, when the
 coverage file holds a line that the summary cannot parse, or when a
 coverpoint or cross of the source has no bins in the file. It ends with
 status 3 when every run was collected but a unit is under 90% or a bin was
-missed, and with 0 when the target is met. A test that fails before its end
-writes no coverage file, so its coverage is lost and the target fails.
+missed, and with 0 when the target is met. A failing test still ends with
+``$finish`` and writes its coverage file, and a row listed in
+``dv/known_failures.txt`` does not fail the target. A run stopped at its time
+limit or by a crash writes none, so its coverage is lost and the target fails.
+The wall-clock limit of every row is tripled (``COVERAGE_TIMEOUT_SCALE``)
+because the instrumented models run slower.
 
 Tests
 =====
