@@ -126,7 +126,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
 | Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 62 s; commit pipeline 132,834 states in 55 s; 9 of 9 planted faults caught; 2,081 s in all with the model builds, at load 30 to 50 | `make model` |
-| CI time on 8 cores | about 10 minutes | missed: 3,595 s in the last CI run, before lint and elab ran their builds at once and the checks ran at a lower priority than the tests; `.ci/run` has not been run again since. Parts measured on this shared machine at load 10 to 75: Verilator lint 68 s a build alone (95 s of CPU), all four lint checks at once 1,069 s (206 s of CPU); proofs 11 s, 89 s and 122 s (time limit) one after another; the top-level Verilator build with coverage 2,652 s (1,214 s of CPU, of which Verilator itself 140 s); a simulator compile and start of the top-level testbench 22 s | `.ci/run`, `make lint`, `make formal`, `make coverage` |
+| CI time on 8 cores | about 10 minutes | missed: 3,595 s in the last CI run, before lint and elab ran their builds at once and the checks ran at a lower priority than the tests; `.ci/run` has not been run again since. Parts measured on this shared machine at load 10 to 75: Verilator lint 68 s a build alone (95 s of CPU), all four lint checks at once 1,069 s (206 s of CPU); proofs 11 s, 89 s and 122 s (time limit) one after another; the top-level Verilator build with coverage 2,652 s (1,214 s of CPU, of which Verilator itself 140 s); elab 26 s with both builds at once; a simulator compile and start of the top-level testbench 22 s | `.ci/run`, `make lint`, `make elab`, `make formal`, `make coverage` |
 
 ## Timer reset values
 
