@@ -126,6 +126,8 @@ run one unit at a time (see Known issues for what that leaves out).
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
 | Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 62 s; commit pipeline 132,834 states in 55 s; 9 of 9 planted faults caught; 2,081 s in all with the model builds, at load 30 to 50 | `make model` |
+| Line and branch coverage of the RTL, 34 top-level rows that run in Verilator and 66 unit rows, first seed | 90% of lines and of branches, every exclusion with a reason | lines 96.7% (4,310 of 4,459), branches 92.5% (2,089 of 2,258), no exclusions; met by `dll`, `ing`, `stack`, `top`, `voq` and `xbar`; missed by `cfg` (branches 88.2%), `csr` (branches 55.8%), `hpc` (lines 72.5%), `lib` (lines 80.4%) and `route` (branches 72.2%) | `make coverage` |
+| Cover points of `dv/tb/kus_tb_cov.svh`, same runs | every bin | 201 of 342 bins; 12 of 28 coverpoints and crosses complete, 16 with bins missed (Known issues) | `make coverage` |
 | CI time on 8 cores | about 10 minutes | missed: 3,595 s in the last CI run, before lint and elab ran their builds at once and the checks ran at a lower priority than the tests; `.ci/run` has not been run again since. Parts measured on this shared machine at load 10 to 75: Verilator lint 68 s a build alone (95 s of CPU), all four lint checks at once 1,069 s (206 s of CPU); proofs 11 s, 89 s and 122 s (time limit) one after another; the top-level Verilator build with coverage 2,652 s (1,214 s of CPU, of which Verilator itself 140 s); elab 26 s with both builds at once; a simulator compile and start of the top-level testbench 22 s | `.ci/run`, `make lint`, `make elab`, `make formal`, `make coverage` |
 
 ## Timer reset values
@@ -342,9 +344,31 @@ Verification and CI
   not found. `top_dr14` holds the host's posted credit through a release delay
   drawn at random, so a short draw (about 0.5% of seeds) would let the write
   and the completion through legally and the test would flag it.
-- `make coverage` has not completed on the top level: the only merged run
-  covers three unit rows (hpc lines 52.3%, lib lines 62.3%), and none of the
-  28 covergroups was collected in it.
+- `make coverage` misses its target (2,031 s with the top-level model
+  already built, 100 of 100 runs collected, `top_utilization` failing as
+  listed). Units under 90%: `cfg` branches 88.2%, `csr` branches 55.8%,
+  `hpc` lines 72.5%, `lib` lines 80.4% and `route` branches 72.2%. The 77
+  rows that CI runs in the simulator only were not run with coverage
+  (`COVERAGE_ARGS=--all`), and no run was made to find which of their lines
+  they would add. Toggle coverage is not collected.
+- Cover points missed in the same run: `cg_tlp.cp_kind` (io),
+  `cg_order.cp_case` (ido_passes_p, ro_cpl_passes_p), `cg_order.cp_port`
+  (ports 2, 3, 4, 6, 7 and 8), `cg_replay.cp_cause` (nak),
+  `cg_replay.cp_port` (every port but 1), `cg_hotplug.cp_event`
+  (power_fault, power_off), `cg_contain.cp_reason` (software,
+  surprise_down, uncorrectable) and `cg_reset.cp_kind` (upstream_hot). Of
+  the crosses, `cg_tlp.x_port_kind` hit 28 of 72 bins (no I/O anywhere, and
+  ports 2, 3, 4, 6, 7 and 8 carry only memory writes and messages with
+  data), `x_port_size` 30 of 54 (those ports carry only 1-DW and 128-DW
+  payloads), `x_mode_kind` 15 of 24, `x_mode_size` 14 of 18 (no 17 to 127
+  DW payload at x4 or x8), `x_dir_kind` 11 of 16, `cg_credit.x_credit` 16 of
+  24 (no completion credit of the switch exhausted or refilled, and no
+  non-posted data credit of either side), `cg_reset.x_reset_traffic` 4 of 8
+  (stack resets only when idle, no upstream hot reset) and
+  `cg_dlcmsm.x_transition` 6 of 25. That last cross counts every pair of
+  states, self-transitions and transitions that the DLCMSM cannot make
+  included, and Verilator ignores `binsof`, so ignore bins cannot remove
+  them and the cross cannot reach 100% as written.
 - `dv/mutants/mutants.tsv` keeps the line numbers of each row at its draw;
   splits of `kus_xbar_src` and `kus_route` have moved several of them, and the
   rows are found by their text.
