@@ -136,8 +136,8 @@ pnr:
 formal:
 	bash dv/formal/run_formal.sh
 
-# Line, toggle and covergroup coverage of the top-level and unit tests in Verilator, summarized
-# per unit
+# Line, branch and covergroup coverage of the top-level and unit tests in Verilator, per unit
+# against the 90% target and per covergroup bin
 coverage:
 	bash dv/coverage/run_coverage.sh $(COVERAGE_ARGS)
 
