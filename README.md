@@ -84,12 +84,13 @@ The test command is `make test`.
 | `make formal` | the SymbiYosys proofs of `dv/formal/proofs.txt`; an undecided proof fails |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` in the units whose tests pass |
 | `make model` | the Murphi models of `dv/model/` and their planted faults (outside CI) |
-| `make coverage` | Verilator line, toggle and covergroup coverage of the top-level rows, summarized per unit (outside CI) |
+| `make coverage` | Verilator line, branch and covergroup coverage of the top-level rows that run in Verilator and of the unit suites, per unit against the 90% target and per covergroup bin (outside CI) |
 | `make synth` | synthesis of the top and every unit for ASAP7 at 600 MHz, slow corner (outside CI) |
 | `make pnr` | the reduced build for layout, and the layout of its units up to global route (outside CI) |
 
-`bash .ci/run` runs lint, then the tests with elab, formal and mutants beside
-them. Tests named in `dv/known_failures.txt` run and are reported, and do not
+`bash .ci/run` runs the tests with lint, elab, formal and mutants beside
+them, and ends with the wall time of each stage and of each Verilator model
+build. Tests named in `dv/known_failures.txt` run and are reported, and do not
 fail the run. The tools, their versions and which one runs each step are in
 `tools/README.rst`.
 
@@ -127,7 +128,9 @@ run one unit at a time (see Known issues for what that leaves out).
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `dll_replay_counts` (replay buffer sequence numbers and Acks, 8 entries) proved without a bound (abc pdr); bounded with abc bmc3: `ing_credit` to depth 8, `dll_replay` (replay order and content, 8 entries) to depth 21, `voq_order` (ordering queues at 8 entries, one path) to depth 9; `ing_banks` undecided | `make formal` |
 | Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 62 s; commit pipeline 132,834 states in 55 s; 9 of 9 planted faults caught; 2,081 s in all with the model builds, at load 30 to 50 | `make model` |
-| CI time on 8 cores | about 10 minutes | missed: 3,649 s on the CI machine for the previous tree, whose test step failed on a full disk. A local run of this tree before its receive FIFO revert and last fixes, on the machine at load 25 to 30, was stopped after 88 minutes: lint (1,376 s), formal (828 s) and mutants (637 s, 10 of 10 killed) passed, and the tests had 139 of 323 runs passed and 3 failed (`top_utilization` in both simulators, listed; `cocotb_enum`, caused by the receive FIFO that was then taken out). Peak build folder 3.3 GB in an earlier local run | `.ci/run` |
+| Line and branch coverage of the RTL, 34 top-level rows that run in Verilator and 66 unit rows, first seed | 90% of lines and of branches, every exclusion with a reason | lines 96.7% (4,310 of 4,459), branches 92.5% (2,089 of 2,258), no exclusions; met by `dll`, `ing`, `stack`, `top`, `voq` and `xbar`; missed by `cfg` (branches 88.2%), `csr` (branches 55.8%), `hpc` (lines 72.5%), `lib` (lines 80.4%) and `route` (branches 72.2%) | `make coverage` |
+| Cover points of `dv/tb/kus_tb_cov.svh`, same runs | every bin | 201 of 342 bins; 12 of 28 coverpoints and crosses complete, 16 with bins missed (Known issues) | `make coverage` |
+| CI time on 8 cores | about 10 minutes | missed: 3,595 s in the last CI run, before lint and elab ran their builds at once and the checks ran at a lower priority than the tests; `.ci/run` has not been run again since. Parts measured on this shared machine, at the load given: `make -j 2 lint` with all four lint checks at once 80 s at load 5 to 9 and 1,069 s at load 60 to 75 (206 s of CPU), against 1,376 s one after another in the earlier local run at load 25 to 30; proofs 11 s, 89 s and 122 s (time limit) one after another at load 20 to 65; the top-level Verilator build 305 s on four jobs at load 12 to 17 (698 s of CPU), and with coverage 2,652 s at load 40 to 75 (1,214 s of CPU, of which Verilator itself 140 s); elab 26 s with both builds at once and a simulator compile and start of the top-level testbench 22 s, both at load 30 to 65 | `.ci/run`, `make lint`, `make elab`, `make formal`, `make coverage` |
 
 ### Egress beats lost in `top_utilization`
 
@@ -437,12 +440,23 @@ Formal, models and mutants
 - `doc/mutants.rst` still lists earlier results for some rows.
 
 Verification and CI
-- `.ci/run` misses the 10-minute aim. The runner now compiles one simulator
+- `.ci/run` misses the 10-minute aim. The runner compiles one simulator
   image per testbench and seed and runs up to four rows from it, starts the
-  longest runs first and builds the Verilator models at -O1, and lint, elab,
-  formal and mutants run beside the tests. The top-level Verilator build is
-  still the longest single step, and the minimum build and 47 default-build
-  rows run in the simulator only to keep the run shorter.
+  longest runs first and builds the Verilator models at -O1. Lint, elab,
+  formal and mutants run beside the tests at a lower priority, and lint and
+  elab check both shipped builds at once. The top-level Verilator build is
+  still the longest single step. It took 305 s on four jobs at load 12 to 17
+  (698 s of CPU), and its 139 files of start-up code are compiled one by one,
+  because Verilator groups only the code that runs every cycle. With coverage
+  it has 214 such files. The minimum build and 47 default-build
+  rows run in the simulator only to keep the run shorter. The proofs still run
+  one after another.
+- Verilator lint of the top runs every conversion stage (about 95 s of CPU a
+  build, most of it in loop unrolling, parameter elaboration and the DFG
+  passes), since `-Wall` reports circular logic found by ordering. With
+  the DFG passes turned off (`-fno-dfg`) it reports `UNOPTFLAT` on
+  `stage_en` of `kus_route`, a combinational cycle that only those passes
+  remove, so they are kept.
 - The top-level Verilator build is slow: the receive FIFO's packing stage
   alone compiles into one C++ function of several MB. Functions are now split
   at 2,000 statements and compiled in 48 groups, with start-up code at -O0;
@@ -453,9 +467,31 @@ Verification and CI
   not found. `top_dr14` holds the host's posted credit through a release delay
   drawn at random, so a short draw (about 0.5% of seeds) would let the write
   and the completion through legally and the test would flag it.
-- `make coverage` has not completed on the top level: the only merged run
-  covers three unit rows (hpc lines 52.3%, lib lines 62.3%), and none of the
-  28 covergroups was collected in it.
+- `make coverage` misses its target (2,031 s with the top-level model
+  already built, 100 of 100 runs collected, `top_utilization` failing as
+  listed). Units under 90%: `cfg` branches 88.2%, `csr` branches 55.8%,
+  `hpc` lines 72.5%, `lib` lines 80.4% and `route` branches 72.2%. The 77
+  rows that CI runs in the simulator only were not run with coverage
+  (`COVERAGE_ARGS=--all`), and no run was made to find which of their lines
+  they would add. Toggle coverage is not collected.
+- Cover points missed in the same run: `cg_tlp.cp_kind` (io),
+  `cg_order.cp_case` (ido_passes_p, ro_cpl_passes_p), `cg_order.cp_port`
+  (ports 2, 3, 4, 6, 7 and 8), `cg_replay.cp_cause` (nak),
+  `cg_replay.cp_port` (every port but 1), `cg_hotplug.cp_event`
+  (power_fault, power_off), `cg_contain.cp_reason` (software,
+  surprise_down, uncorrectable) and `cg_reset.cp_kind` (upstream_hot). Of
+  the crosses, `cg_tlp.x_port_kind` hit 28 of 72 bins (no I/O anywhere, and
+  ports 2, 3, 4, 6, 7 and 8 carry only memory writes and messages with
+  data), `x_port_size` 30 of 54 (those ports carry only 1-DW and 128-DW
+  payloads), `x_mode_kind` 15 of 24, `x_mode_size` 14 of 18 (no 17 to 127
+  DW payload at x4 or x8), `x_dir_kind` 11 of 16, `cg_credit.x_credit` 16 of
+  24 (no completion credit of the switch exhausted or refilled, and no
+  non-posted data credit of either side), `cg_reset.x_reset_traffic` 4 of 8
+  (stack resets only when idle, no upstream hot reset) and
+  `cg_dlcmsm.x_transition` 6 of 25. That last cross counts every pair of
+  states, self-transitions and transitions that the DLCMSM cannot make
+  included, and Verilator ignores `binsof`, so ignore bins cannot remove
+  them and the cross cannot reach 100% as written.
 - `dv/mutants/mutants.tsv` keeps the line numbers of each row at its draw;
   splits of `kus_xbar_src` and `kus_route` have moved several of them, and the
   rows are found by their text.
