@@ -311,11 +311,12 @@ Crossbar, queues, ingress and cut-through
   once by its replay.
 - Only the cut-through rows drive a PHY that hands a link slower than its slot
   over a beat at a time with idle beats inside a TLP. Such a PHY must start
-  every TLP at a segment boundary (`doc/ports.rst`): a paced TLP that started
-  inside a segment failed its LCRC check at the receiving port (a probe of one
-  run). The likely cause, not analysed further, is the partial row that the
-  receive FIFO writes at an idle beat, which splits a segment. The receive
-  FIFO was not changed.
+  every TLP at a segment boundary (`doc/ports.rst`), because the receive FIFO
+  closes a partial row at an idle beat and its drain cannot rejoin a segment
+  split that way. With the cut-through rows' PHY starting TLPs at any DW, the
+  FIFO's `a_lane_start` and `a_level_empty` assertions fire and port 0 sends
+  an idle beat inside a frame (`top_ct_badlcrc_x4`, `top_ct_drop_x4`, run on a
+  copy of the testbench). No input assertion flags a PHY that breaks the rule.
 - The crossbar admits a TLP only on a registered view of its slot, so a
   queue head must not be shown before its slot has shown its TLP, which
   routing guarantees and `a_arrival_seen_before` checks. `xbar_unit` presents
