@@ -7,6 +7,7 @@ rtl/dll/kus_crc_pkg.sv
 rtl/dll/kus_lcrc_pipe.sv
 rtl/dll/kus_dll_tx_replay.sv
 rtl/dll/kus_dll_tx_arb.sv
+rtl/dll/kus_dll_tx_in.sv
 rtl/dll/kus_dll_tx_retry.sv
 rtl/dll/kus_dll_tx.sv
 rtl/xbar/kus_xbar_pkg.sv

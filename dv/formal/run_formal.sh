@@ -36,11 +36,31 @@ if [[ -f dv/known_failures.txt ]]; then
   done <dv/known_failures.txt
 fi
 
+# Start every proof, up to FORMAL_JOBS at once, each from its own folder so that its file paths
+# are relative to it; each run records its exit status and time
+max_jobs=${FORMAL_JOBS:-3}
+names=()
+while read -r name _; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  names+=("$name")
+  [[ -f dv/formal/$name.sby ]] || continue
+  while (($(jobs -rp | wc -l) >= max_jobs)); do
+    wait -n
+  done
+  rm -f "$build/$name.rc"
+  echo "formal: running $name"
+  (
+    start=$SECONDS
+    cd dv/formal && sby -f "$name.sby" -d "../../$build/$name" >"../../$build/$name.log" 2>&1
+    echo "$? $((SECONDS - start))" >"../../$build/$name.rc"
+  ) &
+done <"$list"
+wait
+
 proofs=0
 failures=0
 known_failing=0
-while read -r name _; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
+for name in "${names[@]}"; do
   proofs=$((proofs + 1))
   sby_file=dv/formal/$name.sby
   work=$build/$name
@@ -50,12 +70,9 @@ while read -r name _; do
     continue
   fi
 
-  # Run the proof from its own folder, so that its file paths are relative to it
-  echo "formal: running $name"
-  start=$SECONDS
-  (cd dv/formal && sby -f "$name.sby" -d "../../$work") >"$build/$name.log" 2>&1
-  rc=$?
-  elapsed=$((SECONDS - start))
+  rc=1
+  elapsed=0
+  read -r rc elapsed <"$build/$name.rc" 2>/dev/null || echo "formal: $name left no exit status"
   status=$(awk '{print $1}' "$work/status" 2>/dev/null)
   status=${status:-NONE}
 
@@ -84,7 +101,7 @@ while read -r name _; do
     grep -E 'summary|failed assertion|ERROR' "$build/$name.log" | tail -n 5
     failures=$((failures + 1))
   fi
-done <"$list"
+done
 
 if ((proofs == 0)); then
   echo "formal: $list names no proof"
