@@ -13,7 +13,6 @@ const
   -- with port 0 up; two at most otherwise
   MAX_HELD: 3;
   SHARED_HELD: 2;
-  NO_GRANT: NUM_SOURCES;
   NUM_IDS: 2;
   ID_SLOTS: 1;
   -- Fence counts need 2^(STAMP_BITS-1) >= QUEUE_DEPTH - 1: a waiting entry
@@ -22,7 +21,7 @@ const
   STAMP_BITS: 2;
   STAMP_MOD: 1 << STAMP_BITS;
   QUANTUM: 2;
-  -- Transfers accepted and not yet ended, per source
+  -- Transfers admitted and not yet ended, per source
   FLIGHT: 2;
   FIFO_MAX: 2;
   -- Cycles allowed to return to idle once new traffic stops
@@ -39,7 +38,6 @@ type
   status_t: enum {ST_PENDING, ST_GOOD, ST_BAD};
   credit_t: 0..CREDIT_MAX;
   count_t: 0..NUM_HEADERS;
-  grant_t: 0..NUM_SOURCES;
   slot_t: 0..FLIGHT-1;
   flight_count_t: 0..FLIGHT;
   fifo_t: 0..FIFO_MAX+1;
@@ -93,6 +91,10 @@ type
   transfer_t: record
     h: header_t;
     port: port_t;
+    -- the frame has gone to the port's FIFO
+    sent: boolean;
+    -- admitted before its port went down
+    stale: boolean;
   end;
 
   source_state_t: record
@@ -102,17 +104,14 @@ type
     route: ref_t;
     -- the routed TLP is still in the route pipeline
     route_held: boolean;
-    request: array [port_t] of ref_t;
-    -- transfers in accept order, oldest first
+    -- registered request of each path, toward the arbiters
+    request: array [port_t] of boolean;
+    -- transfers in admission order, oldest first
     flight: array [slot_t] of transfer_t;
     in_flight: flight_count_t;
-  end;
-
-  grant_reg_t: record
-    valid: boolean;
-    source: source_t;
-    h: header_t;
-    cls: class_t;
+    -- burst register
+    bound: boolean;
+    burst: port_t;
   end;
 
   port_state_t: record
@@ -123,11 +122,10 @@ type
     partner_held: array [class_t] of credit_t;
     fifo: fifo_t;
     fifo_reserved: fifo_t;
-    grant: grant_reg_t;
     holder: source_t;
     deficit: 0..QUANTUM;
-    -- ghost: TLPs accepted in the holder's turn
-    turn_accepts: 0..QUANTUM+1;
+    -- ghost: TLPs admitted in the holder's turn
+    turn_admits: 0..QUANTUM+1;
   end;
 
   ports_t: array [port_t] of port_state_t;
@@ -320,32 +318,20 @@ begin
          port.fifo + port.fifo_reserved < FifoDepth(p);
 end;
 
-function GrantedTo(var port: port_state_t; s: source_t; h: header_t): boolean;
+-- Admitted and not yet ended
+function Issued(var state: source_state_t; h: header_t): boolean;
 begin
-  if !port.grant.valid then
-    return false;
-  endif;
-  return port.grant.source = s & port.grant.h = h;
+  return state.entries[h].moving;
 end;
 
--- Requested, granted or in transfer
-function Issued(var state: source_state_t; var ports: ports_t;
-                s: source_t; h: header_t): boolean;
-var p: port_t;
-begin
-  p := state.entries[h].port;
-  return state.entries[h].moving | RefIs(state.request[p], h) | GrantedTo(ports[p], s, h);
-end;
-
--- The first entry of a queue that is not yet issued
-function LaunchHead(var state: source_state_t; var ports: ports_t;
-                    s: source_t; p: port_t; c: class_t): ref_t;
+-- The first entry of a queue that is not yet admitted
+function LaunchHead(var state: source_state_t; p: port_t; c: class_t): ref_t;
 var r: ref_t; steps: 0..NUM_HEADERS+1;
 begin
   r := state.queues[p][c].head;
   steps := 0;
   while r.valid & steps <= NUM_HEADERS do
-    if !Issued(state, ports, s, r.h) then
+    if !Issued(state, r.h) then
       return r;
     endif;
     r := state.entries[r.h].next;
@@ -354,9 +340,8 @@ begin
   return NoRef();
 end;
 
--- Every entry ahead of h in its queue is in transfer, or also granted when granted is set
-function AheadLaunched(var state: source_state_t; var port: port_state_t; s: source_t;
-                       h: header_t; granted: boolean): boolean;
+-- Every entry ahead of h in its queue is in transfer
+function AheadLaunched(var state: source_state_t; h: header_t): boolean;
 var r: ref_t; steps: 0..NUM_HEADERS+1;
 begin
   r := state.queues[state.entries[h].port][state.entries[h].cls].head;
@@ -365,7 +350,7 @@ begin
     if r.h = h then
       return true;
     endif;
-    if !state.entries[r.h].moving & !(granted & GrantedTo(port, s, r.h)) then
+    if !state.entries[r.h].moving then
       return false;
     endif;
     r := state.entries[r.h].next;
@@ -374,7 +359,7 @@ begin
   return false;
 end;
 
--- What another accept, a flush or an error can take away before a TLP is launched
+-- What a flush or an error can take away before a TLP is admitted
 function Launchable(var state: source_state_t; var port: port_state_t; p: port_t;
                     h: header_t): boolean;
 var e: entry_t;
@@ -413,15 +398,23 @@ begin
   return false;
 end;
 
-function InTransfer(p: port_t; c: class_t): count_t;
-var n: count_t;
+-- Open transfers that hold a reservation at a port, of one class or not yet sent
+function OpenTransfers(p: port_t; c: class_t; unsent: boolean): count_t;
+var n: count_t; e: entry_t;
 begin
   n := 0;
   for s: source_t do
     for i: slot_t do
       if i < src[s].in_flight then
-        if src[s].flight[i].port = p & src[s].entries[src[s].flight[i].h].cls = c then
-          n := n + 1;
+        if src[s].flight[i].port = p & !src[s].flight[i].stale then
+          e := src[s].entries[src[s].flight[i].h];
+          if unsent then
+            if !src[s].flight[i].sent & c = CLS_P then
+              n := n + 1;
+            endif;
+          elsif e.cls = c then
+            n := n + 1;
+          endif;
         endif;
       endif;
     endfor;
@@ -626,6 +619,15 @@ begin
   undefine src[s].flight[src[s].in_flight];
 end;
 
+-- Give back the credit of a transfer that is not committed, and its FIFO space if no beat was sent
+procedure Release(p: port_t; c: class_t; sent: boolean);
+begin
+  egress[p].reserved[c] := egress[p].reserved[c] - 1;
+  if !sent then
+    egress[p].fifo_reserved := egress[p].fifo_reserved - 1;
+  endif;
+end;
+
 -- Pipeline stages
 
 procedure Commit(s: source_t);
@@ -636,37 +638,46 @@ begin
   c := src[s].entries[h].cls;
   CheckOrder(s, h);
 
-  -- port 1's partner returns the credit at once
+  -- the reservation becomes consumption, and port 1's partner returns the credit at once
+  egress[p].reserved[c] := egress[p].reserved[c] - 1;
   if p = 0 then
+    egress[p].consumed[c] := egress[p].consumed[c] + 1;
     egress[p].partner_held[c] := egress[p].partner_held[c] + 1;
-  else
-    egress[p].consumed[c] := egress[p].consumed[c] - 1;
   endif;
   DropTransfer(s, 0);
   PopHead(s, h);
 end;
 
--- Nullify the egress copy of a TLP found bad, give its credits back and discard it
+-- Nullify the egress copy of a TLP found bad, release its reservation and discard it
 procedure Abort(s: source_t);
-var h: header_t; p: port_t;
+var h: header_t;
 begin
   h := src[s].flight[0].h;
-  p := src[s].flight[0].port;
-  egress[p].consumed[src[s].entries[h].cls] := egress[p].consumed[src[s].entries[h].cls] - 1;
+  Release(src[s].flight[0].port, src[s].entries[h].cls, src[s].flight[0].sent);
   DropTransfer(s, 0);
   PopHead(s, h);
 end;
 
--- Nullify a transfer and every later one of its source; their entries stay queued
+-- A transfer admitted before its port went down ends in drop and releases nothing
+procedure DropStale(s: source_t);
+var h: header_t;
+begin
+  h := src[s].flight[0].h;
+  DropTransfer(s, 0);
+  PopHead(s, h);
+end;
+
+-- Retry a transfer and every later one of its source, youngest first; their entries stay queued
 procedure Retry(s: source_t; i: slot_t);
-var h: header_t; p: port_t; last: flight_count_t;
+var h: header_t; last: flight_count_t;
 begin
   last := src[s].in_flight;
   while last > i do
     last := last - 1;
     h := src[s].flight[last].h;
-    p := src[s].flight[last].port;
-    egress[p].consumed[src[s].entries[h].cls] := egress[p].consumed[src[s].entries[h].cls] - 1;
+    if !src[s].flight[last].stale then
+      Release(src[s].flight[last].port, src[s].entries[h].cls, src[s].flight[last].sent);
+    endif;
     DropTransfer(s, last);
   endwhile;
 end;
@@ -720,51 +731,80 @@ begin
   endif;
 end;
 
--- A registered request that the port can admit now
-function Admissible(var state: source_state_t; var port: port_state_t; s: source_t;
-                    p: port_t): boolean;
+-- The head of one queue of a path, when ordering allows it and the port has room for it
+function HeadFits(var state: source_state_t; var port: port_state_t; s: source_t;
+                  p: port_t; c: class_t): ref_t;
 var r: ref_t;
 begin
-  r := state.request[p];
-  if !r.valid then
-    return false;
+  if !Reaches(s, p, c) then
+    return NoRef();
   endif;
-  return Launchable(state, port, p, r.h) & AheadLaunched(state, port, s, r.h, true) &
-         Room(port, p, state.entries[r.h].cls);
+  r := LaunchHead(state, p, c);
+  if !r.valid then
+    return r;
+  endif;
+  if Launchable(state, port, p, r.h) & Room(port, p, c) & OrderingAllows(state, r.h) then
+    return r;
+  endif;
+  return NoRef();
 end;
 
--- Deficit round robin at port 0, one source at port 1. The deficit of a grant
--- not yet accepted counts as spent, and the turn passes only when no grant is
--- outstanding.
-function Arbitrate(var states: array [source_t] of source_state_t; var port: port_state_t;
-                   p: port_t): grant_t;
-var holder: source_t; spent: 0..1;
+-- The same head, when its source also has a free transfer slot
+function Admissible(var state: source_state_t; var port: port_state_t; s: source_t;
+                    p: port_t; c: class_t): ref_t;
 begin
-  holder := port.holder;
-  spent := 0;
-  if port.grant.valid then
-    if port.grant.source = holder then
-      spent := 1;
-    endif;
+  if state.in_flight >= FLIGHT then
+    return NoRef();
   endif;
-  if Admissible(states[holder], port, holder, p) & port.deficit > spent then
-    return holder;
-  endif;
-  if !port.grant.valid then
-    for s: source_t do
-      if s != holder & Admissible(states[s], port, s, p) then
-        return s;
+  return HeadFits(state, port, s, p, c);
+end;
+
+-- A port belongs to at most one burst
+function PortBound(p: port_t): boolean;
+begin
+  for s: source_t do
+    if src[s].bound then
+      if src[s].burst = p then
+        return true;
       endif;
-    endfor;
+    endif;
+  endfor;
+  return false;
+end;
+
+procedure EndBurst(p: port_t);
+begin
+  for s: source_t do
+    if src[s].bound then
+      if src[s].burst = p then
+        src[s].bound := false;
+        undefine src[s].burst;
+      endif;
+    endif;
+  endfor;
+end;
+
+procedure NewTurn(s: source_t);
+begin
+  egress[0].holder := s;
+  egress[0].deficit := QUANTUM;
+  egress[0].turn_admits := 0;
+end;
+
+-- Port 0 has a deficit round-robin owner, port 1 always offers itself to source 0
+function Owner(p: port_t): source_t;
+begin
+  if p = 0 then
+    return egress[0].holder;
   endif;
-  return NO_GRANT;
+  return 0;
 end;
 
 procedure Clock();
 var old_src: array [source_t] of source_state_t;
     old_egress: ports_t;
-    r: ref_t; h: header_t; c: class_t; winner: grant_t; g: grant_reg_t;
-    accepted: boolean;
+    r: ref_t; h: header_t; c: class_t; dest: port_t; other: source_t;
+    done: boolean; admitted: boolean;
 begin
   -- drain port 1, which never stalls
   if egress[1].fifo > 0 then
@@ -778,12 +818,33 @@ begin
   for s: source_t do
     if old_src[s].in_flight > 0 then
       h := old_src[s].flight[0].h;
-      if old_src[s].entries[h].status = ST_GOOD then
-        Commit(s);
+      if old_src[s].flight[0].stale then
+        DropStale(s);
       elsif old_src[s].entries[h].status = ST_BAD then
         Abort(s);
+      elsif old_src[s].flight[0].sent & old_src[s].entries[h].status = ST_GOOD then
+        Commit(s);
       endif;
     endif;
+  endfor;
+
+  -- send the frame of the oldest open TLP not yet sent, after the end above
+  for s: source_t do
+    done := false;
+    for i: slot_t do
+      if !done & i < src[s].in_flight then
+        if !src[s].flight[i].sent then
+          done := true;
+          h := src[s].flight[i].h;
+          dest := src[s].flight[i].port;
+          if !src[s].flight[i].stale & src[s].entries[h].status != ST_BAD then
+            src[s].flight[i].sent := true;
+            egress[dest].fifo_reserved := egress[dest].fifo_reserved - 1;
+            egress[dest].fifo := egress[dest].fifo + 1;
+          endif;
+        endif;
+      endif;
+    endfor;
   endfor;
 
   -- queue writes
@@ -791,82 +852,74 @@ begin
     QueueStage(s, old_egress[0].flushing);
   endfor;
 
-  -- admit one request per port and reserve its credits and FIFO space
-  for p: port_t do
-    winner := Arbitrate(old_src, old_egress[p], p);
-    undefine egress[p].grant;
-    egress[p].grant.valid := false;
-    if winner != NO_GRANT then
-      h := old_src[winner].request[p].h;
-      c := old_src[winner].entries[h].cls;
-      if winner != old_egress[p].holder then
-        egress[p].holder := winner;
-        egress[p].deficit := QUANTUM;
-        egress[p].turn_accepts := 0;
+  -- each bound burst admits the first class of its path that fits, P before NP before Cpl,
+  -- and reserves its credit and FIFO space; a burst that admits nothing ends
+  for s: source_t do
+    if old_src[s].bound then
+      dest := old_src[s].burst;
+      admitted := false;
+      c := CLS_P;
+      for i: 0..2 do
+        r := Admissible(old_src[s], old_egress[dest], s, dest, c);
+        if !admitted & r.valid then
+          assert src[s].entries[r.h].used "admitted entry was freed in the same cycle";
+          admitted := true;
+          egress[dest].reserved[c] := egress[dest].reserved[c] + 1;
+          egress[dest].fifo_reserved := egress[dest].fifo_reserved + 1;
+          if dest = 0 then
+            egress[0].deficit := egress[0].deficit - 1;
+            egress[0].turn_admits := egress[0].turn_admits + 1;
+          endif;
+          src[s].entries[r.h].moving := true;
+          src[s].flight[src[s].in_flight].h := r.h;
+          src[s].flight[src[s].in_flight].port := dest;
+          src[s].flight[src[s].in_flight].sent := false;
+          src[s].flight[src[s].in_flight].stale := false;
+          src[s].in_flight := src[s].in_flight + 1;
+        endif;
+        c := NextClass(c);
+      endfor;
+      if !admitted then
+        src[s].bound := false;
+        undefine src[s].burst;
       endif;
-      egress[p].grant.valid := true;
-      egress[p].grant.source := winner;
-      egress[p].grant.h := h;
-      egress[p].grant.cls := c;
-      egress[p].reserved[c] := egress[p].reserved[c] + 1;
-      egress[p].fifo_reserved := egress[p].fifo_reserved + 1;
     endif;
   endfor;
 
-  -- release each reservation, and consume it when the source accepts the grant,
-  -- one per source, port 0 first
+  -- end the holder's turn and its burst when its quantum is spent
+  if egress[0].deficit = 0 then
+    EndBurst(0);
+    NewTurn((egress[0].holder + 1) % NUM_SOURCES);
+  endif;
+
+  -- pass the turn on when the holder does not request port 0 or is bound to port 1
+  -- and the other source requests it
+  other := (egress[0].holder + 1) % NUM_SOURCES;
+  if !PortBound(0) & old_src[other].request[0] &
+     (!old_src[egress[0].holder].request[0] |
+      (src[egress[0].holder].bound & src[egress[0].holder].burst = 1)) then
+    NewTurn(other);
+  endif;
+
+  -- an unbound source takes the offer of a free port whose owner it is, port 0 first
   for s: source_t do
-    accepted := false;
-    for p: port_t do
-      g := old_egress[p].grant;
-      if g.valid then
-        if g.source = s then
-          egress[p].reserved[g.cls] := egress[p].reserved[g.cls] - 1;
-          egress[p].fifo_reserved := egress[p].fifo_reserved - 1;
-          if !accepted & old_src[s].in_flight < FLIGHT &
-             Launchable(old_src[s], old_egress[p], p, g.h) &
-             AheadLaunched(old_src[s], old_egress[p], s, g.h, false) then
-            assert src[s].entries[g.h].used "accepted entry was freed in the same cycle";
-            accepted := true;
-            egress[p].consumed[g.cls] := egress[p].consumed[g.cls] + 1;
-            egress[p].fifo := egress[p].fifo + 1;
-            if p = 0 then
-              egress[0].deficit := egress[0].deficit - 1;
-              egress[0].turn_accepts := egress[0].turn_accepts + 1;
-            endif;
-            src[s].entries[g.h].moving := true;
-            src[s].flight[src[s].in_flight].h := g.h;
-            src[s].flight[src[s].in_flight].port := p;
-            src[s].in_flight := src[s].in_flight + 1;
-          endif;
-        endif;
+    for q: port_t do
+      if !src[s].bound & !PortBound(q) & Owner(q) = s & old_src[s].request[q] then
+        src[s].bound := true;
+        src[s].burst := q;
       endif;
     endfor;
   endfor;
 
-  -- end the holder's turn when its quantum is spent
-  if egress[0].deficit = 0 then
-    egress[0].holder := (egress[0].holder + 1) % NUM_SOURCES;
-    egress[0].deficit := QUANTUM;
-    egress[0].turn_accepts := 0;
-  endif;
-
-  -- register the next launch head of each port, P before NP before Cpl
+  -- register the request of each path, P before NP before Cpl
   for s: source_t do
-    for p: port_t do
-      src[s].request[p] := NoRef();
+    for q: port_t do
+      src[s].request[q] := false;
       c := CLS_P;
       for i: 0..2 do
-        if Reaches(s, p, c) then
-          r := LaunchHead(old_src[s], old_egress, s, p, c);
-        else
-          r := NoRef();
-        endif;
-        if !src[s].request[p].valid & r.valid then
-          if Launchable(old_src[s], old_egress[p], p, r.h) &
-             Room(old_egress[p], p, c) & OrderingAllows(old_src[s], r.h) then
-            src[s].request[p] := r;
-          endif;
+        r := HeadFits(old_src[s], old_egress[q], s, q, c);
+        if r.valid then
+          src[s].request[q] := true;
         endif;
         c := NextClass(c);
       endfor;
@@ -907,7 +960,7 @@ begin
     endfor;
   endfor;
   for p: port_t do
-    if !egress[p].up | egress[p].flushing | egress[p].fifo != 0 | egress[p].grant.valid then
+    if !egress[p].up | egress[p].flushing | egress[p].fifo != 0 | PortBound(p) then
       return false;
     endif;
     for c: class_t do
@@ -990,15 +1043,16 @@ begin
   return true;
 end;
 
--- Each entry in transfer is listed once, in queue order, and each request and
--- grant names a queued entry not in transfer
+-- Each entry in transfer is listed once, behind only entries in transfer, and the
+-- frames sent are the oldest of their source
 function TransfersWellFormed(): boolean;
-var listed: array [header_t] of boolean; h: header_t; r: ref_t; g: grant_reg_t;
+var listed: array [header_t] of boolean; h: header_t; unsent: boolean;
 begin
   for s: source_t do
     for k: header_t do
       listed[k] := false;
     endfor;
+    unsent := false;
     for i: slot_t do
       if i < src[s].in_flight then
         h := src[s].flight[i].h;
@@ -1009,9 +1063,13 @@ begin
            src[s].entries[h].port != src[s].flight[i].port then
           return false;
         endif;
-        if !AheadLaunched(src[s], egress[src[s].flight[i].port], s, h, false) then
+        if !AheadLaunched(src[s], h) then
           return false;
         endif;
+        if src[s].flight[i].sent & unsent then
+          return false;
+        endif;
+        unsent := unsent | !src[s].flight[i].sent;
         listed[h] := true;
       endif;
     endfor;
@@ -1022,27 +1080,19 @@ begin
         endif;
       endif;
     endfor;
-    for p: port_t do
-      r := src[s].request[p];
-      if r.valid then
-        if !src[s].entries[r.h].used then
-          return false;
-        endif;
-        if !src[s].entries[r.h].linked | src[s].entries[r.h].moving |
-           src[s].entries[r.h].port != p then
-          return false;
-        endif;
-      endif;
-    endfor;
   endfor;
-  for p: port_t do
-    g := egress[p].grant;
-    if g.valid then
-      if !src[g.source].entries[g.h].used then
+  return true;
+end;
+
+-- Port 0's burst belongs to its turn holder
+function BurstsWellFormed(): boolean;
+begin
+  for s: source_t do
+    if src[s].bound then
+      if !Reaches(s, src[s].burst, CLS_P) then
         return false;
       endif;
-      if !src[g.source].entries[g.h].linked | src[g.source].entries[g.h].moving |
-         src[g.source].entries[g.h].port != p | src[g.source].entries[g.h].cls != g.cls then
+      if src[s].burst = 0 & egress[0].holder != s then
         return false;
       endif;
     endif;
@@ -1078,17 +1128,6 @@ begin
   return true;
 end;
 
-function ReservedByGrant(p: port_t; c: class_t): credit_t;
-begin
-  if !egress[p].grant.valid then
-    return 0;
-  endif;
-  if egress[p].grant.cls = c then
-    return 1;
-  endif;
-  return 0;
-end;
-
 startstate "every port up, queues empty"
 begin
   for s: source_t do
@@ -1111,12 +1150,14 @@ begin
         src[s].paths[p].ids[i].valid := false;
       endfor;
       src[s].paths[p].unrecorded := 0;
-      src[s].request[p] := NoRef();
+      src[s].request[p] := false;
     endfor;
     src[s].route := NoRef();
     src[s].route_held := false;
     undefine src[s].flight;
     src[s].in_flight := 0;
+    src[s].bound := false;
+    undefine src[s].burst;
   endfor;
   for p: port_t do
     egress[p].up := true;
@@ -1128,11 +1169,9 @@ begin
     endfor;
     egress[p].fifo := 0;
     egress[p].fifo_reserved := 0;
-    undefine egress[p].grant;
-    egress[p].grant.valid := false;
     egress[p].holder := 0;
     egress[p].deficit := QUANTUM;
-    egress[p].turn_accepts := 0;
+    egress[p].turn_admits := 0;
   endfor;
 end;
 
@@ -1219,14 +1258,16 @@ ruleset s: source_t; bad: boolean do
   end;
 end;
 
--- The copy already sent is nullified and the entry stays at its head
-ruleset s: source_t; i: slot_t do
+-- A cell that the started frame needs next has not arrived. The frame is
+-- nullified and every open transfer of the source goes back to its queue.
+ruleset s: source_t do
   rule "cycle, ingress stream falls behind the egress"
-    i < src[s].in_flight &
-    src[s].entries[src[s].flight[i].h].status = ST_PENDING
+    src[s].in_flight > 0 &
+    src[s].entries[src[s].flight[0].h].status = ST_PENDING &
+    src[s].flight[0].sent & !src[s].flight[0].stale
   ==>
   begin
-    Retry(s, i);
+    Retry(s, 0);
     Clock();
   end;
 end;
@@ -1250,11 +1291,11 @@ ruleset p: port_t; c: class_t do
   end;
 end;
 
--- DL_Down purges the port's credits, reservations, FIFO, requests and transfers
+-- DL_Down clears the port's credits, reservations and FIFO, ends its burst and
+-- leaves its open transfers to end in drop
 rule "cycle, port 0 goes down"
   egress[0].up & TotalHeld() <= SHARED_HELD
 ==>
-var i: flight_count_t;
 begin
   egress[0].up := false;
   egress[0].flushing := true;
@@ -1265,18 +1306,16 @@ begin
   endfor;
   egress[0].fifo := 0;
   egress[0].fifo_reserved := 0;
-  undefine egress[0].grant;
-  egress[0].grant.valid := false;
+  EndBurst(0);
   for s: source_t do
-    src[s].request[0] := NoRef();
-    i := 0;
-    while i < src[s].in_flight do
-      if src[s].flight[i].port = 0 then
-        DropTransfer(s, i);
-      else
-        i := i + 1;
+    src[s].request[0] := false;
+    for i: slot_t do
+      if i < src[s].in_flight then
+        if src[s].flight[i].port = 0 then
+          src[s].flight[i].stale := true;
+        endif;
       endif;
-    endwhile;
+    endfor;
     for k: header_t do
       if src[s].entries[k].used then
         if src[s].entries[k].port = 0 then
@@ -1337,49 +1376,53 @@ end;
 
 -- Properties
 
-invariant "credits consumed equal TLPs in transfer plus those the partner holds"
+invariant "credits consumed equal what the partner holds"
   forall p: port_t do
     forall c: class_t do
-      egress[p].consumed[c] = egress[p].partner_held[c] + InTransfer(p, c)
+      egress[p].consumed[c] = egress[p].partner_held[c]
     endforall
   endforall;
 
-invariant "reservations equal the grant outstanding"
+invariant "reservations equal the open transfers"
   forall p: port_t do
     (forall c: class_t do
-      egress[p].reserved[c] = ReservedByGrant(p, c)
+      egress[p].reserved[c] = OpenTransfers(p, c, false)
     endforall) &
-    egress[p].fifo_reserved = (egress[p].grant.valid ? 1 : 0)
+    egress[p].fifo_reserved = OpenTransfers(p, CLS_P, true)
   endforall;
 
 invariant "credits never above advertised"
   forall p: port_t do
     forall c: class_t do
-      egress[p].consumed[c] <= Advertised(p, c)
+      egress[p].consumed[c] + egress[p].reserved[c] <= Advertised(p, c)
     endforall
   endforall;
 
 invariant "FIFO space never overdrawn"
   forall p: port_t do
-    egress[p].fifo <= FifoDepth(p)
+    egress[p].fifo + egress[p].fifo_reserved <= FifoDepth(p)
   endforall;
 
-invariant "deficit spent only on accepted TLPs"
-  egress[0].deficit + egress[0].turn_accepts = QUANTUM;
+invariant "deficit spent only on admitted TLPs"
+  egress[0].deficit + egress[0].turn_admits = QUANTUM;
 
 invariant "credits back at their initial values when idle"
   Idle() ->
   forall p: port_t do
-    forall c: class_t do
+    (forall c: class_t do
       egress[p].consumed[c] = 0 & egress[p].reserved[c] = 0
-    endforall
+    endforall) &
+    egress[p].fifo_reserved = 0
   endforall;
 
 invariant "queues and tables consistent"
   QueuesWellFormed();
 
-invariant "transfers, requests and grants consistent"
+invariant "transfers consistent"
   TransfersWellFormed();
+
+invariant "bursts consistent"
+  BurstsWellFormed();
 
 invariant "stamps hold back nothing the ordering rules allow"
   StampsExact();
@@ -1444,6 +1487,15 @@ cover "two transfers of one source in flight"
 
 cover "a cut-through TLP is in transfer before its end is known"
   PendingInTransfer();
+
+cover "both ports admit bursts of different sources"
+  src[0].bound & src[1].bound;
+
+cover "a retry rolls back a transfer that sent nothing"
+  exists s: source_t do
+    src[s].in_flight = FLIGHT & src[s].flight[0].sent & !src[s].flight[1].sent &
+    src[s].entries[src[s].flight[0].h].status = ST_PENDING
+  endexists;
 
 cover "port 0 flushes queued TLPs"
   egress[0].flushing & !PortQueuesEmpty(0);
