@@ -169,7 +169,7 @@ check_model() {
 
 start_all=$(date +%s)
 
-# Known faults: an Ack naming an unconfirmed sequence, credits taken at the grant
+# Known faults: an Ack naming an unconfirmed sequence
 plant_fault kus_acknak_dr2 "$model_dir/kus_acknak.m" \
   'Ack or Nak names a sequence not yet delivered' \
   '  ack.seq := ack_seq;' \
@@ -190,15 +190,28 @@ plant_fault kus_acknak_dup_no_ack "$model_dir/kus_acknak.m" \
   '    ack_due := ack_due;'
 fault_threads=1
 
-plant_fault kus_commit_dr15 "$model_dir/kus_commit.m" \
-  'credits consumed equal TLPs in transfer plus those the partner holds' \
-  '            egress[p].consumed[g.cls] := egress[p].consumed[g.cls] + 1;' \
-  '            -- credits were taken at the grant' \
-  '          egress[p].fifo_reserved := egress[p].fifo_reserved - 1;' \
-  '          egress[p].fifo_reserved := egress[p].fifo_reserved - 1; egress[p].consumed[g.cls] := egress[p].consumed[g.cls] + 1;'
+# A retry that releases nothing, so the retried TLPs keep their credits reserved
+plant_fault kus_commit_retry_keeps_reservation "$model_dir/kus_commit.m" \
+  'reservations equal the open transfers' \
+  '      Release(src[s].flight[last].port, src[s].entries[h].cls, src[s].flight[last].sent);' \
+  '      -- the reservation is kept'
+
+# A TLP dropped or retried before its first beat that keeps its FIFO space
+plant_fault kus_commit_unsent_keeps_fifo "$model_dir/kus_commit.m" \
+  'reservations equal the open transfers' \
+  '  if !sent then' \
+  '  if false then'
+
+# A queue that presents its head again in the cycle after the head was admitted
+plant_fault kus_commit_head_not_popped "$model_dir/kus_commit.m" \
+  'transfers consistent' \
+  '  return state.entries[h].moving;' \
+  '  return false;' \
+  '  return !e.moving & e.status != ST_BAD & e.port = p & port.up & !port.flushing;' \
+  '  return e.status != ST_BAD & e.port = p & port.up & !port.flushing;'
 
 # Admissions that check credits and FIFO space against what is consumed, without the
-# reservations; with a FIFO of one TLP at port 0 the credit race shows only when both are dropped
+# reservation of the admission in the cycle before
 plant_fault kus_commit_r3_2 "$model_dir/kus_commit.m" \
   'credits never above advertised' \
   '  return port.consumed[c] + port.reserved[c] < Advertised(p, c) &' \
