@@ -863,6 +863,7 @@ begin
         r := Admissible(old_src[s], old_egress[dest], s, dest, c);
         if !admitted & r.valid then
           assert src[s].entries[r.h].used "admitted entry was freed in the same cycle";
+          assert !src[s].entries[r.h].moving "admitted entry is already in transfer";
           admitted := true;
           egress[dest].reserved[c] := egress[dest].reserved[c] + 1;
           egress[dest].fifo_reserved := egress[dest].fifo_reserved + 1;

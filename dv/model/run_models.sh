@@ -204,7 +204,7 @@ plant_fault kus_commit_unsent_keeps_fifo "$model_dir/kus_commit.m" \
 
 # A queue that presents its head again in the cycle after the head was admitted
 plant_fault kus_commit_head_not_popped "$model_dir/kus_commit.m" \
-  'transfers consistent' \
+  'admitted entry is already in transfer' \
   '  return state.entries[h].moving;' \
   '  return false;' \
   '  return !e.moving & e.status != ST_BAD & e.port = p & port.up & !port.flushing;' \
