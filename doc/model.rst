@@ -47,10 +47,10 @@ its processor time.
      - Processor time
    * - ``kus_commit``
      - No error, every cover hit
-     - 132,834
-     - 730,034
-     - 201 s
-     - 115 s
+     - 134,319
+     - 761,264
+     - 39 s
+     - 78 s
    * - ``kus_acknak``
      - No error, liveness proved
      - 2,287,528
@@ -58,22 +58,15 @@ its processor time.
      - 229 s
      - 99 s
 
-The figures were taken on the project's 8-core machine while other jobs kept
-its load average between 70 and 80 (``kus_commit``) and between 105 and 115
-(``kus_acknak``), so each search thread got a fraction of a core and the
-wall times are several times what an idle machine gives. ``kus_commit`` and
-every fault copy except ``kus_acknak_dup_no_ack`` and
-``kus_commit_id_overflow`` ran on the present models under
-``MODEL_REUSE=1 make model`` with ``MODEL_ONLY`` naming them, in three runs
-that all passed. The ``kus_acknak`` figures and those two fault results are
-from an earlier ``make model`` run, on the unchanged Ack/Nak model and on
-the commit model before the route pipeline could hold a TLP. A full
+The ``kus_commit`` figures are from one run of the commit part of
+``make model`` (``MODEL_ONLY`` naming ``kus_commit`` and its eight fault
+copies, ``MODEL_JOBS=4``, ``MODEL_REUSE=1``) at a load average near 15,
+which took 272 s with 230 s of verifier builds and passed. The
+``kus_acknak`` figures are from an earlier run on the project's 8-core
+machine at a load average between 105 and 115, on the unchanged Ack/Nak
+model, so its wall time is several times what an idle machine gives. A full
 ``make model`` run of the present models has not been made, so its total
 time is not measured. Processor time is the sum over both search threads.
-
-Before its functions took state by reference, ``kus_commit`` explored
-131,818 states in 535 s of wall time and 195 s of processor time at a load
-near 110, over the limit.
 
 Ack/Nak model
 -------------
@@ -199,21 +192,30 @@ Commit pipeline model
 
 The model holds two crossbar sources (ingress stacks, one slot each) and two
 egress ports. Source 0 sends posted writes to ports 0 and 1, and source 1
-sends every class to port 0, so two paths meet at port 0 and source 0 can be
-granted by two ports. Each source has the plan's tables: header entries with
-linked-list queues per path and class, the stamp on each NP and Cpl entry, the
-fences described below, and a Requester-ID table per path. When the table is
-full, a new posted entry is flagged unrecorded, and while any unrecorded entry
-is queued on the path every ID counts as matching.
+sends every class to port 0, so two paths meet at port 0 and port 1 can
+bind source 0 while port 0 binds source 1. Each source has the plan's
+tables: header entries with linked-list queues per path and class, the stamp
+on each NP and Cpl entry, the fences described below, and a Requester-ID
+table per path. When the table is full, a new posted entry is flagged
+unrecorded, and while any unrecorded entry is queued on the path every ID
+counts as matching.
 
-A source keeps up to two transfers in flight and ends them in accept order.
-An entry stays linked at the head of its queue until its transfer ends, and
-the entries behind it can be requested, admitted and accepted meanwhile, so
-one queue is popped in consecutive cycles. A queue's launch head is its first
-entry that is not requested, admitted or in transfer.
+The crossbar follows its specification in ``doc/voq_xbar.rst``. A grant
+binds a burst of one source to one egress port, and the bound source admits
+at most one TLP a cycle from the queues of that path. The admission reserves
+the TLP's credit and FIFO space against the advertised credits and FIFO
+depth less what is consumed and reserved, as the counts stood at the start
+of the cycle, so they include the admission of the cycle before. An admitted
+TLP is an open transfer. A source keeps up to two open transfers and ends
+them in admission order. An entry stays linked at the head of its queue
+until its transfer ends, and the entries behind it can be admitted
+meanwhile, so one queue is popped in consecutive cycles. A queue's launch
+head is its first entry that is not in transfer.
 
-Every cycle applies at most one outside event and then runs these stages, all
-of which read the state as it was at the start of the cycle:
+Every cycle applies at most one outside event and then runs these stages.
+Each stage reads the state as it was at the start of the cycle, except the
+send stage, which follows the end stage as the packing of the next TLP into
+the same beat does.
 
 .. list-table:: Stages of one cycle
    :header-rows: 1
@@ -221,28 +223,42 @@ of which read the state as it was at the start of the cycle:
    * - Stage
      - Action
    * - End
-     - The oldest transfer of each source commits when its TLP is good (the
-       entry leaves its queue, the partner holds the credit) and is dropped
-       when it is bad (credits returned, entry discarded). A transfer whose
-       TLP is still pending waits, and so do the transfers behind it.
+     - The oldest transfer of each source commits when its frame has been
+       sent and its TLP is good. The reservation then becomes consumption
+       (the partner holds the credit) and the entry leaves its queue. A
+       transfer whose TLP is bad is dropped, whether or not its frame was
+       sent. It releases its credit, and its FIFO space too when it sent no
+       beat. A transfer admitted before its port went down is dropped and
+       releases nothing. A transfer that is not sent, or whose TLP is still
+       pending, waits, and so do the transfers behind it.
+   * - Send
+     - The oldest open transfer of each source that has not sent its frame
+       sends it, so the reserved FIFO space becomes FIFO space in use.
+       A transfer admitted before its port went down sends nothing.
    * - Queue write
      - One per source: unlink a queued TLP found bad, else one step of a flush
        walk, else enqueue the routed TLP.
-   * - Admit
-     - Each port admits one registered request, by deficit round robin at
-       port 0, and reserves its credit, its FIFO space and one TLP of
-       deficit. The request must still be launchable, every entry ahead of
-       it in its queue must be in transfer or admitted, and the credits and
-       FIFO space left after what is consumed and reserved must cover it.
-   * - Accept
-     - Each source takes at most one of last cycle's admissions, port 0
-       first, when it has a free transfer slot, the entry is still
-       launchable and every entry ahead of it is in transfer. The
-       reservation becomes consumption. Every other admission releases its
-       reservation.
+   * - Admission
+     - A bound source admits the first class of its path (P before NP before
+       Cpl) whose launch head ordering allows, that is linked, not bad and
+       toward a port that is up and not flushing, and that the credits and
+       FIFO space left after what is consumed and reserved cover, while it
+       has a free transfer slot. It reserves the credit and FIFO space and,
+       at port 0, one TLP of the holder's deficit. A burst that admits
+       nothing ends.
+   * - Turn
+     - Port 0's holder loses its turn and its burst when its deficit is
+       spent. The turn passes to the other source when that source requests
+       port 0, no burst holds port 0, and the holder does not request port
+       0 or is bound to port 1.
+   * - Bind
+     - A source without a burst takes a free port whose owner it is (the
+       holder at port 0, source 0 at port 1) and that it requests, port 0
+       first.
    * - Request
-     - Each source registers one launch head per port, P before NP before
-       Cpl, that ordering allows and that credits and FIFO space cover.
+     - Each source registers one request bit per port, set when a launch
+       head of the path is allowed by ordering and fits in the credits and
+       FIFO space.
 
 A routed TLP is normally taken by the queue write of its own cycle. Source 1
 can also route a posted write to port 0 that stays in the route pipeline
@@ -252,12 +268,14 @@ would a new decision: discarded while port 0 is in flush mode, queued
 otherwise.
 
 The outside events are: a TLP is routed; a held TLP leaves the route
-pipeline; a cut-through TLP ends good or bad;
-the ingress stream falls behind a transfer of a cut-through TLP (that
-transfer and every later one of its source are retried, and their entries
-stay queued); port 0's FIFO drains; a partner returns a credit; port 0 goes
-down (DL_Down resets its credits, reservations and FIFO, and drops its
-admission, its requests and its transfers) or comes up.
+pipeline; a cut-through TLP ends good or bad; the ingress stream falls
+behind the oldest transfer of a source while its frame is sent and its TLP
+still pending (that transfer and every later one of its source are retried,
+their reservations released except the FIFO space of the sent frame, and
+their entries stay queued); port 0's FIFO drains; a partner returns a
+credit; port 0 goes down (DL_Down clears its credits, reservations and FIFO
+and ends its burst, and its open transfers are left to end in drop) or comes
+up.
 
 .. list-table:: Sizes
    :header-rows: 1
@@ -273,25 +291,25 @@ admission, its requests and its transfers) or comes up.
        while an NP entry waits (an NP request, a posted write, a second NP
        request), and with which the ID table overflows with an IDO entry
        queued behind (two writes with different IDs, then the IDO entry).
-       Two admissions compete for one credit, from two sources or from two
-       entries of one queue.
+       Two admissions of one burst compete for one credit.
    * - Ingress header credits
      - 2 posted, 2 NP and 1 Cpl in source 1
      - Two NP entries of one path are needed for the fence count to move
        while an NP entry waits
-   * - Transfers in flight
+   * - Open transfers
      - 2 per source
-     - A later transfer can commit, drop or retry behind an earlier one
+     - A later transfer can be admitted behind an earlier one and is rolled
+       back by its retry
    * - Port 0 partner credits and FIFO
      - 1 header credit per class, FIFO of 1 TLP that drains at random
      - One admission exhausts a class, which is where R3-2 shows
    * - Port 1 partner credits and FIFO
      - 2 posted credits returned when the TLP commits, FIFO of 2 TLPs that
        drains one per cycle
-     - Two transfers of one queue can be in flight to one port
+     - Two transfers of one queue can be open toward one port
    * - Deficit quantum
      - 2 TLPs at port 0
-     - A turn outlives one accept, so deficit spent without an accept shows
+     - A burst admits twice before its turn ends
    * - Requester IDs, ID table
      - 2 IDs, 1 slot per path
      - A second ID overflows the table
@@ -311,31 +329,35 @@ These properties are checked:
 - No TLP passes an earlier TLP of its class on its path, and no NP or Cpl
   passes an earlier posted write on its path unless it is a Cpl with RO or has
   IDO and the write's ID differs from its own.
-- Only good TLPs are sent, and nothing routed before port 0 went down is sent
-  after it came back.
-- Consumed credits equal the TLPs in transfer plus those the partner holds,
-  and never exceed the advertised credits. Reservations equal the admission
-  outstanding. Consumed and reserved credits are zero when idle.
-- FIFO space is never overdrawn, and deficit is spent only on accepted TLPs.
+- Only good TLPs are committed, and nothing routed before port 0 went down
+  is committed after it came back.
+- Consumed credits equal what the partner holds. Reserved credits equal the
+  open transfers of the port and class, and reserved FIFO space equals the
+  open transfers of the port that have not sent their frame. Consumed and
+  reserved credits never exceed the advertised ones, and FIFO space in use
+  and reserved never exceeds the FIFO. Consumed and reserved credits and
+  reserved FIFO space are zero when idle.
+- Deficit is spent only on admitted TLPs, a port has at most one burst, and
+  port 0's burst belongs to its holder.
 - Every held entry sits exactly once in the queue of its port and class or in
   the route stage, and the table counts match the queues. Every entry in
   transfer is listed once, behind only entries that are also in transfer,
-  and every request and admission names a queued entry not in transfer. This
-  is the check that nothing is lost or duplicated.
+  and the sent frames of a source are its oldest transfers. This is the
+  check that nothing is lost or duplicated.
 - A queue head with no earlier posted write still held is not held back by
   its stamp.
 - From every state the switch returns to idle within 40 cycles once new
   traffic stops, port 0 comes up, partners return every credit, FIFOs drain,
-  held TLPs leave the route pipeline and cut-through TLPs end good. This drain check rules out deadlock.
+  held TLPs leave the route pipeline and cut-through TLPs end good. This
+  drain check rules out deadlock.
 
 The drain check is a rule that runs those cycles from the current state,
 asserts that the switch is idle at the end, and restores the state. Like a
 liveness property it shows that idle can be reached, and it does not show that
 every behaviour of the partners leads there. It replaces rumur's liveness
 property, whose proof after the search re-expands every unproven state once
-per pass. With two transfers in flight per source and three TLPs held, the
-search found about 318,000 states and the proof then settled about two of
-them a second on the shared machine, so it was stopped.
+per pass, which on an earlier version of this model with about 318,000
+states settled about two states a second.
 
 ``QUEUE_DEPTH`` and ``STAMP_BITS`` are constants at the top of the model,
 and the fence counts run modulo 2\ :sup:`STAMP_BITS`. The counts are set
@@ -347,9 +369,11 @@ is not hit:
 - an NP entry waits while its path's fence count passes the modulus,
 - an IDO entry is queued behind a posted write that the full ID table
   missed,
-- two transfers of one source are in flight,
+- two transfers of one source are open,
 - a cut-through TLP is in transfer before its end is known, so that it can
-  be aborted or retried next, and
+  be aborted or retried next,
+- both ports hold bursts, of different sources,
+- a retry can roll back a later transfer that sent nothing, and
 - port 0 flushes queued TLPs.
 
 So that a run fits the time limit, both sources together hold at most two
@@ -365,26 +389,38 @@ The functions take the state of a source or port by reference (``var``
 parameters). Passed by value, every call copied a whole source, and the
 copies took about 40% of the processor time.
 
-The model leaves out the bytes of a TLP and its data credits, the packing of
-several TLPs into one beat and the staging buffer with its bank schedule
-(R3-5), more than one slot per stack, the local port (a flushed NP is taken as
-answered by UR), the route pipeline beyond one stage, L1, a completion with
-neither RO nor IDO (the NP request follows the same rule), and two outside
-events in one cycle. Same-cycle writes to one queue are applied in order, the
-commit's pop before the enqueue. Requests take P before NP before Cpl, and
-the drain check does not detect one class starving another, so the RTL's
-choice between class heads needs its own fairness argument.
+The crossbar's scheduling is cut down to what decides ownership, credits
+and order. A burst ends in the first cycle in which it admits nothing,
+where the specification waits seven blocked cycles, and it ends when the
+holder's deficit is spent, without the rule that a burst ends early when its
+source has heads for another port. The request, the owner and the bind each
+take one registered stage as specified, but the sink's order queue of
+bursts, the 24-segment limit of a burst while an earlier burst holds the
+sink, the marker and the beats themselves are not modelled, because a frame
+is one beat. A retry rolls the open transfers back in the cycle it happens,
+and the retried TLP can be admitted again before its end is known, where
+the queues hide their heads during the rollback and the crossbar waits until
+the TLP has fully arrived. Both only add behaviours.
+
+The model also leaves out the bytes of a TLP and its data credits, the
+packing of several TLPs into one beat and the staging buffer with its bank
+schedule (R3-5), more than one slot per stack, the local port (a flushed NP
+is taken as answered by UR), the route pipeline beyond one stage, L1, a
+completion with neither RO nor IDO (the NP request follows the same rule),
+and two outside events in one cycle. Same-cycle writes to one queue are
+applied in order, the commit's pop before the enqueue. Class heads are taken
+P before NP before Cpl, where the crossbar rotates a pointer, and the drain
+check does not detect one class starving another, so the RTL's choice
+between class heads needs its own fairness argument.
 
 Planted faults
 --------------
 
 The faults below are deliberate test bugs. ``make model`` plants each in a
 copy of a model under ``build/model/``, never in the committed model, and
-passes only if the copy stops with the expected message. The rows of
-``kus_acknak_dup_no_ack`` and ``kus_commit_id_overflow`` are from the
-earlier run, the latter on the commit model before the route pipeline could
-hold a TLP. Every other row is from runs of the present models under
-``MODEL_REUSE=1 make model`` with ``MODEL_ONLY``.
+passes only if the copy stops with the expected message. The Ack/Nak rows
+are from earlier runs of the unchanged Ack/Nak model, and the commit rows
+from the run of the commit part of ``make model`` given above.
 
 .. list-table::
    :header-rows: 1
@@ -415,48 +451,76 @@ hold a TLP. Every other row is from runs of the present models under
      - 54
      - 1,175,152
      - 201 s
-   * - ``kus_commit_dr15``
-     - Credits are taken at the grant instead of the accept (DR-15)
-     - Credits consumed equal TLPs in transfer plus those the partner holds
-     - 4
-     - 417
+   * - ``kus_commit_retry_keeps_reservation``
+     - A retry releases nothing, so the retried TLPs keep their credits
+       reserved
+     - Reservations equal the open transfers
+     - 6
+     - 1,240
+     - 1 s
+   * - ``kus_commit_unsent_keeps_fifo``
+     - A TLP dropped or retried before its first beat keeps its FIFO space
+     - Reservations equal the open transfers
+     - 5
+     - 755
+     - below 1 s
+   * - ``kus_commit_head_not_popped``
+     - A queue presents its head again in the cycle after the head was
+       admitted, and the admission takes it
+     - Admitted entry is already in transfer (in the drain check)
+     - 2
+     - 33
      - below 1 s
    * - ``kus_commit_r3_2``
      - Admissions check credits and FIFO space against what is consumed,
-       without the reservations (R3-2)
+       without the reservation of the admission in the cycle before (R3-2)
      - Credits never above advertised
      - 5
-     - 830
+     - 683
      - below 1 s
    * - ``kus_commit_posted_count``
      - Stamps count every posted entry of the path, as the plan did
      - Stamps hold back nothing the ordering rules allow
-     - 9
-     - 15,514
-     - 8 s
+     - 7
+     - 3,682
+     - 1 s
    * - ``kus_commit_stamp_narrow``
      - ``STAMP_BITS`` is 1
      - Stamps hold back nothing the ordering rules allow
-     - 8
-     - 8,200
-     - 4 s
+     - 6
+     - 1,709
+     - 1 s
    * - ``kus_commit_id_overflow``
      - The ID match ignores posted writes that the full table left out
      - Non-posted request or completion passes an earlier posted write
      - 4
-     - 520
-     - 1 s
+     - 563
+     - below 1 s
    * - ``kus_commit_flush_early``
      - Flush mode ends while a TLP routed before DL_Down is still in the
        route pipeline
      - TLP routed before its port went down is sent after it came back
      - 4
-     - 492
+     - 478
      - below 1 s
 
 Every fault copy except ``kus_acknak_dup_no_ack`` searched on one thread, so
-its counterexample is a shortest one. The counterexamples are the cases of
-``doc/model_tests.rst``.
+its counterexample is a shortest one. The counterexamples of the earlier
+faults are the cases of ``doc/model_tests.rst``. Those of
+``kus_commit_retry_keeps_reservation``, ``kus_commit_unsent_keeps_fifo`` and
+``kus_commit_head_not_popped`` are not yet listed there and have no
+top-level test.
+
+The earlier fault ``kus_commit_dr15`` took credits at a grant that the
+source could still decline. The crossbar now reserves only at the admission
+of a bound source, so that fault has no line to change and was replaced by
+the three faults above. A retry that rolled back only the transfer that fell
+behind, leaving the later ones open, was also planted and not found in a
+full search (134,319 states). The later transfers are never on the retried
+TLP's path, because a slot routes its next TLP only after the previous one
+has ended, so that fault breaks the in-order end of transfers without
+breaking ownership, credits or order, and the model does not check the end
+order as such.
 
 ``kus_commit_flush_early`` was not caught by the earlier model, because the
 case could not be reached in it. That model took a routed TLP into its queue
@@ -472,6 +536,47 @@ correct model, and found no error. The held decision of the route pipeline
 in the route pipeline, port 0 goes down and comes back up, the faulty flush
 mode ends at once, and the drain check passes the write on, which is queued
 and sent to the port that came back.
+
+Case: a frame admitted before DL_Down
+-------------------------------------
+
+The crossbar's specification clears a port's credits and FIFO space when the
+port goes down and says that a TLP admitted before then releases nothing
+afterwards, and that nothing is written to an egress stack while it is in
+reset. It does not say what a transfer toward the port that is still open
+when the port is back up does. The committed model takes such a transfer as
+skipped: it writes nothing and ends in drop. A probe copy of the model, in
+which that transfer may send its frame once the port is up again and which
+asserts that this never happens, was run on one thread and stopped after 14
+steps and 41,835 states.
+
+Stimulus
+    Source 0 routes a posted write to port 0, which commits and whose
+    credit the partner returns. It then routes a cut-through posted write to
+    port 1 and a posted write to port 0. The cut-through write is admitted
+    and its frame sent while it is still arriving, and the write to port 0 is
+    admitted behind it. Port 0 goes down in the next cycle and comes back up
+    in the cycle after that.
+
+Expected
+    The write to port 0, admitted before DL_Down, never reaches the port
+    after it came back, and it holds no FIFO space or credit in the cleared
+    counts.
+
+Seen
+    The write is still an open transfer behind the unfinished cut-through
+    write when port 0 is up again, so a crossbar that only stops writing
+    while the stack is in reset sends its frame into the new link's FIFO,
+    where no FIFO space was reserved for it, and its commit would consume a
+    credit that the cleared counts never reserved.
+
+In the RTL the older transfer can stay open only while its TLP finishes
+arriving, a few cycles under the cut-through rule, and a port takes far
+longer to come back from DL_Down, so the case needs a link that returns
+faster than any link can train. The crossbar must nevertheless skip or
+nullify such a transfer without depending on that timing, and the
+specification should say so. No top-level test produces the case, because a
+link cannot come back within the life of one transfer.
 
 Rules for the RTL
 -----------------
@@ -517,21 +622,20 @@ must follow it.
      - Reason
    * - A port admits a TLP against its advertised credits and FIFO depth
        less what is consumed and what is reserved, and reserves them in the
-       same stage. The accept turns the reservation into consumption, and an
-       admission that is not accepted releases it in that cycle.
+       same stage. The commit turns the credit reservation into consumption.
+       A drop or retry releases the credit, and the FIFO space too when the
+       frame sent no beat.
      - Admissions in consecutive cycles see each other only through the
        reservation. Checked against the consumed count alone, two posted
-       writes (from two sources, or back to back from one queue) both pass
-       against one credit (R3-2).
-   * - The accept re-checks what can change after the admission: the entry is
-       linked, not in transfer and not bad, the port is up and not flushing,
-       every entry ahead of it in its queue is in transfer, and the source
-       has a free transfer slot. Credits, FIFO space and deficit are consumed
-       only by an accept.
-     - Admissions are one cycle old. They go unaccepted when the port goes
-       down, the TLP is found bad, the entry ahead was not accepted or the
-       source is busy (DR-15). Ordering eligibility never reverts, so it is
-       not re-checked.
+       writes back to back from one queue both pass against one credit
+       (R3-2).
+   * - Only the admission reserves. It checks, from the state at the start of
+       its cycle, that the entry is linked, not in transfer and not bad, the
+       port is up and not flushing, every entry ahead of it in its queue is
+       in transfer, and the source has a free transfer slot. A grant or bind
+       takes nothing.
+     - A bind that admits nothing, or a port that a source does not take,
+       costs no credit and no deficit (DR-15).
    * - NP and Cpl stamps count fences, not posted entries. When an NP or Cpl
        entry is queued behind posted writes, the last posted entry of its path
        is marked as a fence for its class (once) and the path's fence count
@@ -557,30 +661,32 @@ must follow it.
    * - Each source makes one queue write per cycle: unlinking a bad tail
        first, then a flush walk step, then an enqueue.
      - The enqueue never links behind a tail that is about to be unlinked.
-   * - Transfers of a source end in accept order. A retry (the ingress
+   * - Transfers of a source end in admission order. A retry (the ingress
        stream fell behind) nullifies that transfer and every later one of
-       its source, returns their credits, and leaves their entries queued,
-       so the launch heads fall back to them.
+       its source, releases their reservations, and leaves their entries
+       queued, so the launch heads fall back to them.
      - The cell reads of the later transfers were scheduled behind the
        retried one. None of them is on the retried TLP's path, because a
        slot's next TLP is routed only after the previous one has ended, so
        the retry costs throughput and never ordering.
    * - The ordering tables (fence cleared counts, ID table) change when a
-       posted write commits, not at its accept, so an NP or Cpl entry that
-       waits on a posted write is requested after that write has left.
+       posted write commits, not at its admission, so an NP or Cpl entry
+       that waits on a posted write is admitted after that write has left.
      - Each TLP leaves the tables exactly once, and a retry or DL_Down has
        nothing to undo. It costs a few cycles to an NP or Cpl queued directly
        behind a posted write of its path. The model does not check the
-       faster choice of changing them at the accept.
-   * - An aborted transfer returns its credits at once. The nullified copy's
+       faster choice of changing them at the admission.
+   * - An aborted transfer releases its credit at once. The nullified copy's
        FIFO space is freed as it drains.
      - The partner consumes nothing for it.
-   * - DL_Down drops the admission, the requests and every transfer to the
-       port without returning credits, which it resets. The entries stay
-       queued and are flushed. Transfers of the same source to other ports
-       stay in flight in their order.
-     - A return into the reset counters would exceed the advertised credits
-       after the port comes back.
+   * - DL_Down clears the port's credits, reservations and FIFO space and
+       ends its burst. A transfer toward the port admitted before DL_Down
+       writes nothing to the port and releases nothing at its end, and its
+       entry leaves. Transfers of the same source to other ports stay open
+       in their order.
+     - A release into the cleared counters would exceed the advertised
+       credits after the port comes back. See the case below for a frame
+       written after the port came back.
    * - The flush walk skips an entry in transfer and waits at a head whose
        status is pending. A pending TLP that reaches a flushing port is
        queued and walked once its status is known.
@@ -588,13 +694,12 @@ must follow it.
    * - Flush mode ends only when the port is up, its queues are empty and no
        routing decision made before it went down is left.
      - Otherwise a TLP meant for the removed card reaches the next one (DR-7).
-   * - An admission reserves one TLP of the holder's deficit, and the holder
-       is admitted again only while its deficit exceeds what is reserved. An
-       admission that is not accepted leaves the deficit and turn unchanged.
-       The turn passes when the deficit is spent, or when the holder has no
-       admissible request and no admission is outstanding.
-     - Deficit pays only for accepted TLPs, and a turn never changes under an
-       admission that may still be accepted.
+   * - An admission spends one TLP of the holder's deficit. The turn and its
+       burst end when the deficit is spent, and the turn passes to another
+       requester when no burst holds the port and the holder does not request
+       it or is bound to another port.
+     - Deficit pays only for admitted TLPs, and a turn never changes under a
+       bound burst that is still admitting.
 
 Counterexamples as tests
 ------------------------

@@ -124,7 +124,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
-| Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 62 s; commit pipeline 132,834 states in 55 s; 9 of 9 planted faults caught; 2,081 s in all with the model builds, at load 30 to 50 | `make model` |
+| Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 62 s (earlier run, model unchanged); commit pipeline with burst binding 134,319 states in 39 s, and its 8 of 8 planted faults caught, in 272 s with the model builds at load 15 (commit part only, `MODEL_ONLY`); a full run of the present models not made | `make model` |
 | CI time on 8 cores | about 10 minutes | missed: 3,649 s on the CI machine for the previous tree, whose test step failed on a full disk. A local run of this tree before its receive FIFO revert and last fixes, on the machine at load 25 to 30, was stopped after 88 minutes: lint (1,376 s), formal (828 s) and mutants (637 s, 10 of 10 killed) passed, and the tests had 139 of 323 runs passed and 3 failed (`top_utilization` in both simulators, listed; `cocotb_enum`, caused by the receive FIFO that was then taken out). Peak build folder 3.3 GB in an earlier local run | `.ci/run` |
 
 ## Timer reset values
@@ -306,11 +306,16 @@ Formal, models and mutants
   simulation covers that. The exact credit proof (`ing_credit_exact`, about
   40 minutes) is run by hand. The replay buffer and ordering queue proofs are
   not written.
-- The commit model does not follow the crossbar's burst binding: it still
-  arbitrates per port and lets a source refuse a grant, while the crossbar
-  binds a source to one egress port and reserves credits at admission. Its
-  flush-early case has no top-level test, because a link cannot come back
-  within the 32-cycle route wait.
+- The commit model cuts the crossbar's scheduling down: a burst ends in the
+  first cycle in which it admits nothing, the sink's order queue of bursts and
+  the beats are not modelled, and a retry rolls back at once. A probe of it
+  found that the crossbar's specification does not say what a transfer
+  toward a port that went down and is already back up does, and the model
+  takes it as skipped (`doc/model.rst`, case of a frame admitted before
+  DL_Down). Its flush-early case and that case have no top-level test,
+  because a link cannot come back within the 32-cycle route wait or the life
+  of one transfer. The counterexamples of its three new planted faults are
+  not yet in `doc/model_tests.rst` and have no top-level test.
 - `doc/mutants.rst` still lists earlier results for some rows.
 
 Verification and CI
