@@ -393,7 +393,9 @@ The crossbar's scheduling is cut down to what decides ownership, credits
 and order. A burst ends in the first cycle in which it admits nothing,
 where the specification waits seven blocked cycles, and it ends when the
 holder's deficit is spent, without the rule that a burst ends early when its
-source has heads for another port. The request, the owner and the bind each
+source has heads for another port. The turn at port 0 passes as soon as the
+holder has no head that fits, where the specification keeps it while the
+head waits for FIFO space and passes it after seven cycles without credits. The request, the owner and the bind each
 take one registered stage as specified, but the sink's order queue of
 bursts, the 24-segment limit of a burst while an earlier burst holds the
 sink, the marker and the beats themselves are not modelled, because a frame

@@ -912,7 +912,7 @@ begin
     endfor;
   endfor;
 
-  -- register the request of each path, P before NP before Cpl
+  -- register the request bit of each path
   for s: source_t do
     for q: port_t do
       src[s].request[q] := false;
