@@ -55,18 +55,15 @@ its processor time.
      - No error, liveness proved
      - 2,287,528
      - 32,912,552
-     - 229 s
-     - 99 s
+     - 45 s
+     - 68 s
 
-The ``kus_commit`` figures are from one run of the commit part of
-``make model`` (``MODEL_ONLY`` naming ``kus_commit`` and its eight fault
-copies, ``MODEL_JOBS=4``, ``MODEL_REUSE=1``) at a load average near 15,
-which took 272 s with 230 s of verifier builds and passed. The
-``kus_acknak`` figures are from an earlier run on the project's 8-core
-machine at a load average between 105 and 115, on the unchanged Ack/Nak
-model, so its wall time is several times what an idle machine gives. A full
-``make model`` run of the present models has not been made, so its total
-time is not measured. Processor time is the sum over both search threads.
+The figures are from one ``make model`` run of the present models with
+``MODEL_JOBS=4`` and ``MODEL_REUSE=1`` (the ``kus_commit`` verifier was
+reused from an earlier run of the same model), on the project's 8-core
+machine at a load average between 8 and 15. It passed in 378 s, 267 s of
+them spent building the verifiers. Processor time is the sum over both
+search threads.
 
 Ack/Nak model
 -------------
@@ -420,9 +417,8 @@ Planted faults
 
 The faults below are deliberate test bugs. ``make model`` plants each in a
 copy of a model under ``build/model/``, never in the committed model, and
-passes only if the copy stops with the expected message. The Ack/Nak rows
-are from earlier runs of the unchanged Ack/Nak model, and the commit rows
-from the run of the commit part of ``make model`` given above.
+passes only if the copy stops with the expected message. The rows are
+from the ``make model`` run given above.
 
 .. list-table::
    :header-rows: 1
@@ -450,9 +446,9 @@ from the run of the commit part of ``make model`` given above.
      - A good duplicate is discarded without an Ack
      - Liveness ``retry buffer drains``, after the full search (two
        threads)
-     - 54
+     - 61
      - 1,175,152
-     - 201 s
+     - 24 s
    * - ``kus_commit_retry_keeps_reservation``
      - A retry releases nothing, so the retried TLPs keep their credits
        reserved

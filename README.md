@@ -124,7 +124,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `ing_credit` holds to depth 8 (bounded, abc bmc3); `ing_banks` undecided | `make formal` |
-| Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 62 s (earlier run, model unchanged); commit pipeline with burst binding 134,319 states in 39 s, and its 8 of 8 planted faults caught, in 272 s with the model builds at load 15 (commit part only, `MODEL_ONLY`); a full run of the present models not made | `make model` |
+| Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 45 s; commit pipeline with burst binding 134,319 states in 39 s; 11 of 11 planted faults caught; 378 s in all with the model builds (one verifier reused), at load 8 to 15 | `make model` |
 | CI time on 8 cores | about 10 minutes | missed: 3,649 s on the CI machine for the previous tree, whose test step failed on a full disk. A local run of this tree before its receive FIFO revert and last fixes, on the machine at load 25 to 30, was stopped after 88 minutes: lint (1,376 s), formal (828 s) and mutants (637 s, 10 of 10 killed) passed, and the tests had 139 of 323 runs passed and 3 failed (`top_utilization` in both simulators, listed; `cocotb_enum`, caused by the receive FIFO that was then taken out). Peak build folder 3.3 GB in an earlier local run | `.ci/run` |
 
 ## Timer reset values
