@@ -127,7 +127,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `dll_replay_counts` (replay buffer sequence numbers and Acks, 8 entries) proved without a bound (abc pdr); bounded with abc bmc3: `ing_credit` to depth 8, `dll_replay` (replay order and content, 8 entries) to depth 21, `voq_order` (ordering queues at 8 entries, one path) to depth 9; `ing_banks` undecided | `make formal` |
-| Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 62 s; commit pipeline 132,834 states in 55 s; 9 of 9 planted faults caught; 2,081 s in all with the model builds, at load 30 to 50 | `make model` |
+| Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 45 s; commit pipeline with burst binding 134,319 states in 39 s; 11 of 11 planted faults caught; 378 s in all with the model builds (one verifier reused), at load 8 to 15 | `make model` |
 | Line and branch coverage of the RTL, 34 top-level rows that run in Verilator and 66 unit rows, first seed | 90% of lines and of branches, every exclusion with a reason | lines 96.7% (4,310 of 4,459), branches 92.5% (2,089 of 2,258), no exclusions; met by `dll`, `ing`, `stack`, `top`, `voq` and `xbar`; missed by `cfg` (branches 88.2%), `csr` (branches 55.8%), `hpc` (lines 72.5%), `lib` (lines 80.4%) and `route` (branches 72.2%) | `make coverage` |
 | Cover points of `dv/tb/kus_tb_cov.svh`, same runs | every bin | 201 of 342 bins; 12 of 28 coverpoints and crosses complete, 16 with bins missed (Known issues) | `make coverage` |
 | CI time on 8 cores | about 10 minutes | missed: 3,595 s in the last CI run, before lint and elab ran their builds at once and the checks ran at a lower priority than the tests; `.ci/run` has not been run again since. Parts measured on this shared machine, at the load given: `make -j 2 lint` with all four lint checks at once 80 s at load 5 to 9 and 1,069 s at load 60 to 75 (206 s of CPU), against 1,376 s one after another in the earlier local run at load 25 to 30; proofs 11 s, 89 s and 122 s (time limit) one after another at load 20 to 65; the top-level Verilator build 305 s on four jobs at load 12 to 17 (698 s of CPU), and with coverage 2,652 s at load 40 to 75 (1,214 s of CPU, of which Verilator itself 140 s); elab 26 s with both builds at once and a simulator compile and start of the top-level testbench 22 s, both at load 30 to 65 | `.ci/run`, `make lint`, `make elab`, `make formal`, `make coverage` |
@@ -433,11 +433,16 @@ Formal, models and mutants
   row runs both paths with ten ports. When `voq_order` fails, abc's trace
   cannot be converted (an AssertionError in the witness conversion), so the
   run ends in ERROR rather than FAIL; `make formal` fails either way.
-- The commit model does not follow the crossbar's burst binding: it still
-  arbitrates per port and lets a source refuse a grant, while the crossbar
-  binds a source to one egress port and reserves credits at admission. Its
-  flush-early case has no top-level test, because a link cannot come back
-  within the 32-cycle route wait.
+- The commit model cuts the crossbar's scheduling down: a burst ends in the
+  first cycle in which it admits nothing, the sink's order queue of bursts and
+  the beats are not modelled, and a retry rolls back at once. A probe of it
+  found that the crossbar's specification does not say what a transfer
+  toward a port that went down and is already back up does, and the model
+  takes it as skipped (`doc/model.rst`, case of a frame admitted before
+  DL_Down). Its flush-early case and that case have no top-level test,
+  because a link cannot come back within the 32-cycle route wait or the life
+  of one transfer. The counterexamples of its three new planted faults are
+  not yet in `doc/model_tests.rst` and have no top-level test.
 - `doc/mutants.rst` still lists earlier results for some rows.
 
 Verification and CI
