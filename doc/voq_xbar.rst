@@ -776,8 +776,12 @@ node registers of the popped queue (-293 ps), from ``i_bad_hid`` into the bad
 report members (-286 ps), and from the bad report's queue number
 (``fix_q_r`` of ``kus_voq_bad``) through the unlink into the queue registers
 (-268 ps).
-``kus_xbar`` has -1,017.9 ps (-941 ps by the layout estimate, 13,892 failing
-endpoints). Its worst path runs from the stack resets (``i_stack_rst_n``, an
+``kus_xbar`` has -1,009.9 ps (-870 ps by the layout estimate, 13,451 failing
+endpoints), with its worst path from ``i_rx_hid`` through the cut-through rule,
+now judged by the link's speed and width, into the registered requests of
+``kus_xbar_req`` in 39 logic levels. Before that rule and the doubled quanta of
+x16 ports it had -1,017.9 ps (-941 ps by the layout estimate, 13,892 failing
+endpoints), and its worst path runs from the stack resets (``i_stack_rst_n``, an
 input timed at 40% of the cycle) through the port check of the admission into
 the deficit of the port's arbiter in 37 logic levels, and the cut-through
 enable of ``i_csr_dl`` reaches the same endpoints at -974.9 ps. The admission

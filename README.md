@@ -123,7 +123,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Posted writes while 24 completions toward port 5 are held for 20,000 cycles | every write delivered | every write delivered within 64 cycles of the sources stopping | `top_rx_cpl_hold`, `top_min_rx_cpl_hold` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 35 cycles | `top_linkup_first_tlps` |
 | UR for requests left in a stack at the re-bifurcation drain timeout | within 4,096 cycles | 48 of 48 reads answered, the last 74 cycles after the links went down | `top_bif_timeout_ur` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709, `kus_stack_bif` +655, `kus_stack_slot` +700.9, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dll_rx_filter` +77.7; missed: `kus_dlcm` -20.0 (-1.2 on the tree before the credit-release guard, on a path from the registered allocation through the UpdateFC's CRC that the guard does not lengthen), `kus_xbar` -1,017.9 (-1,097.5 on the same flow before its last restructuring, which had given -1,283.5 in an earlier run), `kus_dll_tx` -502.7 (-688.6 before its input buffer and Ack register), `kus_voq` -293.2 (-681.9 before the node RAM banks) (+35 by the estimate with the buffers layout adds), `kus_ing` -183.8 (from -579.6), `kus_dll_rx_fifo` -162.7 (+37.0 by the layout estimate), `kus_dll_rx` -98.1 (+16.0). Each figure was taken on its own unit's branch; units changed since (`kus_hpc`, `kus_stack` with its deeper egress FIFO, `kus_stack_bif`, `kus_stack_slot`, `kus_route`, `kus_dlcm`, and `kus_csr` with its loss counters) have not been measured again | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709.0, `kus_stack_bif` +655, `kus_stack_slot` +700.9, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,009.9 (-870 by the layout estimate; -1,097.5 on the same flow before its last restructuring), `kus_dll_tx` -502.7 (-688.6 before its input buffer and Ack register), `kus_voq` -293.2 (-681.9 before the node RAM banks; +35 by the layout estimate), `kus_ing` -183.8, `kus_dll_rx_fifo` -162.7 (+37.0 by the layout estimate; -2,821 for the FIFO it replaced), `kus_dll_rx` -98.1 (+16.0), `kus_dlcm` -20.0 (-1.2 before the credit-release guard, on a path through the UpdateFC's CRC that the guard does not lengthen). `kus_xbar` and `kus_stack` were measured on this tree; the other figures were taken on the branch of the last change to each unit, and `kus_hpc`, `kus_stack_bif`, `kus_route`, `kus_cfg` and `kus_csr` were not measured again after their last changes | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `dll_replay_counts` (replay buffer sequence numbers and Acks, 8 entries) proved without a bound (abc pdr); bounded with abc bmc3: `ing_credit` to depth 8, `dll_replay` (replay order and content, 8 entries) to depth 21, `voq_order` (ordering queues at 8 entries, one path) to depth 9; `ing_banks` undecided | `make formal` |
@@ -363,8 +363,11 @@ Configuration, hot-plug and containment
 
 Timing, synthesis and layout
 - Missed at 600 MHz after two attempts each (`make synth`, one unit at a
-  time): `kus_xbar` (-1,017.9 ps, 13,892 failing endpoints, listed for good
-  after a third attempt; from the stack resets and the cut-through enable,
+  time): `kus_xbar` (-1,009.9 ps on this tree, 13,451 failing endpoints,
+  from `i_rx_hid` through the speed-aware cut-through rule into the
+  registered requests in 39 logic levels; -1,017.9 ps on its own branch
+  before the cut-through rule and the doubled quanta were merged, listed for
+  good after a third attempt, from the stack resets and the cut-through enable,
   inputs at their 40% delay, through the port check of the admission into
   the deficit of the port's arbiter in 37 logic levels, then from a source's
   oldest open TLP through the packing decision into its table pointers,
