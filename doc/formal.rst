@@ -77,11 +77,11 @@ Proofs
      - ``kus_dll_tx`` at one lane, 32 buffer words a lane, frames of one
        segment, at most 8 frames unacknowledged
      - ``abc pdr``, unbounded
-     - pass, 10 s at a load average near 30
+     - pass, 11 s at a load average near 20
    * - ``dll_replay``
      - As ``dll_replay_counts``
      - ``abc bmc3``, bounded, depth 21
-     - pass (bounded), 121 s at a load average near 30
+     - pass (bounded), 141 s at a load average near 20
    * - ``voq_order``
      - ``kus_voq`` with one slot and 8 header entries, the package cut to two
        ports, every decision to the local port
@@ -297,20 +297,38 @@ The harness ``fv_dll_replay`` drives the whole transmitter ``kus_dll_tx`` at
 one lane (``WIDTH`` 1, ``RB_BANK_WORDS`` 32) and plays the replay RAM and the
 link partner. The source offers frames of one segment, each with a 3-bit tag
 in its header, and holds every segment until it is taken. It offers a new
-frame only while fewer than 8 frames are unacknowledged, so the buffer holds
-8 entries at most. The RAM keeps only the fields the checks read: the
-sequence number written in place, the frame length and the tag. The partner
-sends an Ack or a Nak in any cycle, naming any frame from the last one
-acknowledged to the newest frame sent whole, which is the range that the
-receive path passes on. The PHY may stall in any cycle, and REPLAY_TIMER
-expires after 12 cycles. Purge, retraining, DLLPs and nullified frames are
-tied off.
+frame only while fewer than 8 frames are unacknowledged or waiting in the
+input buffer, so the replay buffer holds 8 entries at most. The RAM keeps only
+the fields the checks read: the sequence number written in place, the frame
+length and the tag. The partner sends an Ack or a Nak in any cycle, naming any
+frame from the last one acknowledged to the newest frame that the transmitter
+has taken whole, which is the range that the receive path passes on. The PHY
+may stall in any cycle, and REPLAY_TIMER expires after 12 cycles. Purge,
+retraining, DLLPs and nullified frames are tied off.
 
-The harness keeps a reference model: the next sequence number, the last Ack,
-and the tag of each number given out. It watches the frame starts that the
-arbiter takes, new or replayed, because every beat taken leaves through the
-LCRC pipeline unchanged in order. A replay is expected to begin with the frame
-after the Ack in force when the reader is started.
+The harness keeps a reference model: the beats held in the transmitter's
+input buffer, the next sequence number, the receiver's and the transmitter's
+copies of ACKD_SEQ, and the tag of each number given out. The model takes the
+transmitter's timing from ``doc/dll.rst``:
+
+* A beat taken from the source waits in the two-entry input buffer. A frame
+  is numbered when the arbiter pops its first beat from the buffer, not at the
+  source handshake, and the tag is taken from the model's own copy of the
+  buffer.
+* Frames still in the input buffer have no number and are not outstanding.
+  The source's limit of 8 frames counts them with the outstanding ones.
+* The receiver's copy of ACKD_SEQ takes each Ack or Nak in its cycle. The
+  transmitter's ACKD_SEQ takes the same values one cycle later, and the
+  outstanding count and the buffer tail follow it.
+* The partner names only frames whose last beat the arbiter has popped, and
+  its range starts at the receiver's copy of ACKD_SEQ, which is one Ack ahead
+  of the transmitter's while an Ack is in the register.
+
+The model watches the frame starts that the arbiter takes, new or replayed,
+because every beat taken leaves through the LCRC pipeline unchanged in order.
+A replay is expected to begin with the frame after the transmitter's ACKD_SEQ
+when the reader is started. Purge is tied off, so the flush of the input
+buffer and the drop of an open input frame are not checked here.
 
 .. list-table::
    :header-rows: 1
@@ -318,6 +336,11 @@ after the Ack in force when the reader is started.
 
    * - Assertion
      - Property
+   * - ``a_pop_has_beat``
+     - The arbiter pops only a beat that the source has handed over
+   * - ``a_buffer_bounded``
+     - The input buffer holds at most two beats, so the model's copy of it
+       cannot wrap
    * - ``a_numbers_match``
      - NEXT_TRANSMIT_SEQ and ACKD_SEQ equal the model's
    * - ``a_ack_frees_acknowledged``
@@ -343,18 +366,21 @@ Together the ordering assertions say that a replay resends exactly the
 unacknowledged frames, in order, with their own content, and that new frames
 resume after the newest one, so nothing is lost or duplicated.
 
-``dll_replay_counts`` proves the first three without a bound, with
-``abc pdr`` in 10 s. The other five are not decided by ``abc pdr``.
-Given all eight, it had proved only the first three when it was stopped after
-15 minutes (frames of two segments) and after 10 minutes (frames of one
-segment). Given the five alone, it had proved none of them when a limit of
-10 minutes ended the run. ``dll_replay`` therefore checks the five to depth 21, and reset
-takes the first two of those cycles. Covers in the harness show what the
-bound reaches. A replay after an Ack that resends three frames is first
-reached at step 16, and a second replay at step 18. With only the five
-assertions, ``abc bmc3`` finished step 20 after 85 s and step 21 after 226 s
-at a load average near 35, so each further step costs about twice the one
-before.
+``dll_replay_counts`` proves the first five without a bound, with
+``abc pdr`` in 11 s. The five ordering assertions were not decided by
+``abc pdr`` on the harness as it was before the input buffer was modelled.
+Given those five and the three count assertions, it had proved only the
+three when it was stopped after 15 minutes (frames of two segments) and after
+10 minutes (frames of one segment). Given the five alone, it had proved none
+of them when a limit of 10 minutes ended the run. These runs have not been
+repeated with the current harness. ``dll_replay`` therefore checks
+the five ordering assertions and the two input buffer assertions to depth 21,
+and reset takes the first two of those cycles. Covers in the harness show
+what the bound reaches. A replay after an Ack that resends three frames is
+first reached at step 17, and a second replay at step 19. With these seven
+assertions, ``abc bmc3`` finished its 20th step after 80 s and its 21st after
+137 s of processor time at a load average near 20, so each further step costs
+about twice the one before.
 
 The bounded proof starts from reset, so it never sees the sequence numbers
 wrap. The unbounded proof covers the numbers at every value. The simulation
@@ -449,11 +475,11 @@ test faults, never part of the design:
      - ``a_credits_conserved`` fails at step 6
    * - ``dll_replay_counts``
      - ``kus_dll_tx_retry`` takes ACKD_SEQ from an Ack only, not from a Nak
-     - ``a_numbers_match`` fails at step 6
+     - ``a_numbers_match`` and ``a_ack_frees_acknowledged`` fail at step 8
    * - ``dll_replay``
      - ``kus_dll_tx_retry`` starts the replay one frame after the oldest
        unacknowledged one
-     - ``a_replay_reaches_newest`` fails at step 9
+     - ``a_replay_reaches_newest`` fails at step 10
    * - ``voq_order``
      - ``kus_voq_order`` lets an IDO request pass posted entries whatever
        their ordering ID
@@ -463,9 +489,12 @@ test faults, never part of the design:
        at step 7 with a trace.
 
 The ``dll_replay`` and ``voq_order`` faults were also built into copies of
-the simulation rows. ``formal_sim_replay`` failed on ``a_start_in_order`` and
-``formal_sim_voq_order`` on ``a_no_pass_of_posted``, each with seeds 1, 2
-and 3 in Verilator.
+the simulation rows. ``formal_sim_voq_order`` failed on
+``a_no_pass_of_posted`` with seeds 1, 2 and 3 in Verilator. With the current
+replay harness, ``formal_sim_replay`` and ``formal_sim_replay_full`` failed
+with seeds 1, 2 and 3 in both simulators, every run on ``a_start_in_order``
+except ``formal_sim_replay_full`` at seed 2 in Verilator, where the replay
+reader's own ``a_frame_has_segments`` fired first.
 
 Faults found
 ============

@@ -48,6 +48,8 @@ module fv_dll_replay
   // Reference model counts, kept below
   seq_t       nts_m;
   seq_t       ackd_m;
+  seq_t       ackd_rx_m;
+  logic [2:0] queued_starts_r;
 
   // Frame source
   logic       src_valid_r;
@@ -78,7 +80,8 @@ module fv_dll_replay
   // Offer a frame when asked and room is left, and hold every segment until it is taken
   logic room;
 
-  assign room = 13'(seq_t'(nts_m - ackd_m - 1'b1)) + 13'(src_taken && src_first) < 13'(MAX_FRAMES);
+  assign room = 13'(seq_t'(nts_m - ackd_m - 1'b1)) + 13'(queued_starts_r) +
+                13'(src_taken && src_first) < 13'(MAX_FRAMES);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
@@ -179,26 +182,77 @@ module fv_dll_replay
       .o_ev_oor_count      ()
   );
 
-  // Reference model: numbers given, tags by number, and the last Ack
-  seq_t                    ackd_prev_m;
-  tag_t [MODEL_FRAMES-1:0] tag_m;
-  logic                    src_open;
+  // Reference model of the input buffer: beats taken from the source and not yet popped
+  localparam int QUEUE_ENTRIES = 4;
+  localparam int QUEUE_W = $clog2(QUEUE_ENTRIES);
 
-  assign src_open = src_valid_r && !src_first;
+  typedef struct packed {
+    logic first;
+    logic last;
+    tag_t tag;
+  } queued_t;
+
+  queued_t [QUEUE_ENTRIES-1:0] queue_r;
+  logic    [        QUEUE_W:0] queue_wr_r;
+  logic    [        QUEUE_W:0] queue_rd_r;
+  queued_t                     queue_head;
+  logic                        queue_empty;
+  logic                        pop;
+  logic                        pop_start;
+  logic                        pop_open_r;
+
+  assign queue_head = queue_r[QUEUE_W'(queue_rd_r)];
+  assign queue_empty = queue_wr_r == queue_rd_r;
+  assign pop = u_tx.in_pop;
+  assign pop_start = pop && queue_head.first;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
-      nts_m       <= '0;
-      ackd_m      <= 12'hFFF;
-      ackd_prev_m <= 12'hFFF;
-      tag_m       <= '0;
+      queue_wr_r      <= '0;
+      queue_rd_r      <= '0;
+      queued_starts_r <= '0;
+      pop_open_r      <= 1'b0;
     end else begin
-      if (src_taken && src_first) begin
+      if (src_taken) begin
+        queue_r[QUEUE_W'(queue_wr_r)] <= '{first: src_first, last: src_last, tag: src_tag_r};
+        queue_wr_r <= queue_wr_r + 1'b1;
+      end
+      if (pop) begin
+        queue_rd_r <= queue_rd_r + 1'b1;
+        pop_open_r <= !queue_head.last;
+      end
+      queued_starts_r <= queued_starts_r + 3'(src_taken && src_first) - 3'(pop_start);
+    end
+  end
+
+  // Reference model: numbers given as the transmitter pops a frame start, tags by number, and
+  // the Acks. The receiver's copy of ACKD_SEQ moves with the Ack, the transmitter's one cycle later.
+  seq_t                    ackd_prev_m;
+  tag_t [MODEL_FRAMES-1:0] tag_m;
+  logic                    ack_valid_d_r;
+  seq_t                    ack_seq_d_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n_r) begin
+      nts_m         <= '0;
+      ackd_m        <= 12'hFFF;
+      ackd_rx_m     <= 12'hFFF;
+      ackd_prev_m   <= 12'hFFF;
+      ack_valid_d_r <= 1'b0;
+      ack_seq_d_r   <= '0;
+      tag_m         <= '0;
+    end else begin
+      if (pop_start) begin
         nts_m <= nts_m + 1'b1;
-        tag_m[MODEL_W'(nts_m)] <= src_tag_r;
+        tag_m[MODEL_W'(nts_m)] <= queue_head.tag;
       end
       if (i_ack_valid) begin
-        ackd_m <= i_ack_seq;
+        ackd_rx_m <= i_ack_seq;
+      end
+      ack_valid_d_r <= i_ack_valid;
+      ack_seq_d_r   <= i_ack_seq;
+      if (ack_valid_d_r) begin
+        ackd_m <= ack_seq_d_r;
       end
       ackd_prev_m <= ackd_m;
     end
@@ -251,13 +305,13 @@ module fv_dll_replay
     end
   end
 
-  // Partner: Acks and Naks only for frames sent whole, never older than the last Ack
+  // Partner: Acks and Naks only for frames popped whole, never older than the receiver's last Ack
   seq_t sent_whole;
 
-  assign sent_whole = nts_m - ackd_m - 1'b1 - seq_t'(src_open);
+  assign sent_whole = nts_m - ackd_rx_m - 1'b1 - seq_t'(pop_open_r);
 
   m_ack_in_window :
-  assume property (@(posedge i_clk) !i_ack_valid || (rst_n_r && (i_ack_seq - ackd_m) <= sent_whole));
+  assume property (@(posedge i_clk) !i_ack_valid || (rst_n_r && (i_ack_seq - ackd_rx_m) <= sent_whole));
 
   // Checks
   seq_t outstanding_m;
@@ -267,6 +321,13 @@ module fv_dll_replay
   assign outstanding_m = nts_m - ackd_m - 1'b1;
   assign tail_now = PTR_W'(FRAME_SEGS) * PTR_W'(ackd_m + 1'b1);
   assign tail_prev = PTR_W'(FRAME_SEGS) * PTR_W'(ackd_prev_m + 1'b1);
+
+  // Input buffer: pops only beats handed over, and holds at most two
+  a_pop_has_beat :
+  assert property (@(posedge i_clk) !rst_n_r || !pop || !queue_empty);
+
+  a_buffer_bounded :
+  assert property (@(posedge i_clk) !rst_n_r || (queue_wr_r - queue_rd_r) <= (QUEUE_W + 1)'(2));
 
   // Sequence numbers and Acks, proved without a bound
   if (CHECK_COUNTS) begin : g_counts

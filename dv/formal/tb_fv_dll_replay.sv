@@ -50,7 +50,7 @@ module tb_fv_dll_replay_bench #(
     tag = TAG_BITS'($urandom);
     ack_valid = u_dut.rst_n_r && $urandom_range(99) < ack_pct;
     ack_nak = $urandom_range(99) < nak_pct;
-    ack_seq = u_dut.ackd_m + seq_t'($urandom_range(int'(u_dut.sent_whole)));
+    ack_seq = u_dut.ackd_rx_m + seq_t'($urandom_range(int'(u_dut.sent_whole)));
   endtask
 
   initial begin
