@@ -488,6 +488,11 @@ test faults, never part of the design:
        ERROR. ``smtbmc bitwuzla`` at the same depth reports the same failure
        at step 7 with a trace.
 
+The input buffer checks of the replay harness were tried against one more
+fault, a ``kus_dll_tx_in`` that stays ready with two beats held.
+``dll_replay_counts`` found ``a_buffer_bounded`` failing at step 7. No fault
+has been planted for ``a_pop_has_beat``.
+
 The ``dll_replay`` and ``voq_order`` faults were also built into copies of
 the simulation rows. ``formal_sim_voq_order`` failed on
 ``a_no_pass_of_posted`` with seeds 1, 2 and 3 in Verilator. With the current
