@@ -234,6 +234,11 @@ Receive path and data link layer
   forcing the overflow pulse (`top_rx_fifo_lost`, simulator only), because
   the partner model cannot send beyond its credits. A filter rewind drops TLPs inside the filter (the unit test rewinds
   only when idle).
+- `top_rx_release_guard_x16` fails in Verilator (listed): at x16 the receive
+  FIFO drains faster than routing takes TLPs, so it seldom holds data when an
+  UpdateFC returns posted credits, and in Verilator (seed 1) no credit came
+  back while it held data (24 in the simulator). The test fails on that
+  precondition; its FIFO peak of 3,816 bytes is within the bound in both.
 - The credit-release guard costs rate where small TLPs arrive faster than the
   receive FIFO drains them: with the egress always ready, a stream of 36-byte
   writes into port 1 delivered 481 and 237 writes in 600 cycles at x8 and x4,
