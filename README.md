@@ -130,7 +130,7 @@ run one unit at a time (see Known issues for what that leaves out).
 | Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 45 s; commit pipeline with burst binding 134,319 states in 39 s; 11 of 11 planted faults caught; 378 s in all with the model builds (one verifier reused), at load 8 to 15 | `make model` |
 | Line and branch coverage of the RTL, 34 top-level rows that run in Verilator and 66 unit rows, first seed | 90% of lines and of branches, every exclusion with a reason | lines 96.7% (4,310 of 4,459), branches 92.5% (2,089 of 2,258), no exclusions; met by `dll`, `ing`, `stack`, `top`, `voq` and `xbar`; missed by `cfg` (branches 88.2%), `csr` (branches 55.8%), `hpc` (lines 72.5%), `lib` (lines 80.4%) and `route` (branches 72.2%) | `make coverage` |
 | Cover points of `dv/tb/kus_tb_cov.svh`, same runs | every bin | 201 of 342 bins; 12 of 28 coverpoints and crosses complete, 16 with bins missed (Known issues) | `make coverage` |
-| CI time on 8 cores | about 10 minutes | missed: 3,595 s in the last CI run, before lint and elab ran their builds at once and the checks ran at a lower priority than the tests; `.ci/run` has not been run again since. Parts measured on this shared machine, at the load given: `make -j 2 lint` with all four lint checks at once 80 s at load 5 to 9 and 1,069 s at load 60 to 75 (206 s of CPU), against 1,376 s one after another in the earlier local run at load 25 to 30; proofs 11 s, 89 s and 122 s (time limit) one after another at load 20 to 65; the top-level Verilator build 305 s on four jobs at load 12 to 17 (698 s of CPU), and with coverage 2,652 s at load 40 to 75 (1,214 s of CPU, of which Verilator itself 140 s); elab 26 s with both builds at once and a simulator compile and start of the top-level testbench 22 s, both at load 30 to 65 | `.ci/run`, `make lint`, `make elab`, `make formal`, `make coverage` |
+| CI time on 8 cores | about 10 minutes | missed: 2,081 s for a local `.ci/run` of this tree before its last proof harness fix, on this machine shared with other runs (load about 15 to 20): tests 2,077 s of wall time (8,013 s summed over the runs, top-level Verilator build 633 s), with lint (737 s), elab (28 s), formal (636 s) and mutants (740 s, 10 of 10 killed) beside them; 343 runs passed and 5 failed there, namely the two listed x16 cut-through rows, `top_rx_release_guard_x16` in Verilator (listed since), and the two replay harness rows whose harness was then brought up to the transmitter's input buffer (they pass since, with `make formal`). The last CI run before these changes took 3,595 s. Peak build folder 3,510 MB | `.ci/run` |
 
 ### Egress beats lost in `top_utilization`
 
