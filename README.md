@@ -463,8 +463,8 @@ Verification and CI
   (698 s of CPU), and its 139 files of start-up code are compiled one by one,
   because Verilator groups only the code that runs every cycle. With coverage
   it has 214 such files. The minimum build and 47 default-build
-  rows run in the simulator only to keep the run shorter. The proofs still run
-  one after another.
+  rows run in the simulator only to keep the run shorter. The proofs run three
+  at a time.
 - Verilator lint of the top runs every conversion stage (about 95 s of CPU a
   build, most of it in loop unrolling, parameter elaboration and the DFG
   passes), since `-Wall` reports circular logic found by ordering. With
@@ -482,8 +482,8 @@ Verification and CI
   drawn at random, so a short draw (about 0.5% of seeds) would let the write
   and the completion through legally and the test would flag it.
 - `make coverage` misses its target (2,031 s with the top-level model
-  already built, 100 of 100 runs collected, `top_utilization` failing as
-  listed). Units under 90%: `cfg` branches 88.2%, `csr` branches 55.8%,
+  already built, 100 of 100 runs collected, on a tree on which
+  `top_utilization` still failed). Units under 90%: `cfg` branches 88.2%, `csr` branches 55.8%,
   `hpc` lines 72.5%, `lib` lines 80.4% and `route` branches 72.2%. The 77
   rows that CI runs in the simulator only were not run with coverage
   (`COVERAGE_ARGS=--all`), and no run was made to find which of their lines
