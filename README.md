@@ -341,9 +341,17 @@ Crossbar, queues, ingress and cut-through
   hold a clear entry longer than needed.
 - In 2x8 the second x8 port (port 3) uses 65.5% of its transmit segments
   against 99.9% at port 1 under the same offered load with prompt Acks
-  (`top_perf_x8_acks`, seed 1). Not analysed. Its egress FIFO (slot 2) holds
-  34 segments against 120 at slot 0, and quanta of 64 segments at every port
-  lowered it to 59.8%, which is why only x16 ports have doubled quanta.
+  (`top_perf_x8_acks`, seed 1). Its egress FIFO (slot 2) holds 34 segments
+  against 120 at slot 0, and quanta of 64 segments at every port lowered it
+  to 59.8%, which is why only x16 ports have doubled quanta. On a copy with
+  slot 2 at 120 segments, port 3 reached 99.8% and 95.7% (prompt and 500 ns
+  Acks) and port 1 with 500 ns Acks 95.6%, and 64 segments gave 88.1%. That
+  change is not in the tree: with it, `top_bif_rebif` (seed 1) fired ingress
+  assertions of stack 1 at its re-bifurcation, `a_release_after_retire` of
+  `kus_ing_track` and then `a_cell_not_freed_twice` and
+  `a_free_not_already_free`, a payload cell freed twice. Seeds 2 and 3
+  passed with it, and this tree passes seeds 1 to 4. The ingress release
+  race behind it is latent in this tree and was not analysed.
 - Read requests on x16 reach 0.58 to 0.60 TLPs per cycle against one
   (`top_perf_size`, seed 1).
 - The ingress tracker offers its free entries from a register a cycle ahead,
