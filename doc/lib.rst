@@ -214,13 +214,14 @@ burst of transfers from one requester, and each requester's share of the transfe
 segments, follows its weight. The grant is registered, and a new owner is picked in the same cycle
 in which the previous burst ends, so bursts follow each other without an idle cycle.
 
-========== =============== ======================================================
-Parameter  Default         Meaning
-========== =============== ======================================================
-N          4               Number of requesters
-QUANTUM_W  8               Bits of a weight and of a cost, both in segments
-DEFICIT_W  QUANTUM_W + 1   Bits of a signed deficit counter, at least QUANTUM_W + 1
-========== =============== ======================================================
+=========== =============== ======================================================
+Parameter   Default         Meaning
+=========== =============== ======================================================
+N           4               Number of requesters
+NUM_CLASSES 1               Classes whose costs are offered at once
+QUANTUM_W   8               Bits of a weight and of a cost, both in segments
+DEFICIT_W   QUANTUM_W + 1   Bits of a signed deficit counter, at least QUANTUM_W + 1
+=========== =============== ======================================================
 
 ============== ========= =============== =======================================================
 Port           Direction Width           Meaning
@@ -229,8 +230,10 @@ i_clk          input     1               Core clock
 i_rst_n        input     1               Reset
 i_req          input     N               Requester has a transfer to offer
 i_weight       input     N × QUANTUM_W   Quantum of each requester, read when it is picked
-i_cost         input     QUANTUM_W       Segments of the transfer that the owner offers now
-i_accept       input     1               The owner's transfer is taken: charge ``i_cost``
+i_cost         input     NUM_CLASSES ×   Segments of the transfer that the owner offers now in
+                         QUANTUM_W       each class
+i_accept       input     NUM_CLASSES     One-hot: the owner's transfer of that class is taken,
+                                         charge its ``i_cost``
 i_burst_end    input     1               End the owner's burst after this cycle
 o_grant_valid  output    1               A requester owns the grant, registered
 o_grant_idx    output    clog2(N)        Owner, registered
@@ -239,7 +242,9 @@ o_grant_idx    output    clog2(N)        Owner, registered
 The arbiter keeps a signed deficit per requester, the owner K with its valid bit, and a start
 position P for the next search. After reset every deficit is 0, there is no owner, and P is 0.
 ``i_cost``, ``i_accept`` and ``i_burst_end`` always refer to the owner shown in the same cycle,
-and ``i_accept`` must be low while ``o_grant_valid`` is low. In every cycle the arbiter does the
+and ``i_accept`` must be low while ``o_grant_valid`` is low. The charge of every class is
+prepared from the costs, so that a late ``i_accept`` only selects one of them, and at most one
+bit of ``i_accept`` is high. Below, ``i_cost`` stands for the cost of that class. In every cycle the arbiter does the
 following, in this order.
 
 1. If there is an owner and ``i_accept`` is high, ``i_cost`` is subtracted from the owner's

@@ -191,7 +191,7 @@ and takes the class in the last multiplexer. Paths and queues are numbered by
 The crossbar is ``kus_xbar`` with ``kus_xbar_sched`` (bursts and admissions),
 its ``kus_xbar_req`` (requests and the admission check of every head) and that
 unit's ``kus_xbar_guard`` (cut-through rule, retried TLPs and the bad TLP
-guard), ``kus_xbar_drr`` (the arbiter of each egress port),
+guard), ``kus_drr_arb`` (the arbiter of each egress port),
 ``kus_xbar_credit`` (reservations), and per source ``kus_xbar_src``
 (open TLPs, header capture and ends), ``kus_xbar_build`` (packing decision),
 ``kus_xbar_gen`` (cell numbers), ``kus_xbar_stage`` (cell reads and the
@@ -431,7 +431,7 @@ The request, grant and accept round runs over registered stages:
    registered with it: whether the partner's credits less what is consumed
    and reserved cover the frame, and whether the FIFO space does as well.
 2. *Grant.* One deficit round-robin arbiter per egress port
-   (``kus_xbar_drr``, quanta of ``i_weight`` in segments, doubled at an x16
+   (``kus_drr_arb``, quanta of ``i_weight`` in segments, doubled at an x16
    port) keeps an owner among the ingress ports that request it, whatever
    the room at the port. An
    egress stack whose burst is not admitting, or whose burst ends in this

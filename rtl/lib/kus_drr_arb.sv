@@ -2,52 +2,59 @@
 
 module kus_drr_arb #(
     parameter int N = 4,
+    parameter int NUM_CLASSES = 1,
     parameter int QUANTUM_W = 8,
     parameter int DEFICIT_W = QUANTUM_W + 1,
     localparam int IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic [        N-1:0]                i_req,
-    input  logic [        N-1:0][QUANTUM_W-1:0] i_weight,
-    input  logic [QUANTUM_W-1:0]                i_cost,
-    input  logic                                i_accept,
-    input  logic                                i_burst_end,
-    output logic                                o_grant_valid,
-    output logic [    IDX_W-1:0]                o_grant_idx
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic [          N-1:0]                i_req,
+    input  logic [          N-1:0][QUANTUM_W-1:0] i_weight,
+    // cost of each class's head, early, and the class admitted, late and one-hot
+    input  logic [NUM_CLASSES-1:0][QUANTUM_W-1:0] i_cost,
+    input  logic [NUM_CLASSES-1:0]                i_accept,
+    input  logic                                  i_burst_end,
+    output logic                                  o_grant_valid,
+    output logic [      IDX_W-1:0]                o_grant_idx
 );
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
-  deficit_t             deficit_r       [N];
-  deficit_t             deficit_nxt     [N];
-  deficit_t             refill          [N];
-  logic     [    N-1:0] refill_positive;
-  logic                 owner_valid_r;
-  logic     [IDX_W-1:0] owner_r;
-  logic     [    N-1:0] after_r;
-  logic     [    N-1:0] after_nxt;
-  logic                 passed;
+  deficit_t                   deficit_r              [N];
+  deficit_t                   deficit_nxt            [N];
+  deficit_t                   refill                 [N];
+  logic     [          N-1:0] refill_positive;
+  logic                       owner_valid_r;
+  logic     [      IDX_W-1:0] owner_r;
+  logic     [          N-1:0] after_r;
+  logic     [          N-1:0] after_nxt;
+  logic                       passed;
 
-  deficit_t             owner_deficit;
-  deficit_t             owner_weight;
-  deficit_t             cost;
-  deficit_t             spent_deficit;
-  deficit_t             renewed;
-  logic                 accept;
-  logic                 spent;
-  logic                 release_owner;
-  logic                 finish;
-  logic                 free;
+  deficit_t                   owner_deficit;
+  deficit_t                   owner_weight;
+  deficit_t                   owner_refill;
+  deficit_t [NUM_CLASSES-1:0] class_left;
+  deficit_t [NUM_CLASSES-1:0] class_renewed;
+  logic     [NUM_CLASSES-1:0] class_spent;
+  logic     [NUM_CLASSES-1:0] class_renewed_positive;
+  logic     [NUM_CLASSES-1:0] accept;
+  deficit_t                   spent_deficit;
+  deficit_t                   renewed;
+  logic                       renewed_positive;
+  logic                       spent;
+  logic                       release_owner;
+  logic                       finish;
+  logic                       free;
 
-  logic     [    N-1:0] candidates;
-  logic     [    N-1:0] late_candidates;
-  logic     [    N-1:0] pool;
-  logic     [    N-1:0] pick;
-  logic     [IDX_W-1:0] pick_idx;
-  logic                 pick_found;
-  logic                 repick;
-  logic                 pick_positive;
+  logic     [          N-1:0] candidates;
+  logic     [          N-1:0] late_candidates;
+  logic     [          N-1:0] pool;
+  logic     [          N-1:0] pick;
+  logic     [      IDX_W-1:0] pick_idx;
+  logic                       pick_found;
+  logic                       repick;
+  logic                       pick_positive;
 
   if (DEFICIT_W < QUANTUM_W + 1) begin : g_width_check
     $error("kus_drr_arb: DEFICIT_W must be at least QUANTUM_W + 1");
@@ -59,14 +66,38 @@ module kus_drr_arb #(
     assign refill_positive[i] = refill[i] > deficit_t'(0);
   end
 
-  // Charge the owner and decide whether its burst ends
+  // Prepare the owner's charge for every class, so that the late accept only selects one
   assign owner_deficit = deficit_r[owner_r];
   assign owner_weight  = deficit_t'({1'b0, i_weight[owner_r]});
-  assign cost          = deficit_t'({1'b0, i_cost});
-  assign accept        = owner_valid_r && i_accept;
-  assign spent         = accept && (cost >= owner_deficit);
-  assign spent_deficit = accept ? owner_deficit - cost : owner_deficit;
-  assign renewed       = owner_deficit + owner_weight - cost;
+  assign owner_refill  = owner_deficit + owner_weight;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      deficit_t cost;
+      cost                      = deficit_t'({1'b0, i_cost[c]});
+      class_spent[c]            = cost >= owner_deficit;
+      class_left[c]             = owner_deficit - cost;
+      class_renewed[c]          = owner_refill - cost;
+      class_renewed_positive[c] = class_renewed[c] > deficit_t'(0);
+    end
+  end
+
+  // Select the charge of the accepted class
+  always_comb begin
+    accept           = owner_valid_r ? i_accept : '0;
+    spent            = |(accept & class_spent);
+    spent_deficit    = (accept == '0) ? owner_deficit : '0;
+    renewed          = (i_accept == '0) ? owner_refill : '0;
+    renewed_positive = (i_accept == '0) && (owner_refill > deficit_t'(0));
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (accept[c]) spent_deficit = spent_deficit | class_left[c];
+      if (i_accept[c]) begin
+        renewed          = renewed | class_renewed[c];
+        renewed_positive = renewed_positive | class_renewed_positive[c];
+      end
+    end
+  end
+
   assign release_owner = owner_valid_r && (i_burst_end || !i_req[owner_r]);
   assign finish        = release_owner || spent;
   assign free          = !owner_valid_r || finish;
@@ -105,7 +136,7 @@ module kus_drr_arb #(
 
   // Grant only a requester whose refilled deficit is positive
   assign repick        = owner_valid_r && (pick_idx == owner_r);
-  assign pick_positive = repick ? (renewed > deficit_t'(0)) : refill_positive[pick_idx];
+  assign pick_positive = repick ? renewed_positive : refill_positive[pick_idx];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -165,8 +196,11 @@ module kus_drr_arb #(
         !(owner_valid_r && (owner_r == IDX_W'(i))) |-> deficit_r[i] <= deficit_t'(0));
   end
 
+  a_one_class_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_accept));
+
   a_accept_needs_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_accept |-> o_grant_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_accept != '0) |-> o_grant_valid);
 
   if (N < (1 << IDX_W)) begin : g_range
     a_owner_in_range :

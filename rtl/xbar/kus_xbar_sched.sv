@@ -215,7 +215,7 @@ module kus_xbar_sched
   end
 
   for (genvar p = 0; p < NUM_DESTS; p++) begin : g_drr
-    kus_xbar_drr #(
+    kus_drr_arb #(
         .N          (NUM_DESTS),
         .NUM_CLASSES(NUM_CLS),
         .QUANTUM_W  (QUANTUM_W)
