@@ -104,10 +104,10 @@ run one unit at a time (see Known issues for what that leaves out).
 | Figure | Target | Measured | Make target or test |
 |---|---|---|---|
 | Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 48 cycles, default and minimum build: met | `top_latency`, `top_min_latency` |
-| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 94.8% in the simulator (ports 0, 1 and 5: 95.1%, 95.2%, 94.8%; TLP beats alone 93.3% at port 5) and 93.9% in Verilator (ports 0, 1 and 5: 95.3%, 93.9%, 94.1%): met. Before the quanta of x16 ports were doubled, 88.5% in the simulator and 87.9% in Verilator. Seed 2, run by hand in the simulator: 94.5%, and 89.8% before | `top_utilization` |
-| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes), worst port | at least 90% | 55.4% (54.2% before the quanta of x16 ports were doubled): missed (reported by the test, not asserted); the sources wait for their open reads, not for credits | `top_utilization_mix` |
-| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | 628 of 628 writes delivered in order on seeds 1 to 4; worst port 91.1%, 90.8%, 89.1% and 91.2% on seeds 1 to 4 (seed 3 missed, reported and not asserted). Seeds 2 and 3 give the same figures with the quanta of x16 ports not doubled, since no x16 port carries this test's writes | `top_perf_p2p_x4` |
-| Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, no loss from the Ack delay | port 1 99.9% and 86.8%, port 3 65.5% and 67.1% as the test prints them, no replay; under 90% and not analysed | `top_perf_x8_acks` |
+| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 94.0% in the simulator (ports 0, 1 and 5: 94.7%, 94.0%, 94.8%; TLP beats alone 92.5% at port 1) and 94.1% in Verilator (95.4%, 94.1%, 94.3%) on this tree, in its local `.ci/run`: met. On the branch that doubled the quanta of x16 ports, before the transmitter and queue changes were merged, 94.8% and 93.9%; before the quanta were doubled, 88.5% and 87.9%. Seed 2, run by hand in the simulator on that branch: 94.5%, and 89.8% before | `top_utilization` |
+| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes), worst port | at least 90% | 55.5% on this tree (55.4% on the branch that doubled the quanta of x16 ports, 54.2% before): missed (reported by the test, not asserted); the sources wait for their open reads, not for credits | `top_utilization_mix` |
+| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | 628 of 628 writes delivered in order on seeds 1 to 4; on this tree 91.7% in the simulator and 93.0% in Verilator on seed 1; on the branch that doubled the quanta of x16 ports 91.1%, 90.8%, 89.1% and 91.2% on seeds 1 to 4 (seed 3 missed, reported and not asserted) | `top_perf_p2p_x4` |
+| Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, no loss from the Ack delay | on this tree, prompt and 500 ns Acks as the test prints them: port 1 99.8% and 85.1% in the simulator, 99.8% and 93.6% in Verilator; port 3 63.0% and 68.0% in the simulator, 67.7% and 67.5% in Verilator; no replay; under 90% (port 3 see Known issues) | `top_perf_x8_acks` |
 | TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; read requests of 0 to 128 bytes 0.58 to 0.60; writes of 128 to 512 bytes at the line bound | `top_perf_size` |
 | TLPs sent beyond the partner's credits, one maximum TLP of credit, two sources | none | none | `top_perf_one_credit`, `top_model_r3_2` |
 | Posted writes sent while completions are held, ingress unit, seeds 1 to 50 | 1,000 of 1,000 | 1,000 on every seed | `ing_unit` |
@@ -339,9 +339,9 @@ Crossbar, queues, ingress and cut-through
   top-level test `top_model_stamp_wrap` passes 1,100 writes, below the wrap
   point. An unlink behind the head shortens the prefix by one entry, which can
   hold a clear entry longer than needed.
-- In 2x8 the second x8 port (port 3) uses 65.5% of its transmit segments
-  against 99.9% at port 1 under the same offered load with prompt Acks
-  (`top_perf_x8_acks`, seed 1). Its egress FIFO (slot 2) holds 34 segments
+- In 2x8 the second x8 port (port 3) uses 63.0% of its transmit segments
+  against 99.8% at port 1 under the same offered load with prompt Acks
+  (`top_perf_x8_acks`, seed 1, simulator). Its egress FIFO (slot 2) holds 34 segments
   against 120 at slot 0, and quanta of 64 segments at every port lowered it
   to 59.8%, which is why only x16 ports have doubled quanta. On a copy with
   slot 2 at 120 segments, port 3 reached 99.8% and 95.7% (prompt and 500 ns
