@@ -718,7 +718,8 @@ has no block, so 0x0100 to 0x011F are unmapped.
      - W1S
      - 0
      - Checks ``BIF_MODE`` and the requested credit split and, if they pass,
-       re-bifurcates the stack with them.
+       re-bifurcates the stack with them. A write that sets ``APPLY`` with
+       byte 0 enabled is checked against the ``BIF_MODE`` it writes.
 
 An apply while ``BUSY`` is set is ignored and changes nothing. Otherwise the
 apply is refused when any of these holds, with the credit fields in x16 terms:

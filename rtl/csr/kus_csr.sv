@@ -230,6 +230,7 @@ module kus_csr
   logic [STACK_DS-1:0] apply_request;
   logic [STACK_DS-1:0] apply_accept;
   logic [STACK_DS-1:0] apply_refuse;
+  bif_e [STACK_DS-1:0] apply_mode;
   logic [STACK_DS-1:0] stack_done;
 
   // Decode the address in the setup phase
@@ -368,9 +369,11 @@ module kus_csr
 
   always_comb begin
     for (int stack = 0; stack < STACK_DS; stack++) begin
+      // Check the mode written with the apply, when the write carries one
+      apply_mode[stack] = i_pstrb[0] ? bif_e'(i_pwdata[1:0]) : req_mode_r[stack];
       apply_request[stack] = ctrl_wr[stack] && i_pstrb[1] && i_pwdata[8];
       apply_accept[stack] = apply_request[stack] && !busy_r[stack] &&
-          split_ok(req_mode_r[stack], req_p_r[stack], req_cpl_r[stack]);
+          split_ok(apply_mode[stack], req_p_r[stack], req_cpl_r[stack]);
       apply_refuse[stack] = apply_request[stack] && !busy_r[stack] && !apply_accept[stack];
       stack_done[stack] = bif_busy_r[stack] && !i_bif_busy[stack+1];
     end
@@ -495,7 +498,7 @@ module kus_csr
           if (i_pstrb[3]) req_cpl_r[stack].data[15:8] <= i_pwdata[31:24];
         end
         if (apply_accept[stack]) begin
-          acc_mode_r[stack] <= req_mode_r[stack];
+          acc_mode_r[stack] <= apply_mode[stack];
           acc_p_r[stack] <= req_p_r[stack];
           acc_cpl_r[stack] <= req_cpl_r[stack];
           busy_r[stack] <= 1'b1;
