@@ -59,7 +59,7 @@ module kus_csr_port
       err_set[port][7] = i_tl_ev[port].ur;
       err_set[port][8] = (port != 0) && i_tl_ev[port].acs_violation;
       err_set[port][9] = (port != 0) && i_surprise_down[(port==0)?0 : port-1];
-      err_set[port][10] = i_dl_ev[port].dl_protocol;
+      err_set[port][10] = i_dl_ev[port].dl_protocol || i_dl_ev[port].oor_acknak;
       err_set[port][11] = i_dl_ev[port].oor_acknak;
       oor_event[port] = i_dl_ev[port].oor_acknak;
     end
