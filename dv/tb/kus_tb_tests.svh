@@ -14,6 +14,7 @@
 `include "kus_tb_tests_storm.svh"
 `include "kus_tb_tests_spec.svh"
 `include "kus_tb_tests_rx.svh"
+`include "kus_tb_tests_rules.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -73,6 +74,10 @@ task automatic run_test(string name);
     "spec_slot_gates", "spec_acs_rewrite", "spec_reset_rx", "spec_retrain_exact",
         "spec_reset_stack":
     run_test_spec(name);
+    "split_refused": test_split_refused();
+    "msi_capability": test_msi_capability();
+    "acs_untranslated": test_acs_untranslated();
+    "cfg1_link_down": test_cfg1_link_down();
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask
