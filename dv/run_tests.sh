@@ -17,8 +17,9 @@ exits with status 0 and its last TEST PASSED or TEST FAILED line reads TEST PASS
 dv/known_failures.txt still run, and do not fail the whole run.
 
 --seeds first runs each row with its first seed only (the CI set), and --seeds all (the default)
-with every seed. --coverage builds the Verilator models with line, branch and covergroup coverage
-and writes one coverage file a run into the build folder's coverage/.
+with every seed. --coverage builds the Verilator models with line, branch and covergroup coverage,
+writes one coverage file a run into the build folder's coverage/, and multiplies the wall-clock limit
+of each Verilator run by COVERAGE_TIMEOUT_SCALE (2), because the instrumented models run slower.
 
 Environment: TEST_BUILD is the build folder (build/test), VERILATOR_FLAGS adds Verilator options,
 VERILATOR_OPT is the C++ optimization level of the Verilator models (-O1), VERILATOR_OPT_SLOW that
@@ -191,7 +192,11 @@ for suite in "${suites[@]}"; do
         run_list+=("$list")
         run_top+=("$top")
         run_plusargs+=("$plusargs")
-        run_timeout+=("$timeout")
+        if ((coverage)) && [[ "$sim" == verilator ]]; then
+          run_timeout+=("$((timeout * ${COVERAGE_TIMEOUT_SCALE:-2}))")
+        else
+          run_timeout+=("$timeout")
+        fi
         run_start+=("$start")
         run_build+=("$key")
       done

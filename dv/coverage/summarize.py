@@ -126,7 +126,24 @@ def read_points(path):
     return records, lines, branches, bins, bin_kind
 
 
-def unit_table(lines, branches, target):
+def read_known(path):
+    """Read the known gaps: an item, a tab and a reason a line."""
+    known = collections.OrderedDict()
+    if not path:
+        return known
+    with open(path, encoding="utf-8") as source:
+        for number, text in enumerate(source, 1):
+            text = text.rstrip("\n")
+            if not text.strip() or text.startswith("#"):
+                continue
+            item, _tab, reason = text.partition("\t")
+            if not reason.strip():
+                raise ParseError(f"{path}:{number}: a known gap needs a tab and a reason")
+            known[item.strip()] = reason.strip()
+    return known
+
+
+def unit_table(lines, branches, target, known):
     """Print lines and branches per unit against the target; return the units under it."""
     table = collections.defaultdict(lambda: [0, 0, 0, 0])
     for column, counts in enumerate((lines, branches)):
@@ -138,23 +155,34 @@ def unit_table(lines, branches, target):
     print(f"{'unit':<10} {'lines':>15} {'':>6} {'branches':>15} {'':>6}  result")
     totals = [0] * 4
     under = []
+    measured = []
     for unit in sorted(table):
         row = table[unit]
         totals = [a + b for a, b in zip(totals, row)]
         missed = [name for name, hit, total in (("lines", row[0], row[1]), ("branches", row[2], row[3]))
                   if total and 100.0 * hit / total < target]
-        if missed:
-            under.append((unit, missed))
+        for name, total in (("lines", row[1]), ("branches", row[3])):
+            if total:
+                measured.append(f"{unit}:{name}")
+        for name in missed:
+            under.append(f"{unit}:{name}")
+        listed = [name for name in missed if f"{unit}:{name}" in known]
+        if not missed:
+            result = "met"
+        elif len(listed) == len(missed):
+            result = f"under {target:g}% ({', '.join(missed)}), known gap"
+        else:
+            result = f"UNDER {target:g}% ({', '.join(missed)}), not a known gap"
         print(f"{unit:<10} {row[0]:>7}/{row[1]:<7} {percent(row[0], row[1])} "
-              f"{row[2]:>7}/{row[3]:<7} {percent(row[2], row[3])}  "
-              + (f"under {target:g}% ({', '.join(missed)})" if missed else "met"))
+              f"{row[2]:>7}/{row[3]:<7} {percent(row[2], row[3])}  " + result)
     print(f"{'all':<10} {totals[0]:>7}/{totals[1]:<7} {percent(totals[0], totals[1])} "
           f"{totals[2]:>7}/{totals[3]:<7} {percent(totals[2], totals[3])}")
-    return under
+    return under, measured
 
 
-def covergroup_table(bins, bin_kind, declared):
-    """Print every coverpoint and cross with its bins hit and missed; return the counts."""
+def covergroup_table(bins, bin_kind, declared, known):
+    """Print every coverpoint and cross with its bins hit and missed; return the counts and the
+    items with bins missed."""
     collected = collections.OrderedDict()
     for (group, item, name), count in sorted(bins.items()):
         if bin_kind[(group, item, name)] != "normal":
@@ -170,7 +198,8 @@ def covergroup_table(bins, bin_kind, declared):
         if item not in [name for name, _kind in declared[group]]:
             declared[group].append((item, "item"))
     not_collected = 0
-    items_missed = 0
+    items_missed = []
+    measured = []
     bins_hit = bins_total = 0
     for group, items in declared.items():
         for item, kind in items:
@@ -180,14 +209,16 @@ def covergroup_table(bins, bin_kind, declared):
                 print(f"  {group}.{item} ({kind}): NOT COLLECTED, no bins in the coverage file")
                 continue
             hit, total, missed = entry
+            measured.append(f"{group}.{item}")
             bins_hit += hit
             bins_total += total
             line = f"  {group}.{item} ({kind}): {hit}/{total} bins {percent(hit, total)}"
             if missed:
-                items_missed += 1
+                items_missed.append(f"{group}.{item}")
+                line += " (known gap)" if f"{group}.{item}" in known else " (NOT a known gap)"
                 line += ", missed: " + ", ".join(missed)
             print(line)
-    return not_collected, items_missed, bins_hit, bins_total
+    return not_collected, items_missed, measured, bins_hit, bins_total
 
 
 def main():
@@ -198,11 +229,13 @@ def main():
     parser.add_argument("--runs", type=int, default=0, help="number of runs merged")
     parser.add_argument("--target", type=float, default=90.0,
                         help="line and branch target per unit, in percent")
+    parser.add_argument("--known", help="file of known gaps, which do not fail the summary")
     args = parser.parse_args()
 
     try:
+        known = read_known(args.known)
         records, lines, branches, bins, bin_kind = read_points(args.data)
-    except (ParseError, UnicodeDecodeError, ValueError) as error:
+    except (ParseError, UnicodeDecodeError, ValueError, OSError) as error:
         print(f"coverage: {args.data}: {error}")
         return 1
     if records == 0 or not lines:
@@ -211,26 +244,45 @@ def main():
 
     print(f"Lines and branches of the RTL units, {args.runs} runs merged, target {args.target:g}% "
           "(a point counts once over all instances of its module; no exclusions)")
-    under = unit_table(lines, branches, args.target)
+    under, measured_units = unit_table(lines, branches, args.target, known)
 
     print()
     print("Covergroup bins (ignore and illegal bins are not counted)")
-    declared = declared_covergroups(args.covergroups)
-    not_collected, items_missed, bins_hit, bins_total = covergroup_table(bins, bin_kind, declared)
+    try:
+        declared = declared_covergroups(args.covergroups)
+    except OSError as error:
+        print(f"coverage: {error}")
+        return 1
+    not_collected, items_missed, measured_items, bins_hit, bins_total = covergroup_table(
+        bins, bin_kind, declared, known)
     print(f"  all: {bins_hit}/{bins_total} bins {percent(bins_hit, bins_total)}")
 
+    # Sort the gaps into known and new, and name the known gaps that are now met
+    gaps = under + items_missed
+    new = [gap for gap in gaps if gap not in known]
+    measured = measured_units + measured_items
+    met = [item for item in known if item in measured and item not in gaps]
+    absent = [item for item in known if item not in measured]
     print()
-    if under:
-        print(f"coverage: {len(under)} unit(s) under {args.target:g}%: "
-              + "; ".join(f"{unit} ({', '.join(kinds)})" for unit, kinds in under))
-    if items_missed:
-        print(f"coverage: {items_missed} coverpoint(s) or cross(es) with bins missed")
+    print(f"coverage: {len(under)} unit figure(s) under {args.target:g}% and {len(items_missed)} "
+          f"coverpoint(s) or cross(es) with bins missed; {len(gaps) - len(new)} of them known gaps, "
+          f"{len(new)} new")
+    for gap in gaps:
+        if gap in known:
+            print(f"coverage: known gap {gap}: {known[gap]}")
+    for item in met:
+        print(f"coverage: known gap now met, remove its line: {item}")
+    for item in absent:
+        print(f"coverage: known gap not measured by these runs: {item}")
     if not_collected:
         print(f"coverage: FAIL: {not_collected} declared coverpoint(s) or cross(es) were not collected")
         return 1
-    if under or items_missed:
-        print("coverage: target missed")
+    if new:
+        print("coverage: FAIL: gaps that are not known: " + ", ".join(new))
         return 3
+    if gaps:
+        print("coverage: target missed only by known gaps")
+        return 0
     print("coverage: target met")
     return 0
 
