@@ -35,7 +35,7 @@ VERILATOR_LINT := verilator --lint-only -Wall rtl/lint_waivers.vlt
 SLANG_LINT := slang -q -Wextra -Werror
 
 # z3 is the solver that Verilator starts for randomize() with constraints
-OPEN_TOOLS := verilator slang yosys sby z3
+OPEN_TOOLS := verilator verilator_coverage slang yosys sby eqy z3
 
 # Run a check over every top in CHECK_TOPS, all tops at once: $(1) is the step, $(2) the command
 # with $$top and $$params, which holds the -G options. Each check prints its result once all end.
@@ -90,11 +90,12 @@ elab:
 model:
 	bash dv/model/run_models.sh
 
-# Units whose own tests pass, so their share of the mutants runs in CI
-MUTANT_UNITS ?= dll ing voq xbar lib
+# Every row of the mutant table runs unless MUTANT_UNITS names some units
+MUTANT_UNITS ?=
+MUTANT_JOBS ?= 4
 
 mutants:
-	bash dv/mutants/run_mutants.sh $(MUTANT_UNITS)
+	bash dv/mutants/run_mutants.sh -j $(MUTANT_JOBS) $(MUTANT_UNITS)
 
 # Synthesize the default build at the top and each unit on its own, then check the macros and
 # summarize the reports
@@ -137,7 +138,8 @@ formal:
 	bash dv/formal/run_formal.sh
 
 # Line, branch and covergroup coverage of the top-level and unit tests in Verilator, per unit
-# against the 90% target and per covergroup bin
+# against the 90% target and per covergroup bin. COVERAGE_ARGS=--from build/test summarizes the
+# coverage files of an earlier 'make test TEST_ARGS=--coverage' instead of running the tests.
 coverage:
 	bash dv/coverage/run_coverage.sh $(COVERAGE_ARGS)
 

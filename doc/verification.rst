@@ -285,7 +285,8 @@ and the run time summed over all runs.
      - Every row at every seed of its row.
    * - ``make coverage``
      - The top-level rows that CI runs in Verilator and the unit suites, in
-       Verilator with coverage (see below). It is not part of CI.
+       Verilator with coverage (see below). In CI it runs nothing and
+       summarizes the coverage files of the test stage.
 
 Both targets pass their ``TEST_ARGS`` to the runner, for example
 ``make regress TEST_ARGS="-k ing_unit"``.
@@ -296,15 +297,23 @@ Continuous integration
 ``.ci/run`` installs the packages it needs, checks that every tool is on the
 path and then starts ``make lint``, ``make elab``, ``make formal`` and
 ``make mutants`` in the background, each on its own, before it runs
-``make test`` in the foreground with one job per core. None of the four keeps
-more than four cores busy and the test step is far the longest, so they run
-beside it rather than after it, at a lower priority (``nice -n 10``) so that
-the top-level Verilator build and the long rows are not slowed by them. Make
-runs the two linters at once (``-j 2``), and every lint and elaboration check
-runs the default and the minimum build at once. Their output is printed once the tests end,
-followed by the wall time of every stage, the build time of every Verilator
-model, the total and the peak size of ``build/``, which is sampled every 20
-seconds. A stage fails CI when it exits
+``make test TEST_ARGS=--coverage`` in the foreground with one job per core.
+None of the four keeps more than four cores busy and the test step is far the
+longest, so they run beside it rather than after it, at a lower priority
+(``nice -n 10``) so that the top-level Verilator build and the long rows are
+not slowed by them. Make runs the two linters at once (``-j 2``), and every
+lint and elaboration check runs the default and the minimum build at once.
+``make mutants`` runs every row of ``dv/mutants/mutants.tsv``, four at a time
+(``doc/mutants.rst``).
+
+The test step builds its Verilator models with coverage, so every Verilator
+run writes a coverage file. Once the tests end, ``make coverage
+COVERAGE_ARGS="--from build/test"`` merges those files and prints the
+summary described under Coverage, without building or running anything again.
+The output of the four background checks is then printed, followed by the
+wall time of every stage, the build time of every Verilator model, the
+coverage figures, the mutant counts, the total and the peak size of
+``build/``, which is sampled every 20 seconds. A stage fails CI when it exits
 with an error or writes no status, and a missing tool stops CI before any
 stage starts.
 
@@ -319,7 +328,12 @@ Verilator.
 Coverage
 ========
 
-``make coverage`` runs ``dv/coverage/run_coverage.sh``. It runs the rows of
+``make coverage`` runs ``dv/coverage/run_coverage.sh``. In CI it is given
+``--from build/test`` and only collects the coverage file of every Verilator
+run of the test step, which ``dv/run_tests.sh --coverage`` wrote into
+``build/test/coverage``. A run that passed and wrote no file fails the step,
+and a failed run without a file is named and left to the test step. Run on
+its own, the script runs the rows of
 ``dv/suites/top*.tsv`` that CI runs in Verilator and the unit suites
 (``dll``, ``ing``, ``voq``, ``lib``, ``unit_reset`` and ``formal_sim``) at
 their first seed in Verilator, with line, branch and covergroup coverage
@@ -355,14 +369,24 @@ The summary has two parts:
 The target fails with exit status 1 when a run fails, cannot be built or
 writes no coverage file, when the merge or the annotation fails, when the
 coverage file holds a line that the summary cannot parse, or when a
-coverpoint or cross of the source has no bins in the file. It ends with
-status 3 when every run was collected but a unit is under 90% or a bin was
-missed, and with 0 when the target is met. A failing test still ends with
-``$finish`` and writes its coverage file, and a row listed in
+coverpoint or cross of the source has no bins in the file. A failing test
+still ends with ``$finish`` and writes its coverage file, and a row listed in
 ``dv/known_failures.txt`` does not fail the target. A run stopped at its time
 limit or by a crash writes none, so its coverage is lost and the target fails.
-The wall-clock limit of every row is tripled (``COVERAGE_TIMEOUT_SCALE``)
+The wall-clock limit of every Verilator row is doubled in the test step and
+tripled when the script runs the rows itself (``COVERAGE_TIMEOUT_SCALE``),
 because the instrumented models run slower.
+
+A unit figure under 90% or a coverpoint or cross with bins missed is a gap.
+``dv/coverage/known_gaps.txt`` lists the known gaps, one a line, as
+``UNIT:lines``, ``UNIT:branches`` or ``GROUP.ITEM`` with the reason, in the
+way that ``dv/known_failures.txt`` lists known failing tests. The summary
+prints every unit and every coverpoint with its figure, marks each gap as
+known or not, repeats each known gap with its reason at the end, and names
+any listed gap that is now met so that its line can be removed. The target
+then ends with status 0 when every gap is known, so that a known gap is
+reported on every run without failing CI, and with status 3 when a gap is not
+in the list. Each known gap is also a line in the README's known issues.
 
 Tests
 =====
@@ -1149,6 +1173,33 @@ decision per cycle per stack.
        arrive, and the partner's data link layer fails the test on any TLP
        beyond the credits it advertised.
      - R3-2
+   * - ``split_refused``
+     - Both stacks x16. On each stack, requests a credit split that breaks
+       one refusal rule of ``STACKn_CTRL`` at a time (a sum of 4,224 with the
+       posted data below and above the other fields, 644 headers, 0 headers,
+       124 data credits) and then mode 3, each written before its apply.
+       Every apply must leave ``REFUSED`` set, ``BUSY`` clear and the
+       ``_ACC`` registers at their reset split, and both stacks must still
+       carry a write and a read.
+     - Registers, stacks
+   * - ``msi_capability``
+     - Reads the Power Management and MSI capability headers of bridge 0 and
+       of every present downstream bridge, and Message Control with its
+       64-bit Address Capable bit set and no per-vector masking.
+     - Configuration space
+   * - ``acs_untranslated``
+     - Sets ACS Translation Blocking on port 1 and sends four writes and four
+       reads with AT 00b from its card to host memory. Every read must
+       complete successfully and no ACS violation may be logged. A read with
+       AT 10b is then answered with Completer Abort and logged.
+     - ACS
+   * - ``cfg1_link_down``
+     - Disables the link of port 1 through Link Control and sends Type 1
+       reads and writes to devices 0 and 1 of its secondary bus. Each must
+       get UR, and the bridges' IDs, bus numbers and BAR, bridge 0's buses
+       and the card at port 5 must read as before. The link is then enabled
+       again and the card at port 1 answers.
+     - Configuration routing
 
 Results
 =======
