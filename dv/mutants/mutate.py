@@ -207,6 +207,20 @@ def apply(path, old_text, new_text):
     return 0
 
 
+# List the files of a file list under one tree as absolute paths, for an equivalence job
+def files(root, file_list):
+    names = []
+    for line in (Path(root) / file_list).read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            names += files(root, line[3:].strip())
+        else:
+            names.append(str((Path(root) / line).resolve()))
+    return names
+
+
 def main():
     command = sys.argv[1]
     if command == "candidates":
@@ -218,6 +232,8 @@ def main():
         if op is None:
             return 1
         print(f"{op}\t{new_text}")
+    elif command == "files":
+        print(" ".join(files(sys.argv[2], sys.argv[3])))
     elif command == "apply":
         return apply(sys.argv[2], sys.argv[3], sys.argv[4])
     else:

@@ -9,14 +9,16 @@ usage: dv/mutants/run_mutants.sh [-j JOBS] [--record] [--ids ID,ID...] [--test N
 
 Applies each row of dv/mutants/mutants.tsv (or the rows of the units named) to its own copy of the
 tree in build/mutants/ID, and runs the row's catching test there with the simulator. Every catching
-test first runs once on an unmutated copy; its mutants count only if that run passes. Results:
-killed, survived, no-build, line gone, timeout, baseline fails. --record writes each result into the
-table's status column. --test runs another suite row instead of each row's own catching test, to
-look for a test that kills a survivor, and never records. The run fails if a mutant survived without a waiver in the table, or if any
-row could not be decided.
+test first runs once on an unmutated copy; its mutants count only if that run passes. A row whose
+test is 'eqy' runs the equivalence job dv/mutants/eqy/ID.eqy instead, which compares the mutated
+copy with the unmutated tree. Results: killed, survived, proved (equivalent), not proved, no-build,
+line gone, timeout, baseline fails. --record writes each result into the table's status column.
+--test runs another suite row instead of each row's own catching test, to look for a test that
+kills a survivor, and never records. The run fails if a mutant survived without a waiver in the
+table, or if any row could not be decided.
 
 Environment: MUTANT_BUILD is the build folder (build/mutants), MUTANT_TIMEOUT caps each run's
-wall-clock time in seconds (900).
+wall-clock time in seconds (900), MUTANT_EQY_TIMEOUT that of each equivalence job (1200).
 END
 }
 
@@ -65,6 +67,7 @@ done
 build=${MUTANT_BUILD:-build/mutants}
 [[ "$build" == /* ]] || build=$root/$build
 cap=${MUTANT_TIMEOUT:-900}
+eqy_cap=${MUTANT_EQY_TIMEOUT:-1200}
 mkdir -p "$build"
 
 # Read the selected rows
@@ -85,7 +88,7 @@ while IFS=$'\t' read -r id unit file line class op old new test seed status waiv
   row_new[$id]=$new
   row_test[$id]=$test
   row_seed[$id]=$seed
-  if [[ -n "$test_override" ]]; then
+  if [[ -n "$test_override" && "$test" != eqy ]]; then
     row_test[$id]=${test_override%/*}
     row_seed[$id]=${test_override#*/}
   fi
@@ -155,16 +158,44 @@ run_baseline() {
   echo "baseline $test seed $seed: $result"
 }
 
-# Apply one mutant to its copy and run its catching test
+# Run the equivalence job of one row on its mutated copy against the snapshot. The job names the
+# file lists as @GOLD_FILES@ and @GATE_FILES@, which are filled in with absolute paths here.
+run_eqy() {
+  local id=$1 dir=$2 gold gate status
+  gold=$(python3 dv/mutants/mutate.py files "$snapshot" rtl/kus.f) || return 2
+  gate=$(python3 dv/mutants/mutate.py files "$dir" rtl/kus.f) || return 2
+  mkdir -p "$dir/eqy"
+  sed -e "s|@GOLD_FILES@|$gold|" -e "s|@GATE_FILES@|$gate|" "dv/mutants/eqy/$id.eqy" \
+    >"$dir/eqy/$id.eqy"
+  (cd "$dir/eqy" && timeout --kill-after=10 "$eqy_cap" eqy -f -j 1 "$id.eqy") >"$dir/run.log" 2>&1
+  status=$?
+  if ((status == 124 || status == 137)); then
+    echo timeout
+  elif ((status == 0)) && [[ -f "$dir/eqy/$id/PASS" ]]; then
+    echo proved
+  else
+    echo "not proved"
+  fi
+}
+
+# Apply one mutant to its copy and run its catching test, or its equivalence job
 run_mutant() {
   local id=$1 dir=$build/$1 base result start_time=$SECONDS
-  base=$(cat "$build/baseline-${row_test[$id]}-s${row_seed[$id]}/verdict")
+  if [[ "${row_test[$id]}" == eqy ]]; then
+    base=pass
+  else
+    base=$(cat "$build/baseline-${row_test[$id]}-s${row_seed[$id]}/verdict")
+  fi
   make_copy "$dir"
-  if [[ "$base" != pass ]]; then
+  if [[ ! -f "$dir/${row_file[$id]}" ]]; then
+    result="line gone"
+  elif [[ "$base" != pass ]]; then
     result="baseline fails"
   elif ! python3 dv/mutants/mutate.py apply "$dir/${row_file[$id]}" "${row_old[$id]}" \
     "${row_new[$id]}" >"$dir/apply.log" 2>&1; then
     result="line gone"
+  elif [[ "${row_test[$id]}" == eqy ]]; then
+    result=$(run_eqy "$id" "$dir")
   else
     write_suite "${row_test[$id]}" "${row_seed[$id]}" "$dir/suite.tsv"
     case $(run_copy "$dir" "$dir/run.log") in
@@ -188,6 +219,7 @@ throttle() {
 # Run each catching test once unmutated
 declare -A baselines
 for id in "${ids[@]}"; do
+  [[ "${row_test[$id]}" == eqy ]] && continue
   baselines["${row_test[$id]}|${row_seed[$id]}"]=1
 done
 for key in "${!baselines[@]}"; do
@@ -203,32 +235,39 @@ for id in "${ids[@]}"; do
 done
 wait
 
-# Summarize
-declare -A tally
-unresolved=0
+# Summarize: a survivor with a waiver counts as waived, and every result other than killed,
+# proved, survived or waived as undecided
+killed=0
+survived=0
+proved=0
+waived=0
+undecided=0
 echo
 printf '%-4s %-6s %-8s %-17s %-22s %s\n' id unit class operator test result
 for id in "${ids[@]}"; do
   result=$(cat "$build/$id/result" 2>/dev/null || echo "no verdict")
-  tally[$result]=$((${tally[$result]:-0} + 1))
   note=''
-  if [[ "$result" == survived ]]; then
-    if [[ "${row_waiver[$id]}" == - ]]; then
-      unresolved=$((unresolved + 1))
-      note=' (no waiver)'
-    else
-      note=" (waiver: ${row_waiver[$id]})"
-    fi
-  elif [[ "$result" != killed ]]; then
-    unresolved=$((unresolved + 1))
-  fi
+  case "$result" in
+    killed) killed=$((killed + 1)) ;;
+    proved) proved=$((proved + 1)) ;;
+    survived)
+      if [[ "${row_waiver[$id]}" == - ]]; then
+        survived=$((survived + 1))
+        note=' (no waiver)'
+      else
+        waived=$((waived + 1))
+        note=" (waived: ${row_waiver[$id]})"
+      fi
+      ;;
+    *) undecided=$((undecided + 1)) ;;
+  esac
   printf '%-4s %-6s %-8s %-17s %-22s %s\n' "$id" "${row_unit[$id]}" "${row_class[$id]}" \
     "${row_op[$id]}" "${row_test[$id]}/${row_seed[$id]}" "$result$note"
 done
 echo
-for result in "${!tally[@]}"; do
-  echo "$result: ${tally[$result]}"
-done
+echo "mutants: ${#ids[@]} run, $killed killed, $survived survived, $proved proved equivalent," \
+  "$waived waived, $undecided undecided"
+unresolved=$((survived + undecided))
 
 # Record the results in the status column
 if ((record)) && [[ -n "$test_override" ]]; then
