@@ -503,11 +503,9 @@ from the ``make model`` run given above.
      - below 1 s
 
 Every fault copy except ``kus_acknak_dup_no_ack`` searched on one thread, so
-its counterexample is a shortest one. The counterexamples of the earlier
-faults are the cases of ``doc/model_tests.rst``. Those of
-``kus_commit_retry_keeps_reservation``, ``kus_commit_unsent_keeps_fifo`` and
-``kus_commit_head_not_popped`` are not yet listed there and have no
-top-level test.
+its counterexample is a shortest one. The counterexamples of the fault
+copies are the cases of ``doc/model_tests.rst``, each with its top-level test
+or the reason it has none.
 
 The earlier fault ``kus_commit_dr15`` took credits at a grant that the
 source could still decline. The crossbar now reserves only at the admission

@@ -332,7 +332,9 @@ faults that ``make model`` runs; the
 two DR-15 variants after the first were found by running the DR-15 copy of the
 single-transfer model once more with port 0's DL_Down event removed, and then
 with cut-through TLPs removed as well. The R3-2 case comes from the
-reservation fault copy. At the top level a test cannot place an event in one
+reservation fault copy, and the retry, unsent TLP and head cases from the
+three commit model faults added last (``kus_commit_retry_keeps_reservation``,
+``kus_commit_unsent_keeps_fifo`` and ``kus_commit_head_not_popped``). At the top level a test cannot place an event in one
 exact cycle, so each test repeats its case or sets up the resource limit that
 makes the case happen, and checks the expected result. The tests are in
 ``dv/tb/kus_tb_tests_model.svh`` and the suite ``dv/suites/top_model.tsv``.
@@ -436,6 +438,41 @@ makes the case happen, and checks the expected result. The tests are in
        train again after DL_Down, far more than the 32 cycles of
        ``o_dec_ready`` that ``kus_voq_flush`` waits for the route pipeline,
        so a test cannot hold a decision across the return of the port
+   * - Retry keeps its reservation (6 steps)
+     - Route a cut-through posted write from source 0 to port 1. It is
+       requested, bound, admitted and its frame started in four cycles. The
+       ingress stream then falls behind the transfer, which is retried.
+     - The retry releases the credit that the admission reserved and keeps
+       only the FIFO space of the frame already sent. The write stays queued,
+       is admitted again and is sent once. With the fault, port 1 keeps one
+       reserved credit with no transfer open.
+     - ``top_model_retry_release``: port 5, trained at 8 GT/s with a paced
+       PHY that leaves idle beats inside its packets, and the host send 384
+       512-byte writes to port 1. Then port 1's partner holds its releases
+       and the host spends every posted credit it advertises, which fails if
+       any reservation was kept. The ports show no retry, so the test cannot
+       tell how many writes were retried
+   * - Unsent TLP keeps its FIFO space (5 steps)
+     - Route a cut-through posted write from source 0 to port 1. It is
+       requested, bound and admitted in three cycles, and it ends bad before
+       its transfer has sent a beat.
+     - The drop releases the credit and the FIFO space that the admission
+       reserved. With the fault, the FIFO space stays reserved with no
+       transfer open.
+     - ``top_model_unsent_fifo``: the same sources send 384 writes to port 1
+       with 30% of port 5's writes given a bad LCRC, then 192 good ones, and
+       then the host spends every posted credit of port 1's partner. Kept
+       FIFO space adds up until port 1's egress stalls, which the test sees
+       as writes that never arrive
+   * - Head presented again after its admission (2 steps)
+     - Route a posted write from source 0 to port 1. It is admitted, and in
+       the next cycle its queue presents the same head again.
+     - An admitted entry is in transfer and is not presented again, so the
+       next admission of the queue takes the entry behind it or nothing.
+       With the fault the admission takes the same entry a second time.
+     - ``top_model_head_once``: the host sends 400 back-to-back writes of 1
+       to 8 DW to port 1 while port 1's partner returns credits slowly. Each
+       write must arrive exactly once and in order
    * - Duplicate without an Ack (54 steps, liveness)
      - Deliver three TLPs, lose every Ack for them, and let REPLAY_TIMER
        expire.

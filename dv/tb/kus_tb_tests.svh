@@ -57,7 +57,8 @@ task automatic run_test(string name);
     "dr6": test_dr6();
     "dr8": test_dr8();
     "model_dr2_second_bad", "model_dr15_busy", "model_r3_2", "model_stamp_wrap",
-        "model_ido_overflow", "model_null_reuse":
+        "model_ido_overflow", "model_null_reuse", "model_retry_release", "model_unsent_fifo",
+        "model_head_once":
     run_model_test(name);
     "link_malformed": test_link_malformed();
     "disturb_line": test_disturb_line();

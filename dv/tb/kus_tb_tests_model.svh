@@ -8,6 +8,9 @@ task automatic run_model_test(string name);
     "model_stamp_wrap": test_model_stamp_wrap();
     "model_ido_overflow": test_model_ido_overflow();
     "model_null_reuse": test_model_null_reuse();
+    "model_retry_release": test_model_retry_release();
+    "model_unsent_fifo": test_model_unsent_fifo();
+    "model_head_once": test_model_head_once();
     default: kus_tb_log::error({"unknown model test ", name});
   endcase
 endtask
@@ -379,5 +382,114 @@ task automatic test_model_null_reuse();
   end
   kus_tb_log::info($sformatf("%0d writes, %0d nullified copies ahead of them",
                              writes, agent[0].dl.nullified_sent - nullified_before));
+  check_credits_idle();
+endtask
+
+// Train a source at a lower speed with a paced PHY, which leaves idle beats inside its packets,
+// so that its long writes to port 1 can be forwarded while they still arrive
+function void pace_source(int source, int speed);
+  phy[source].card_speed = speed;
+  phy[source].rx_paced = 1;
+endfunction
+
+// Send long writes from a paced source and from the host to port 1, count what port 1 receives,
+// and return the number sent
+task automatic cut_through_burst(int source, int writes, int corrupt_pct, string what);
+  int seen = node[1].writes_seen;
+  agent[source].dl.corrupt_lcrc_pct = corrupt_pct;
+  for (int i = 0; i < writes; i++) begin
+    while (!agent[source].queue_room() || !agent[0].queue_room()) wait_cycles(1);
+    node[source].write_mem(node[1].slice_base(source, 0) + 64'(512 * (i % 64)), 128, 1);
+    if (i % 2 == 0) node[0].write_mem(node[1].slice_base(0, 0) + 64'(512 * (i % 64)), 128, 1);
+    if (i % 16 == 15) wait_cycles($urandom_range(60));
+  end
+  wait_writes_seen(1, seen + writes + (writes + 1) / 2, 200000, what);
+  agent[source].dl.corrupt_lcrc_pct = 0;
+  wait_idle();
+  kus_tb_log::info($sformatf("%s: %0d writes from port %0d and %0d from the host reached port 1",
+                             what, writes, source, (writes + 1) / 2));
+endtask
+
+// Retry model case: a cut-through write is admitted and its frame started, then its ingress falls
+// behind and the transfer is retried. The retry must release the credit it reserved, so after
+// many such writes port 1's partner can still be sent every credit it advertises.
+task automatic test_model_retry_release();
+  int source;
+  int speed;
+  if (!$value$plusargs("speed=%d", speed)) speed = 3;
+  source = 5;
+  pace_source(source, speed);
+  bring_up_modes();
+  wait_idle();
+  kus_tb_log::info($sformatf("port %0d at speed %0d and the host write 512-byte TLPs to port 1",
+                             source, phy[source].speed));
+  cut_through_burst(source, 256, 0, "cut-through writes");
+
+  // Every advertised posted credit must be usable: a reservation kept by a retry would leave the
+  // last writes waiting
+  hold_releases(1, 1);
+  spend_posted(1, 0, 0, "every posted credit after the retries");
+  hold_releases(1, 0);
+  wait_idle();
+  check_credits_idle();
+endtask
+
+// Unsent TLP model case: a cut-through write is admitted and then ends bad before its transfer
+// has sent a beat. The drop must release its credit and its reserved FIFO space. Kept FIFO space
+// would add up over many such writes until port 1's egress stalls, so many bad writes are sent,
+// then long writes must still flow to port 1.
+task automatic test_model_unsent_fifo();
+  int source;
+  int speed;
+  if (!$value$plusargs("speed=%d", speed)) speed = 3;
+  source = 5;
+  pace_source(source, speed);
+  bring_up_modes();
+  wait_idle();
+  kus_tb_log::info($sformatf("port %0d at speed %0d sends writes to port 1, 30%% with a bad LCRC",
+                             source, phy[source].speed));
+  cut_through_burst(source, 256, 30, "writes with bad LCRCs");
+  if (agent[source].dl.naks_received == 0) begin
+    kus_tb_log::error("no write with a bad LCRC was answered with a Nak");
+  end
+
+  // Port 1's egress FIFO and credits must be whole again
+  cut_through_burst(source, 128, 0, "writes after the bad ones");
+  hold_releases(1, 1);
+  spend_posted(1, 0, 0, "every posted credit after the bad writes");
+  hold_releases(1, 0);
+  wait_idle();
+  check_credits_idle();
+endtask
+
+// Head model case: one queue is admitted in consecutive cycles, so its head must not be presented
+// again after its admission. Every write of a back-to-back stream arrives exactly once and in
+// order while port 1's partner returns credits slowly.
+task automatic test_model_head_once();
+  int writes = 400;
+  int seen;
+  bring_up();
+  wait_idle();
+  node[1].log_order = 1;
+  node[1].order_log.delete();
+  seen = node[1].writes_seen;
+  agent[1].dl.release_delay_max = 400;
+  for (int i = 0; i < writes; i++) begin
+    while (!agent[0].queue_room()) wait_cycles(1);
+    node[0].write_mem(node[1].slice_base(0, 0) + 64'(64 * i), 1 + i % 8, 1);
+  end
+  wait_writes_seen(1, seen + writes, 100000, "back-to-back writes of one queue");
+  hold_releases(1, 0);
+  wait_idle();
+  if (node[1].order_log.size() != writes) begin
+    kus_tb_log::error($sformatf("%0d writes delivered at port 1, expected %0d once each",
+                                node[1].order_log.size(), writes));
+  end
+  foreach (node[1].order_log[i]) begin
+    if (hdr_addr(node[1].order_log[i].hdr) != node[1].slice_base(0, 0) + 64'(64 * i)) begin
+      kus_tb_log::error($sformatf("write %0d delivered out of order or twice", i));
+      break;
+    end
+  end
   check_credits_idle();
 endtask
