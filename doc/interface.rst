@@ -380,6 +380,12 @@ Where requests meet
    * - DL_Down of a port in the cycle in which a TLP is transferred to it.
      - The TLP is in the port's egress FIFO and is drained: posted and
        completion discarded, non-posted completed with UR.
+   * - A transfer toward a port began before the port's DL_Down and is
+       still open when the port is up again.
+     - The transfer writes nothing to the port's new link. The TLP is
+       handled as one transferred to the port in the cycle of its DL_Down,
+       and it holds none of the credits or egress FIFO space of the new
+       link.
    * - DL_Down while a TLP is being transmitted on the port.
      - The TLP counts as sent. Its requester sees a completion timeout.
    * - The re-bifurcation drain timer expires while TLPs wait in the stack's
