@@ -7,6 +7,7 @@ module fv_voq_order
     parameter int HDR = 8,
     parameter int PRESENT_AGE = 4,
     parameter int QUIET_CYCLES = 12,
+    parameter int STAMP_W = 16,
     parameter bit REMOTE = 1'b1
 ) (
     input logic                        i_clk,
@@ -25,7 +26,6 @@ module fv_voq_order
 );
 
   localparam int HID_W = $clog2(HDR);
-  localparam int STAMP_W = 16;
   localparam int OPEN_W = $clog2(XFER_OPEN_MAX + 1);
 
   typedef logic [HID_W-1:0] id_t;
@@ -309,14 +309,37 @@ module fv_voq_order
     )][CLS_P]);
   end
 
-  // Reach: an NP or Cpl that RO or IDO lets pass a posted entry, and a posted entry passing a
-  // waiting NP or Cpl
-  c_allowed_pass :
-  cover property (@(posedge i_clk) rst_n_r && i_start && cls_r[start_id] != CLS_P &&
-                  older_posted != '0);
+  // Count the entries held and queued
+  logic [HID_W:0] held_count;
+  logic [HID_W:0] queued_count;
 
-  c_posted_passes :
-  cover property (@(posedge i_clk) rst_n_r && i_start && cls_r[start_id] == CLS_P &&
-                  older_waiting != '0);
+  always_comb begin
+    held_count   = '0;
+    queued_count = '0;
+    for (int entry = 0; entry < HDR; entry++) begin
+      held_count   = held_count + (HID_W + 1)'(state_r[entry] != ENTRY_FREE);
+      queued_count = queued_count + (HID_W + 1)'(state_r[entry] == ENTRY_QUEUED);
+    end
+  end
+
+  // Reach: every entry queued, a decision after every entry was used once, and on each path an
+  // NP or Cpl that RO or IDO lets pass a posted entry and a posted entry passing a waiting NP or
+  // Cpl
+  c_entries_queued :
+  cover property (@(posedge i_clk) rst_n_r && queued_count == (HID_W + 1)'(HDR));
+
+  c_entry_reused :
+  cover property (@(posedge i_clk) rst_n_r && dec_take && held_count == (HID_W + 1)'(HDR - 1) &&
+                  arrivals_r >= STAMP_W'(HDR));
+
+  for (genvar dest = 0; dest < 2; dest++) begin : g_reach
+    c_allowed_pass :
+    cover property (@(posedge i_clk) rst_n_r && i_start && dest_r[start_id] == 1'(dest) &&
+                    cls_r[start_id] != CLS_P && older_posted != '0);
+
+    c_posted_passes :
+    cover property (@(posedge i_clk) rst_n_r && i_start && dest_r[start_id] == 1'(dest) &&
+                    cls_r[start_id] == CLS_P && older_waiting != '0);
+  end
 
 endmodule

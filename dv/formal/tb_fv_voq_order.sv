@@ -28,6 +28,8 @@ module tb_fv_voq_order;
   int commits;
   int retries;
   int passes;
+  int full_cycles;
+  int reuses;
   int dec_pct;
   int start_pct;
   int end_pct;
@@ -116,6 +118,8 @@ module tb_fv_voq_order;
     commits = 0;
     retries = 0;
     passes = 0;
+    full_cycles = 0;
+    reuses = 0;
     $display("tb_fv_voq_order: seed %0d, %0d cycles", seed, CYCLES);
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -132,6 +136,8 @@ module tb_fv_voq_order;
       if (start) starts++;
       if (xfer_end && result != XFER_RETRY) commits++;
       if (xfer_end && result == XFER_RETRY) retries++;
+      if (u_dut.queued_count == HDR) full_cycles++;
+      if (u_dut.dec_take && u_dut.held_count == HDR - 1 && decisions > HDR) reuses++;
 
       // Count the starts that leave an older posted entry of their path behind
       if (start && u_dut.cls_r[u_dut.start_id] != CLS_P) begin
@@ -150,6 +156,8 @@ module tb_fv_voq_order;
                  decisions, starts, commits);
         $display("tb_fv_voq_order: %0d retries, %0d allowed passes of posted entries", retries,
                  passes);
+        $display("tb_fv_voq_order: %0d cycles with every entry queued, %0d reuses", full_cycles,
+                 reuses);
       end
     end
 
@@ -176,10 +184,10 @@ module tb_fv_voq_order;
 
     if (left != 0) begin
       $display("TEST FAILED: %0d header entries were not freed after the drain", left);
-    end else if (decisions < 5000 || starts < 5000 || retries < 100 || passes < 100) begin
-      $display(
-          "TEST FAILED: too little traffic (%0d decisions, %0d starts, %0d retries, %0d passes)",
-          decisions, starts, retries, passes);
+    end else if (decisions < 5000 || starts < 5000 || retries < 100 || passes < 100 ||
+                 full_cycles < 10 || reuses < 10) begin
+      $display("TEST FAILED: too little traffic (%0d decisions, %0d starts, %0d retries, %0d passes, %0d cycles full, %0d reuses)",
+               decisions, starts, retries, passes, full_cycles, reuses);
     end else begin
       $display("tb_fv_voq_order: every start in order, every entry freed after the drain");
       $display("TEST PASSED");
