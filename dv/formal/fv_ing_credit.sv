@@ -280,6 +280,11 @@ module fv_ing_credit
     end
   end
 
+  // Reach: the guard advertises released credits while the slot stays up
+  c_return_while_up :
+  cover property (@(posedge i_clk) rst_n_r && was_up_r && up_r && i_slot_up
+                  && advertised[CLS_P][0] > 0);
+
   // Sum the starts given back that the block has registered
   wide_t [NUM_CLS-1:0] given_back_hdr;
   wide_t [NUM_CLS-1:0] given_back_data;
@@ -296,6 +301,29 @@ module fv_ing_credit
         end
       end
     end
+  end
+
+  // Auxiliary invariants for induction: reset runs its two cycles in order, and the block shows its
+  // reset allocation in the second one, where the model takes its first sample of it
+  a_reset_sequence :
+  assert property (@(posedge i_clk) started_r || !rst_n_r);
+
+  // Auxiliary invariants: the model's slot state agrees with the block's, and the guard is in a
+  // legal phase
+  a_slot_state_matches :
+  assert property (@(posedge i_clk) !rst_n_r || (u_credit.slot_up_r == {3'b000, up_r}
+                   && up_r == (down_cycles_r == 2'd0) && (down_cycles_r != 2'd1 || was_up_r)
+                   && (down_cycles_r < 2'd2 || !was_up_r)));
+
+  a_guard_phase_legal :
+  assert property (@(posedge i_clk) !rst_n_r || u_credit.guard_r inside {3'd0, 3'd1, 3'd2, 3'd3}
+                   || (u_credit.guard_r == 3'd4 && u_credit.hold_r inside {2'd1, 2'd2}));
+
+  for (genvar c = 0; c < NUM_CLS; c++) begin : g_reset
+    a_reset_allocation :
+    assert property (@(posedge i_clk) rst_n_r || !started_r
+        || (alloc[0][c].hdr == FC_HDR_W'(share[c][0])
+            && alloc[0][c].data == FC_DATA_W'(share[c][1]) && rcvd[0][c] == '0));
   end
 
   // Auxiliary invariants: no starts while the slot is down, and the counters of the block agree
