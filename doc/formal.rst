@@ -60,10 +60,9 @@ Proofs
        shares of 8 header and 8 data credits, NP 64 and 64, TLPs of 0 to 4
        data credits
      - ``abc bmc3``, bounded, depth 8
-     - pass (bounded), 140 s of processor time (12 minutes on a machine
-       loaded about four times beyond its eight cores). With
-       ``smtbmc yices`` it took 3,033 s on a machine loaded about fifteen
-       times beyond its cores.
+     - pass (bounded), 253 s with the induction invariants at a load
+       average near 44 (``abc`` reported 100 s). Never sees a return
+       advertised while the slot is up (known issue)
    * - ``ing_credit_exact``
      - As ``ing_credit``, with ``a_credits_conserved``
      - ``smtbmc yices``, bounded, depth 8
@@ -84,9 +83,11 @@ Proofs
      - pass (bounded), 141 s at a load average near 20
    * - ``voq_order``
      - ``kus_voq`` with one slot and 8 header entries, the package cut to two
-       ports, every decision to the local port
+       ports, decisions to port 0 and the local port, a route wait of one
+       decision
      - ``abc bmc3``, bounded, depth 9
-     - pass (bounded), 66 s at a load average near 30
+     - pass (bounded), 316 s at a load average near 44. Does not reach 8
+       queued entries (known issue)
 
 ``ing_place``
 -------------
@@ -143,15 +144,48 @@ may go down and come up in any cycle.
      - Auxiliary invariants that tie the block's counters to the harness's
        counts
 
-The proof is bounded. The auxiliary invariants were written for k-induction,
-and with them k-induction at depth 2 (``smtbmc yices``) no longer found a
-counterexample to induction, but it had not finished after eight minutes, so
-``make formal`` runs a bounded check instead. Reset takes the first two of the
-eight cycles. Within the bound a slot can be up, down and up again with TLPs
-accepted, taken back and released in between, but the return guard decides
-only once, at step 5, on a sample taken at step 2 before anything could be
-released. The bounded proofs therefore never see returned credits advertised
-by the guard while the slot is up. Only the simulation rows cover that path.
+The proof is bounded. Reset takes the first two of the eight cycles. Within
+the bound a slot can be up, down and up again with TLPs accepted, taken back
+and released in between, but the return guard decides only once, at step 5,
+on a sample taken at step 2 before anything could be released. The bounded
+proof therefore never sees returned credits advertised by the guard while
+the slot is up. The earliest such advertisement is at step 12 (a TLP
+accepted at step 2 and released at step 4, sampled at step 8 and decided at
+step 11), which the cover ``c_return_while_up`` marks, so a bounded proof
+would need depth 13. Only the simulation rows cover that path, and the
+requirement is not met (see the known issues).
+
+k-induction was tried to remove the bound. At depth 2 (``smtbmc yices``) it
+first failed within seconds on states that reset and the slot history rule
+out, and these auxiliary assertions were added for it, each also checked by
+the bounded proof and in simulation:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Assertion
+     - Property
+   * - ``a_reset_sequence``
+     - The harness's two reset cycles come in order
+   * - ``a_reset_allocation``
+     - In the second reset cycle, where the model takes its first copy of
+       ``o_fc_alloc``, the block shows its reset allocation (the share) and
+       nothing received
+   * - ``a_slot_state_matches``
+     - The block's registered slot state equals the model's, and the
+       model's count of cycles down agrees with its two-cycle slot history
+   * - ``a_guard_phase_legal``
+     - The guard is in one of its five phases, with a hold count of 1 or 2
+       in the hold phase
+
+With them (the two-cycle history of ``a_slot_state_matches`` was added
+last and has not been tried), the induction step at depth 2 neither failed
+nor passed. It was stopped after 10 minutes with ``smtbmc yices``, after 4
+with ``smtbmc bitwuzla``, after 2 with ``smtbmc boolector`` and after 2 with
+``a_credits_conserved`` added, on a machine at a load average near 44.
+``abc pdr`` had reached frame 7 after 10 minutes without converging on the
+harness before these assertions, and frame 3 after 5 minutes with them.
 
 The bounded check runs on ``abc bmc3``. Alone on one thread of a machine
 loaded about four times beyond its cores, it reached depth 8 in 140 s of
@@ -194,6 +228,11 @@ between 95 and 115, so the processor time is about a third of the wall time:
      - 900 s wall
      - Cycles 1 to 5 hold (5 after 19 s). Cycle 6 was not finished when
        the limit stopped the run.
+   * - BDD reachability (``reach`` of ``yosys-abc`` on the AIGER file that
+       ``ing_banks.sby`` writes, after ``scorr``), 8 cells a bank, run by
+       hand at a load average near 40
+     - 380 s
+     - No result. The image of the second frame was not finished.
 
 Five cells a bank is the smallest instance at which the guard can advertise
 at all, because with ``SLACK`` at 16 the credits outstanding and returning add
@@ -428,21 +467,46 @@ retry returns every open entry to the queued state.
        outside the 12 cycles after a retry, whatever the NP and Cpl entries
        of its path do
 
-For the proof, the harness reads a private copy of ``kus_pkg`` with
-``NUM_DESTS`` 2 (port 0 and the local port as port 1). The queue logic is
-written for any port count. With the ten ports of the product, the
-conversion of the queue arrays for ``abc bmc3`` had not finished after 12
-minutes, and ``smtbmc yices`` took more than a minute for step 3. The remote port leaves reset in flush mode for 32 cycles, beyond the
-bound, so the proof sends every decision to the local port (``REMOTE`` 0)
-and checks one path. The covers ``c_posted_passes`` (a posted entry starts
-ahead of a waiting NP or Cpl) and ``c_allowed_pass`` (RO or IDO lets an NP
-or Cpl pass a posted entry) are first reached at steps 6 and 7, within the
-bound of 9. ``abc bmc3`` finished step 8 after 47 s at a load average near
-35. Step 9 had not finished two minutes later, when the run was stopped.
+For the proof, ``voq_order.sby`` edits private copies of three files and
+stops if an edit does not apply:
+
+* ``kus_pkg`` gets ``NUM_DESTS`` 2, so port 0 is the remote port and port 1
+  the local port. The queue logic is written for any port count. With the
+  ten ports of the product, the conversion of the queue arrays for
+  ``abc bmc3`` had not finished after 12 minutes.
+* ``kus_voq`` waits for one decision of the route pipeline before it ends
+  flush mode (``ROUTE_DEPTH`` 1, as the local queue instance of the product
+  is built) instead of 32. A remote port leaves reset in flush mode, and with
+  32 decisions it would stay there beyond any bound that can be run. Port 0
+  leaves flush mode in time for a decision at step 5, so both paths are
+  checked from then on.
+* ``kus_voq`` and ``kus_voq_bcast`` keep 8 spare nodes instead of 16,
+  because the harness sends no broadcast.
+
+The harness compares arrival stamps of 6 bits in the proof
+(``STAMP_W``), which do not wrap within the bound, and of 16 bits in
+simulation.
+
+The proof is bounded at depth 9 (``abc bmc3``), and reset takes the first two
+steps. At that depth it does not reach the states that the requirement
+names. Filling all 8 header entries takes 8 decisions at one a cycle from
+step 2, so ``c_entries_queued`` cannot be reached before step 10 and
+``c_entry_reused`` (a decision into the last free entry after every entry
+was used once) later still. A start on the remote path cannot come before
+port 0 leaves flush mode at step 5 and its decision has reached a queue
+head. Each further step costs about ten times the one before: step 7 took
+21 s and step 8 took 198 s at a load average near 44 (316 s for the whole
+run). On the variant with a route wait of two decisions, ``smtbmc yices``
+took 3 minutes for the assumptions of step 7 alone, and ``abc pdr`` had not
+converged when it was stopped after 2 minutes (frame 6). The ordering
+queues at 8 entries are therefore not proved at the required depth, which
+is listed among the known issues.
 
 The simulation row ``formal_sim_voq_order`` runs the harness with the ten
 ports of the product and both paths, 40,000 cycles a seed, and fails unless
-it sees at least 100 retries and 100 allowed passes of posted entries. It
+it sees at least 100 retries, 100 allowed passes of posted entries, 10
+cycles with every header entry queued and 10 decisions into the last free
+entry. It
 then stops new decisions and retries for 500 cycles and fails unless every
 header entry has been freed, which checks that no queued entry is lost. The
 proof has no such check.
@@ -483,10 +547,12 @@ test faults, never part of the design:
    * - ``voq_order``
      - ``kus_voq_order`` lets an IDO request pass posted entries whatever
        their ordering ID
-     - ``abc bmc3`` finds ``a_no_pass_of_posted`` failing at step 7 in
-       under a second, but its trace cannot be converted, so the run ends in
-       ERROR. ``smtbmc bitwuzla`` at the same depth reports the same failure
-       at step 7 with a trace.
+     - With both paths, ``abc bmc3`` finds ``a_no_pass_of_posted`` failing
+       at step 7 in 4 s, but its witness cannot be converted to a trace
+       (the converter stops on an internal assertion, also with
+       ``vcd off``), so the run ends in ERROR. Before both paths were
+       checked, ``smtbmc bitwuzla`` at the same depth reported the same
+       failure at step 7 with a trace.
 
 The input buffer checks of the replay harness were tried against one more
 fault, a ``kus_dll_tx_in`` that stays ready with two beats held.
@@ -545,4 +611,14 @@ the ordering queues at 8 entries. All three are written, but only part of
 them is unbounded: the replay buffer's sequence numbers and Acks
 (``dll_replay_counts``). The replay order (``dll_replay``), the credit
 counters (``ing_credit``) and the ordering queues (``voq_order``) are bounded
-at the depths above. The header store of the ingress block has no proof.
+at the depths above, and two of those bounds fall short of the states the
+requirement is about:
+
+* ``ing_credit`` at depth 8 never sees a return advertised while the slot is
+  up, which needs depth 13, and k-induction has not been decided.
+* ``voq_order`` at depth 9 takes decisions to both paths, to port 0 from
+  step 5 on, but it reaches neither 8 queued entries (step 10 at the
+  earliest) nor the reuse of an entry.
+
+``ing_banks`` is undecided, and the header store of the ingress block has no
+proof.
