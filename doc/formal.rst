@@ -326,8 +326,23 @@ assertions allows, for example spaces 6, 3, 4 and 6 with nothing waiting
 to return, which is reached only with at least 2 cells waiting. ``abc pdr``
 with the auxiliary assertions, at 5 and 6 cells, had not converged after
 600 s each (frame 10 at 6 cells) on the shared machine at a load average
-near 100. The harness and ``ing_banks.sby`` are unchanged, and the proof
-stays undecided and listed.
+near 100.
+
+``bank_reach`` also prints the least margin 8 min *S* - outstanding units
+over the reachable states, split by whether the registered least free bank
+is alone at the least space. It is 20 and 22 at 5 cells, 16 and 22 at 6
+cells and 14 and 20 at 7 cells. A margin of at least 2 units keeps every
+bank from going negative at the next beat. k-induction (``smtbmc yices``,
+depth 4, 6 cells) was tried with the margin bounds of 6 cells as assertions,
+together with bounds on the returns, the spaces, the guard phases and the
+sample. It fails at once from a state that only a larger return reaches:
+spaces 3, 6, 6 and 3 in banks 0 to 3 with one cell waiting, where a beat of
+one cell into bank 0 leaves the registered least free bank out of date at a
+margin of 16. Such a spread is built either by releases, which wait to be
+returned, or by beats since the last sample, so the next invariant to try
+bounds the spread of the spaces by the returns waiting and the guard phase.
+The harness and ``ing_banks.sby`` are unchanged, and the proof stays
+undecided and listed.
 
 ``dll_replay`` and ``dll_replay_counts``
 ---------------------------------------

@@ -32,6 +32,11 @@ static uint64_t *table;
 static state_t *queue;
 static size_t queued;
 
+// Least margin 8 min S - outstanding units, where the registered least free bank is the only
+// least free bank and where it is stale or tied
+static int margin_fresh = 1 << 20;
+static int margin_stale = 1 << 20;
+
 // Pack a state into one word, offset so that every field is positive
 static uint64_t key_of(const state_t *s) {
   uint64_t k = 0;
@@ -97,6 +102,22 @@ int main(void) {
 
     // Registers that do not depend on the inputs
     int outstanding = 2 * (sum - SLACK) - s.returns;
+
+    // Track the margin of the least space over the outstanding credits
+    int least_space = s.space[0];
+    for (int b = 1; b < 4; b++) {
+      if (s.space[b] < least_space) least_space = s.space[b];
+    }
+    int at_least = 0;
+    for (int b = 0; b < 4; b++) {
+      if (s.space[b] == least_space) at_least++;
+    }
+    int margin = 8 * least_space - outstanding;
+    if (at_least == 1 && s.space[s.least] == least_space) {
+      if (margin < margin_fresh) margin_fresh = margin;
+    } else if (margin < margin_stale) {
+      margin_stale = margin;
+    }
 #ifdef NO_GUARD_CHECK
     int advertise = s.guard == GUARD_DECIDE;
 #else
@@ -165,5 +186,8 @@ int main(void) {
   }
   printf("bank_reach: %d cells a bank, %zu states, least space %d, %ld states with a negative space\n",
          BANK_CELLS, queued, lowest, negative);
+  printf("bank_reach: least margin 8 min S - outstanding %d with the registered least free bank "
+         "alone at the least space, %d otherwise\n",
+         margin_fresh, margin_stale);
   return negative ? 1 : 0;
 }
