@@ -179,11 +179,12 @@ the bounded proof and in simulation:
      - The guard is in one of its five phases, with a hold count of 1 or 2
        in the hold phase
 
-With them (the two-cycle history of ``a_slot_state_matches`` was added
-last and has not been tried), the induction step at depth 2 neither failed
-nor passed. It was stopped after 10 minutes with ``smtbmc yices``, after 4
-with ``smtbmc bitwuzla``, after 2 with ``smtbmc boolector`` and after 2 with
-``a_credits_conserved`` added, on a machine at a load average near 44.
+With them, the induction step at depth 2 neither failed nor passed. With
+all four it was stopped by a limit of 15 minutes (``smtbmc yices``).
+Without the two-cycle history of ``a_slot_state_matches`` it was stopped
+after 10 minutes with ``smtbmc yices``, after 4 with ``smtbmc bitwuzla``,
+after 2 with ``smtbmc boolector`` and after 2 with ``a_credits_conserved``
+added. The machine ran at a load average near 44 throughout.
 ``abc pdr`` had reached frame 7 after 10 minutes without converging on the
 harness before these assertions, and frame 3 after 5 minutes with them.
 
@@ -547,7 +548,8 @@ test faults, never part of the design:
    * - ``ing_credit``
      - The overflow check of ``kus_ing_credit`` lets a start use one header
        credit more than is left
-     - ``a_pending_within_unspent`` fails at step 6
+     - ``a_pending_within_unspent`` fails at step 6 (run again with the
+       induction invariants, found in 20 s)
    * - ``ing_credit_exact``
      - While the slot is down, ``kus_ing_credit`` gives the waiting returns
        to ``o_fc_alloc`` but drops the credits released in the same cycle
