@@ -136,8 +136,8 @@ module tb_fv_voq_order;
       if (start) starts++;
       if (xfer_end && result != XFER_RETRY) commits++;
       if (xfer_end && result == XFER_RETRY) retries++;
-      if (u_dut.queued_count == HDR) full_cycles++;
-      if (u_dut.dec_take && u_dut.held_count == HDR - 1 && decisions > HDR) reuses++;
+      if (int'(u_dut.queued_count) == HDR) full_cycles++;
+      if (u_dut.dec_take && int'(u_dut.held_count) == HDR - 1 && decisions > HDR) reuses++;
 
       // Count the starts that leave an older posted entry of their path behind
       if (start && u_dut.cls_r[u_dut.start_id] != CLS_P) begin
