@@ -70,6 +70,7 @@ class kus_tb_cov;
   kus_tb_cov_replay_e replay_cause;
   int state_from;
   int state_to;
+  int transition;
   bit credit_side;
   int credit_class;
   bit credit_data;
@@ -128,11 +129,25 @@ class kus_tb_cov;
     cp_port: coverpoint port {bins port[] = {[0 : 8]};}
   endgroup
 
+  // The legal transitions of the partner's DLCMSM, one bin each, coded as 8 * from + to over
+  // ref_state_e (0 DL_Inactive, 1 DL_Feature, 2 FC_INIT1, 3 FC_INIT2, 4 DL_Active). Written as
+  // bins of one coverpoint because Verilator ignores binsof, so a cross could not drop the
+  // transitions that the state machine does not have.
   covergroup cg_dlcmsm;
     cp_from: coverpoint state_from {bins state[] = {[0 : 4]};}
     cp_to: coverpoint state_to {bins state[] = {[0 : 4]};}
     cp_port: coverpoint port {bins port[] = {[0 : 8]};}
-    x_transition: cross cp_from, cp_to;
+    cp_transition: coverpoint transition {
+      bins inactive_to_feature = {8 * 0 + 1};
+      bins inactive_to_init1 = {8 * 0 + 2};
+      bins feature_to_init1 = {8 * 1 + 2};
+      bins feature_to_inactive = {8 * 1 + 0};
+      bins init1_to_init2 = {8 * 2 + 3};
+      bins init1_to_inactive = {8 * 2 + 0};
+      bins init2_to_active = {8 * 3 + 4};
+      bins init2_to_inactive = {8 * 3 + 0};
+      bins active_to_inactive = {8 * 4 + 0};
+    }
   endgroup
 
   covergroup cg_credit;
@@ -240,6 +255,7 @@ class kus_tb_cov;
     this.port = port;
     this.state_from = state_from;
     this.state_to = state_to;
+    this.transition = 8 * state_from + state_to;
     cg_dlcmsm.sample();
     hits_dlcmsm[8*state_from+state_to]++;
   endfunction
