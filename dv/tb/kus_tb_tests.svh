@@ -17,6 +17,7 @@
 `include "kus_tb_tests_cov_regs.svh"
 `include "kus_tb_tests_cov_route.svh"
 `include "kus_tb_tests_cov_traffic.svh"
+`include "kus_tb_tests_cov_hp.svh"
 
 task automatic run_test(string name);
   case (name)

@@ -6,6 +6,7 @@ task automatic run_test_cov(string name);
     "cov_regs": test_cov_regs();
     "cov_route": test_cov_route();
     "cov_traffic": test_cov_traffic();
+    "cov_hp": test_cov_hp();
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask

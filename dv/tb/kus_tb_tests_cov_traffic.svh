@@ -121,6 +121,9 @@ task automatic test_cov_traffic();
   agent[lean_port].dl.adv_hdr = '{4, 2, 4};
   agent[lean_port].dl.adv_data = '{64, 2, 64};
   agent[lean_port].dl.release_delay_max = 300;
+
+  // The port 3 partner takes no part in DL_Feature, so the switch must leave it on InitFC1
+  agent[3].dl.feature_exchange = 0;
   bring_up_modes();
   present_ports(ports);
 
