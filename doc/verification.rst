@@ -196,8 +196,15 @@ so the printed bin counts are kept by the testbench itself.
        partner sent (Nak) or without one (timer), and a retrain that the
        switch requests while the port has replayed (rollover).
    * - ``cg_dlcmsm``
-     - Every change of the partner's data link state, from and to, per port.
-       The partner follows the switch's DLCMSM through the link.
+     - Every change of the partner's data link state, as its from and to
+       states, its port, and one bin for each legal transition: DL_Inactive
+       to DL_Feature, or to FC_INIT1 for a partner that skips the feature
+       exchange, DL_Feature to FC_INIT1, FC_INIT1 to FC_INIT2, FC_INIT2 to
+       DL_Active, and each of the four other states back to DL_Inactive. The
+       transitions are the bins of one coverpoint, not a cross of from and to,
+       because Verilator ignores ``binsof``, so a cross could not leave out
+       the sixteen pairs that are not transitions. The partner follows the
+       switch's DLCMSM through the link.
    * - ``cg_credit``
      - Each credit class, header and data, exhausted (the switch offers
        none) and refilled (back within 15 of its InitFC value).
@@ -221,8 +228,12 @@ Each test is a plusarg of the one top, ``+test=NAME``, and ends with exactly
 (``+watchdog=N``) fails a test that hangs. ``+report=N`` prints every link's
 state every N cycles, and ``+verbose`` prints every TLP that a node sends or
 receives. The suites are ``dv/suites/top*.tsv``, and every row starts
-``kus_top`` from random values in the simulator (Verilator always does). You
-run them with the test runner:
+``kus_top`` from random values in the simulator (Verilator always does),
+except the rows ``top_cov_x_*`` of ``dv/suites/top_cov.tsv``. Those leave the
+random start column empty, so the simulator starts ``kus_top`` from X in four
+states, and a register that is read before it is written or reset shows as X
+instead of a random value that may happen to work. You run them with the test
+runner:
 
 .. code-block:: sh
 
@@ -351,6 +362,65 @@ The summary has two parts:
   and the names of the bins missed. The bins come from Verilator's coverage
   file, because the simulator counts no coverage and Verilator's
   ``get_coverage()`` returns 0. Ignore and illegal bins are not counted.
+
+The tests of ``dv/suites/top_cov.tsv`` were written from the specification
+to reach what the other suites leave out, with their expected values from the
+register map, the routing rules, the reference model and the partners'
+counters:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Row
+     - What it checks
+   * - ``top_cov_regs``
+     - Every register of ``doc/registers.rst`` at its reset value, every RW
+       field with all ones, zeros, a pattern and each byte strobe alone, RO
+       registers and fields against writes, 47 unmapped or misaligned
+       addresses, and then the registers that hardware sets: BAD_TLP and
+       NAK_SENT after a bad LCRC from the partners of ports 0, 1 and 5, replays
+       by REPLAY_TIMER and by a Nak on the same ports against the partner's
+       monitor, REPLAY_TIMEOUT, NAK_RCVD, the out-of-range Ack and Nak log with
+       OVERFLOW and its W1C bits, ACKNAK_RANGE and DL_PROTOCOL, UR, the
+       W1C strobes, ``o_irq`` from each interrupt source, the counter clear,
+       a software containment of a present and an absent port with its event
+       and release, every refusal rule of a stack apply, and an apply of a
+       split at the limits with the credits that the port then offers.
+   * - ``top_cov_route``
+     - Memory requests that no bridge claims from port 0 and from a downstream
+       port, a downstream port's own window, MRdLk, Memory Space, I/O Space and
+       Bus Master Enable cleared in a downstream bridge and in bridge 0, I/O
+       routing to a port and peer to peer, unclaimed I/O, Type 1 requests
+       beyond bridge 0, to an absent port's bus and to Device Number 1
+       without ARI, Type 0 to a function other than 0, unexpected completions
+       from port 0 and from a downstream port, ID-routed and local vendor
+       messages, and Translation Blocking with ``GLOBAL_CTRL.ACS_EN`` set,
+       cleared and set again.
+   * - ``top_cov_traffic_4x4``, ``top_cov_traffic_2x8``
+     - Every TLP kind of ``cg_tlp`` and every payload size bin in both
+       directions of every present downstream port, broadcasts from the host,
+       a replay by REPLAY_TIMER and a replay after a partner's Nak on every
+       port (a retrain cuts a TLP from the switch), and every credit class
+       exhausted and refilled on both sides (a stalled host link, and a
+       partner that offers 4 headers and 64 data credits and returns them
+       late). The partner of port 3 takes no part in DL_Feature, so the
+       switch must leave DL_Feature when its InitFC1 arrives.
+   * - ``top_cov_hp_4x4``
+     - Containment of port 2 and of port 8 by each trigger in turn (software,
+       surprise down, presence detect lost and an uncorrectable error), each
+       with its reason, event, release and the traffic of a peer, sampled in
+       ``cg_contain`` only when that containment went as specified.
+   * - ``top_cov_v_*``
+     - The hot-plug, containment, surprise-down, ACS, upstream DL_Down, stack
+       reset, hot reset, link error and enumeration tests of the other suites,
+       run in Verilator so that their lines and branches count. Their
+       simulator rows stay in their own suites.
+
+No line, branch or bin is excluded. The ARI Forwarding case of a Type 1
+request to a Device Number other than 0 is not tested, because the card model
+reports every configuration request for a device other than 0 as a fault of
+the Device Number check.
 
 The target fails with exit status 1 when a run fails, cannot be built or
 writes no coverage file, when the merge or the annotation fails, when the
