@@ -298,7 +298,8 @@ lib_rr_arb     Arbiters of 1, 3, 4 and 10 requesters against a software arbiter,
                that no holding requester waits N grants
 lib_drr_arb    Arbiters of 1, 3 and 4 requesters against a model of the steps above,
                picks in debt, and service per weight within 5% over 8,000 saturated
-               cycles
+               cycles, and one of 4 requesters with three cost classes, in which the
+               costs of the classes not accepted differ from the charged one
 ============== ========================================================================
 
 The macro models are tested only through the wrappers, against the behaviour that the wrappers

@@ -3,6 +3,7 @@
 module tb_kus_drr_arb_bench #(
     parameter int SALT = 0,
     parameter int N = 4,
+    parameter int NUM_CLASSES = 1,
     parameter int QUANTUM_W = 5,
     parameter int DEFICIT_W = QUANTUM_W + 1,
     parameter int MAX_COST = 20
@@ -23,6 +24,8 @@ module tb_kus_drr_arb_bench #(
   logic   [        N-1:0][QUANTUM_W-1:0] weight;
   logic   [QUANTUM_W-1:0]                cost;
   logic                                  accept;
+  logic   [NUM_CLASSES-1:0][QUANTUM_W-1:0] class_cost;
+  logic   [NUM_CLASSES-1:0]              class_accept;
   logic                                  burst_end;
   logic                                  grant_valid;
   logic   [    IDX_W-1:0]                grant_idx;
@@ -47,16 +50,17 @@ module tb_kus_drr_arb_bench #(
   longint                                served      [N];
 
   kus_drr_arb #(
-      .N        (N),
-      .QUANTUM_W(QUANTUM_W),
-      .DEFICIT_W(DEFICIT_W)
+      .N          (N),
+      .NUM_CLASSES(NUM_CLASSES),
+      .QUANTUM_W  (QUANTUM_W),
+      .DEFICIT_W  (DEFICIT_W)
   ) u_dut (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_req        (req),
       .i_weight     (weight),
-      .i_cost       (cost),
-      .i_accept     (accept),
+      .i_cost       (class_cost),
+      .i_accept     (class_accept),
       .i_burst_end  (burst_end),
       .o_grant_valid(grant_valid),
       .o_grant_idx  (grant_idx)
@@ -65,7 +69,7 @@ module tb_kus_drr_arb_bench #(
   function automatic void fail(string what);
     o_errors++;
     if (o_errors <= 10) begin
-      $error("drr_arb %0d/%0d/%0d: %s", N, QUANTUM_W, DEFICIT_W, what);
+      $error("drr_arb %0d/%0d/%0d/%0d: %s", N, NUM_CLASSES, QUANTUM_W, DEFICIT_W, what);
     end
   endfunction
 
@@ -136,6 +140,8 @@ module tb_kus_drr_arb_bench #(
     weight        = '0;
     cost          = '0;
     accept        = 1'b0;
+    class_cost    = '0;
+    class_accept  = '0;
     burst_end     = 1'b0;
     for (int i = 0; i < N; i++) begin
       deficit[i] = 0;
@@ -206,17 +212,30 @@ module tb_kus_drr_arb_bench #(
         end
         req <= next_req;
 
-        // The grant that the model holds now is the one the arbiter shows next cycle
+        // The grant that the model holds now is the one the arbiter shows next cycle. The head's
+        // cost is offered in one class and the others carry unrelated costs, so that only the
+        // accepted class may be charged.
         if (owner_valid) begin
+          logic [NUM_CLASSES-1:0][QUANTUM_W-1:0] costs;
+          int taken_class;
+          bit take;
+          taken_class = $urandom_range(NUM_CLASSES - 1);
+          take = (saturated || after_reset || ($urandom_range(99) < accept_pct)) && next_req[owner];
+          for (int k = 0; k < NUM_CLASSES; k++) costs[k] = QUANTUM_W'($urandom_range(MAX_COST));
+          costs[taken_class] = QUANTUM_W'(queue[owner][0]);
           cost <= QUANTUM_W'(queue[owner][0]);
-          accept <= (saturated || after_reset || ($urandom_range(
-              99
-          ) < accept_pct)) && next_req[owner];
+          accept <= take;
+          class_cost <= costs;
+          class_accept <= take ? (NUM_CLASSES'(1) << taken_class) : '0;
           burst_end <= !saturated && ($urandom_range(99) < end_pct);
         end else begin
-          cost      <= QUANTUM_W'($urandom_range(MAX_COST));
-          accept    <= 1'b0;
-          burst_end <= !saturated && ($urandom_range(99) < end_pct);
+          logic [NUM_CLASSES-1:0][QUANTUM_W-1:0] costs;
+          for (int k = 0; k < NUM_CLASSES; k++) costs[k] = QUANTUM_W'($urandom_range(MAX_COST));
+          cost         <= costs[0];
+          accept       <= 1'b0;
+          class_cost   <= costs;
+          class_accept <= '0;
+          burst_end    <= !saturated && ($urandom_range(99) < end_pct);
         end
       end
     end
@@ -227,7 +246,7 @@ endmodule
 module tb_kus_drr_arb;
 
   localparam int CYCLES = 40000;
-  localparam int BENCHES = 3;
+  localparam int BENCHES = 4;
   localparam int WINDOW_START = 2000;
   localparam int WINDOW_END = 10000;
 
@@ -289,6 +308,24 @@ module tb_kus_drr_arb;
       .o_fair_checks(fair_checks[2])
   );
 
+  // Three classes of cost, as the crossbar charges posted, non-posted and completion TLPs
+  tb_kus_drr_arb_bench #(
+      .SALT       (4),
+      .N          (4),
+      .NUM_CLASSES(3),
+      .QUANTUM_W  (6),
+      .DEFICIT_W  (7),
+      .MAX_COST   (40)
+  ) u_classes (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_saturate   (saturate),
+      .o_errors     (errors[3]),
+      .o_accepts    (accepts[3]),
+      .o_debt_picks (debt_picks[3]),
+      .o_fair_checks(fair_checks[3])
+  );
+
   always #5 clk = !clk;
 
   initial begin
@@ -313,8 +350,8 @@ module tb_kus_drr_arb;
         rst_n <= 1'b1;
       end
       if (((cycle + 1) % 10000) == 0) begin
-        $display("tb_kus_drr_arb: cycle %0d, accepts %0d/%0d/%0d, errors %0d", cycle + 1,
-                 accepts[0], accepts[1], accepts[2], errors.sum());
+        $display("tb_kus_drr_arb: cycle %0d, accepts %0d/%0d/%0d/%0d, errors %0d", cycle + 1,
+                 accepts[0], accepts[1], accepts[2], accepts[3], errors.sum());
       end
     end
 
