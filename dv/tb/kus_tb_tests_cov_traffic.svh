@@ -85,28 +85,30 @@ task automatic cov_nak_replay(int port);
   end
 endtask
 
-// Exhaust every class of the credits the switch offers a card, by stalling the host's link
+// Exhaust every class of the credits the switch offers a card, by stalling the host's link. The
+// card queues its TLPs without waiting for room, because nothing leaves until the link runs again.
+// The counts exceed an x8 share: 160 headers, 1,024 posted and 576 completion data credits.
 task automatic cov_exhaust_switch_credits(int port);
+  logic [63:0] base = node[0].slice_base(port, 0);
   phy[0].ready_pct = 0;
-  for (int n = 0; n < 24; n++) begin
-    cov_room(port);
-    node[port].write_mem(node[0].slice_base(port, 0) + 64'(512 * (n % 8)), 128, 0);
-    void'(node[port].read_mem(node[0].slice_base(port, 0) + 64'(512 * (n % 8)), 1, 0));
+  for (int n = 0; n < 40; n++) node[port].write_mem(base + 64'(512 * n), 128, 0);
+  for (int n = 0; n < 180; n++) node[port].write_mem(base + 64'h8000 + 64'(4 * n), 1, 0);
+  for (int n = 0; n < 40; n++) begin
+    void'(node[port].read_mem(base + 64'(64 * n), 1, 0));
     void'(node[port].write_io(IO_HOST + 32'(4 * n), $urandom, 0));
   end
-  wait_cycles(3000);
+  wait_cycles(4000);
   phy[0].ready_pct = 100;
-  wait_idle();
+  wait_idle(100000);
 
-  // Completions: the host reads the card while the card's link to the switch is the bottleneck
+  // Completions: the host reads the card while the host's link is stalled
   phy[0].ready_pct = 0;
-  for (int n = 0; n < 24; n++) begin
-    cov_room(0);
-    void'(node[0].read_mem(node[port].slice_base(0, 0) + 64'(512 * (n % 8)), 128, port));
-  end
-  wait_cycles(3000);
+  base = node[port].slice_base(0, 0);
+  for (int n = 0; n < 24; n++) void'(node[0].read_mem(base + 64'(512 * n), 128, port));
+  for (int n = 0; n < 180; n++) void'(node[0].read_mem(base + 64'h8000 + 64'(4 * n), 1, port));
+  wait_cycles(4000);
   phy[0].ready_pct = 100;
-  wait_idle();
+  wait_idle(100000);
 endtask
 
 // Every TLP kind and size on every present port, then replays and credits
