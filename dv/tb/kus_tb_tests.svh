@@ -15,6 +15,10 @@
 `include "kus_tb_tests_spec.svh"
 `include "kus_tb_tests_rx.svh"
 `include "kus_tb_tests_rules.svh"
+`include "kus_tb_tests_cov_regs.svh"
+`include "kus_tb_tests_cov_route.svh"
+`include "kus_tb_tests_cov_traffic.svh"
+`include "kus_tb_tests_cov_hp.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -79,6 +83,7 @@ task automatic run_test(string name);
     "msi_capability": test_msi_capability();
     "acs_untranslated": test_acs_untranslated();
     "cfg1_link_down": test_cfg1_link_down();
+    "cov_regs", "cov_route", "cov_hp", "cov_traffic": run_test_cov(name);
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask
