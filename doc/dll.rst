@@ -206,8 +206,11 @@ TLPs into the segment stream. Each also runs in its own testbench
 (``dll_front_*``).
 
 The units take ``8 * WIDTH`` DWs per cycle, of which the first ``8 *
-i_lanes`` are used. A packet starts on any DW, right after the previous one,
-and its DWs are never interrupted by an idle DW.
+i_lanes`` are used. A packet starts on any DW, right after the previous one or
+after idle DWs. A TLP can pause for whole idle beats, as a PHY hands over a
+link slower than its slot, and continues at DW 0 of its next beat. Otherwise
+its DWs are never interrupted by an idle DW, and a DLLP never pauses. The
+filter asserts these rules on its input.
 
 .. list-table:: Fields of a receive DW (``rx_dw_t``)
    :header-rows: 1
@@ -335,6 +338,21 @@ that names only confirmed TLPs, and in both cases the TLP is recovered by the
 partner's replay, at the latest when its REPLAY_TIMER expires. Such a TLP is
 not logged as a Bad TLP.
 
+.. list-table:: Receive rules asserted by the filter on ``i_rx``
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_rx_no_gap_in_frame``
+     - Inside a frame every DW of the slot's range is valid, except in a beat
+       that is idle as a whole inside a TLP.
+   * - ``a_rx_no_start_in_frame``
+     - No frame starts before the open one has ended.
+   * - ``a_rx_one_start_kind``
+     - No DW starts both a TLP and a DLLP.
+   * - ``a_rx_nullify_at_end``
+     - ``nullify`` is only set with ``eop``.
+
 Receive FIFO
 ~~~~~~~~~~~~
 
@@ -381,8 +399,13 @@ the RAM, one ``kus_ram_1r1w`` bank of 64 words of 8 DWs per segment of the
 slot, and the head of the ring moves to the other row. The RAM is written a
 cycle after the decision from registers that drive nothing else, because the
 write enable and the data load every macro of the banks. A beat that brings
-no DW writes the partial row with its unused DWs marked invalid, so the end
-of a frame never waits for the next frame.
+no DW and leaves no frame open writes the partial row with its unused DWs
+marked invalid, so the end of a frame never waits for the next frame. While a
+frame is open, a partial row is never written, because the drain cannot rejoin
+a segment split by the padding. An idle beat inside a TLP therefore leaves the
+staging rows as they are, and the TLP continues in the same row, wherever in
+its segment the pause fell. The complete segments of that row wait for the row
+to fill, which costs latency only on a link slower than its slot.
 
 On the way out, up to five rows are held in a ring of registers, and the two
 rows from the head of the ring form the drain window. Starts and ends
@@ -467,8 +490,10 @@ LCRC check and are replayed. ``o_overflow`` leaves ``kus_dll_rx`` as
      - A bypassed row is held in the next cycle, unless a flush falls in its
        cycle.
    * - ``a_partial_closed``
-     - A partial row is written in a beat with new DWs only through the bypass
-       and with no frame left open.
+     - A partial row is written only with no frame left open.
+   * - ``a_partial_with_data_bypassed``
+     - A partial row is written in a beat with new DWs only through the
+       bypass.
    * - ``a_load_room``
      - A loaded row finds a free slot.
    * - ``a_head_onehot``

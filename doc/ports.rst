@@ -245,14 +245,11 @@ last DW of a beat takes its CRC from DW 0 of the next beat.
 A link slower than its slot can be handed over at the link rate: the PHY may
 then leave whole beats of the slot idle inside a TLP, and the TLP continues at
 DW 0 of its next beat. A beat that carries a TLP's DWs carries them up to the
-end of the slot's range or up to the TLP's end. Such a PHY must start every
-TLP at a segment boundary (DW 8*n*), which it can do with idle DWs before the
-TLP at no cost in link time, because the slot is faster than the link. The
-receive FIFO closes a partial row at an idle beat, and its drain cannot
-rejoin a segment split that way, so a TLP that starts inside a segment and
-has an idle beat inside it is corrupted. The cut-through rule of the
-crossbar (``doc/voq_xbar.rst``) assumes that a TLP arrives no slower than its
-link's ``i_pl_speed`` and ``i_pl_width`` allow.
+end of the slot's range or up to the TLP's end. The TLP can still start at any
+DW, as in 128b/130b framing, and a DLLP is never split by an idle beat.
+``kus_dll_rx`` asserts these rules on its input (``doc/dll.rst``). The
+cut-through rule of the crossbar (``doc/voq_xbar.rst``) assumes that a TLP
+arrives no slower than its link's ``i_pl_speed`` and ``i_pl_width`` allow.
 
 TLP frames
 ----------

@@ -163,6 +163,18 @@ module tb_kus_dll_rx_front
   int paced_idle_chance;
   real paced_bytes = 0.0;
 
+  // A link slower than the slot (8 or 16 GT/s on a 32 GT/s slot) hands over whole beats at its
+  // own rate, so whole idle beats fall inside TLPs. The rate is a fraction of the slot's beats.
+  real slow_rate = 1.0;
+  real slow_credit = 0.0;
+  bit paced_open = 0;
+  bit paced_open_tlp = 0;
+  bit paced_open_unaligned = 0;
+  bit paced_paused = 0;
+  int paused_tlps = 0;
+  int paused_unaligned_tlps = 0;
+  int idle_beats_in_tlp = 0;
+
   function void push_idle(int count);
     link_dw_t item;
     item.dw = '0;
@@ -313,10 +325,32 @@ module tb_kus_dll_rx_front
   // Fill one beat from packets started at the line rate
   task automatic fill_paced_beat(ref link_dw_t row[DWS]);
     int pos;
-    paced_bytes += 105.0256 * real'(lanes) / 4.0;
+    bit idle_beat;
+    paced_bytes += 105.0256 * real'(lanes) / 4.0 * slow_rate;
     if (paced_bytes > 256.0) paced_bytes = 256.0;
     pos = 0;
-    while (pos < ndw) begin
+    idle_beat = 0;
+
+    // Leave the beat idle while the slow link has not delivered a whole beat. A DLLP split over
+    // two beats is never paused, as the receive rules require.
+    if (slow_rate < 1.0) begin
+      slow_credit += slow_rate * (0.5 + real'($urandom % 1000) / 1000.0);
+      if (slow_credit < 1.0 && !(paced_open && !paced_open_tlp)) begin
+        if (paced_open) begin
+          idle_beats_in_tlp++;
+          if (!paced_paused) begin
+            paused_tlps++;
+            if (paced_open_unaligned) paused_unaligned_tlps++;
+          end
+          paced_paused = 1;
+        end
+        idle_beat = 1;
+      end else begin
+        slow_credit = (slow_credit >= 1.0) ? slow_credit - 1.0 : 0.0;
+      end
+    end
+
+    while (pos < ndw && !idle_beat) begin
       if (link.size() == 0) begin
         if (hold_gen || paced_bytes < 0.0) break;
         if (($urandom % 100) < paced_idle_chance) push_idle($urandom_range(3, 1));
@@ -329,6 +363,13 @@ module tb_kus_dll_rx_front
         end
       end
       row[pos] = link.pop_front();
+      if (row[pos].dw.valid && (row[pos].dw.tlp || row[pos].dw.dllp)) begin
+        paced_open = 1;
+        paced_open_tlp = row[pos].dw.tlp;
+        paced_open_unaligned = (pos % SEG_DWS) != 0;
+        paced_paused = 0;
+      end
+      if (row[pos].dw.valid && row[pos].dw.eop) paced_open = 0;
       pos++;
     end
     while (pos < DWS) begin
@@ -337,6 +378,12 @@ module tb_kus_dll_rx_front
       pos++;
     end
   endtask
+
+  // A slow link can still hold frames when the generator stops
+  function bit link_busy();
+    foreach (link[i]) if (link[i].dw.valid) return 1;
+    return 0;
+  endfunction
 
   function void fill_link();
     if (hold_gen) begin
@@ -857,6 +904,19 @@ module tb_kus_dll_rx_front
         mix_null = 0;
         tlp_sizes = '{133, 133, 133, 6, 7, 8, 69};
       end
+      "paced_slow": begin
+        // The paced mix from a link at a quarter or half of the slot's rate, with TLPs that start
+        // at any DW and pause for whole idle beats
+        paced = 1;
+        paced_idle_chance = 30;
+        dllp_chance = 15;
+        mix_dup = 0;
+        mix_gap = 0;
+        mix_null = 0;
+        tlp_sizes = '{133, 133, 6, 7, 8, 9, 13, 69};
+        slow_rate = ($urandom % 2 == 0) ? 0.25 : 0.5;
+        $display("slow link at %0.2f of the slot's beats", slow_rate);
+      end
       "rewind_tail": begin
         // Rewind to the last TLP out of the FIFO while it holds a backlog, as after its LCRC
         // failed behind the FIFO
@@ -962,13 +1022,15 @@ module tb_kus_dll_rx_front
         for (
             int beat = 0;
             beat < beats_total + LAT_DLLP + 2 ||
-             ((admitted_dws.size() > 0 || fifo_level != 0) && beat < beats_total + 4000);
+             ((admitted_dws.size() > 0 || fifo_level != 0 || link_busy() ||
+              beat - last_busy <= LAT_FILTER + 2) && beat < beats_total + 4000);
             beat++
         ) begin
           if (beat >= beats_total) begin
             // Finish the frames already queued, then idle
             hold_gen = 1;
             drive_beat(beat);
+            foreach (rx[pos]) if (rx[pos].valid) last_busy = beat;
           end else begin
             // Rewind with the pipeline empty, as after a bad LCRC behind the FIFO
             hold_gen = rewind_every > 0 && beat % rewind_every >= rewind_every - rewind_hold;
@@ -1045,6 +1107,11 @@ module tb_kus_dll_rx_front
                tail_dws_dropped);
     end
     if (test_name == "rewind_tail" && tails_dropped == 0) error("no rewind found DWs in the FIFO");
+    if (slow_rate < 1.0) begin
+      $display("%0d idle beats inside %0d TLPs, %0d of them started inside a segment",
+               idle_beats_in_tlp, paused_tlps, paused_unaligned_tlps);
+      if (paused_unaligned_tlps == 0) error("no TLP that started inside a segment paused");
+    end
     if (test_name == "nullify_storm") begin
       $display("%0d nullified TLPs ended with their first row behind the drain", must_back_total);
       if (must_back_total == 0) error("no nullified TLP ended behind a backlog");

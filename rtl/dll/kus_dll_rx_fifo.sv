@@ -116,6 +116,9 @@ module kus_dll_rx_fifo
   // Append to the staging rows and write each full row. A beat without new DWs writes the
   // partial row, padded with invalid DWs, so the tail of a frame never waits for the next one.
   // While the bypass is ready, a beat that leaves no frame open writes its partial row at once.
+  // A partial row is never written while a frame is open, because the drain cannot rejoin a
+  // segment split by the padding. An idle beat inside a TLP, from a link slower than the slot,
+  // therefore leaves the staging rows as they are.
   // The two staging rows form a ring that starts at the head row, and the fill alone tells which
   // DWs are valid, so that the decision to write a row selects no staging DW.
   rx_fifo_dw_t [  WIN-1:0] stage_add;
@@ -151,8 +154,8 @@ module kus_dll_rx_fifo
     if (fill_sum >= (POS_W + 2)'(DWS)) begin
       row_write = 1'b1;
       head_nxt  = !head_r;
-    end else if (fill_sum != '0 && !takeback &&
-                 (add_count == '0 || (bypass_ready && !frame_open))) begin
+    end else if (fill_sum != '0 && !takeback && !frame_open &&
+                 (add_count == '0 || bypass_ready)) begin
       row_write = 1'b1;
       fill_nxt  = '0;
     end
@@ -462,6 +465,10 @@ module kus_dll_rx_fifo
 
   a_partial_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      row_write && fill_sum < (POS_W + 2)'(DWS) && add_count != '0 |-> bypass && !frame_open);
+      row_write && fill_sum < (POS_W + 2)'(DWS) |-> !frame_open);
+
+  a_partial_with_data_bypassed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      row_write && fill_sum < (POS_W + 2)'(DWS) && add_count != '0 |-> bypass);
 
 endmodule

@@ -535,7 +535,67 @@ module kus_dll_rx_filter
   assign o_sched_nak    = sched_nak_r;
   assign o_next_rcv_seq = expect_r[1];
 
+  // Track the frame open on the input for the receive rules. A TLP may pause for whole idle beats
+  // from a link slower than its slot, and otherwise runs on without an idle DW. A DLLP never
+  // pauses.
+  logic           rule_open_r;
+  logic           rule_tlp_r;
+  logic           rule_open;
+  logic           rule_tlp;
+  logic           rule_any;
+  logic [DWS-1:0] rule_gap;
+  logic [DWS-1:0] rule_restart;
+  logic [DWS-1:0] rule_two_kinds;
+  logic [DWS-1:0] rule_stray_nullify;
+
+  always_comb begin
+    rule_open = rule_open_r;
+    rule_tlp = rule_tlp_r;
+    rule_any = in_valid != '0;
+    rule_gap = '0;
+    rule_restart = '0;
+    rule_two_kinds = '0;
+    rule_stray_nullify = '0;
+    for (int pos = 0; pos < DWS; pos++) begin
+      if (pos < SEG_DWS * int'(i_lanes)) begin
+        rule_gap[pos] = rule_open && !in_valid[pos] && !(rule_tlp && !rule_any);
+        rule_restart[pos] = rule_open && in_valid[pos] && (i_rx[pos].tlp || i_rx[pos].dllp);
+        rule_two_kinds[pos] = in_valid[pos] && i_rx[pos].tlp && i_rx[pos].dllp;
+        rule_stray_nullify[pos] = in_valid[pos] && i_rx[pos].nullify && !i_rx[pos].eop;
+        if (in_valid[pos] && (i_rx[pos].tlp || i_rx[pos].dllp)) begin
+          rule_open = 1'b1;
+          rule_tlp  = i_rx[pos].tlp;
+        end
+        if (in_valid[pos] && i_rx[pos].eop) begin
+          rule_open = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rule_open_r <= 1'b0;
+      rule_tlp_r  <= 1'b0;
+    end else begin
+      rule_open_r <= rule_open;
+      rule_tlp_r  <= rule_tlp;
+    end
+  end
+
   // Assertions
+  a_rx_no_gap_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) rule_gap == '0);
+
+  a_rx_no_start_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) rule_restart == '0);
+
+  a_rx_one_start_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) rule_two_kinds == '0);
+
+  a_rx_nullify_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) rule_stray_nullify == '0);
+
   a_starts_fit_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       int'(rank[DWS-1]) + int'(start[DWS-1]) <= LANES);
