@@ -67,6 +67,7 @@ module kus_dll_tx
   localparam int LANE_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
   localparam int PTR_W = RB_ADDR_W + $clog2(WIDTH) + 1;
   localparam int DELAY = 5;
+  localparam int CNT_W = $clog2(WIDTH + 1);
 
   logic advance;
   assign advance = i_phy_tx_ready;
@@ -107,12 +108,75 @@ module kus_dll_tx
       .o_empty     (in_empty)
   );
 
+  // DLLP offers
+  // Each DLLP request is taken into a register of its kind while that register is free, and the
+  // arbiter places only registered DLLPs, so the request inputs stop here and the handshakes do
+  // not wait for the arbitration. A request is reported sent when it is taken, with the contents
+  // of that cycle. A kind therefore sends at most one DLLP every two cycles.
+  logic  acknak_offer_r;
+  logic  acknak_nak_r;
+  seq_t  acknak_seq_r;
+  logic  fc_offer_r;
+  logic  fc_urgent_r;
+  dllp_t fc_dllp_r;
+  logic  pm_offer_r;
+  dllp_t pm_dllp_r;
+  logic  acknak_load;
+  logic  fc_load;
+  logic  pm_load;
+  logic  take_acknak;
+  logic  take_fc;
+  logic  take_pm;
+
+  assign acknak_load = i_acknak_req && !i_purge && !acknak_offer_r;
+  assign fc_load = i_fc_req && !i_purge && !fc_offer_r;
+  assign pm_load = i_pm_req && !i_purge && !pm_offer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_purge) begin
+      acknak_offer_r <= 1'b0;
+      fc_offer_r     <= 1'b0;
+      pm_offer_r     <= 1'b0;
+    end else begin
+      if (acknak_load) begin
+        acknak_offer_r <= 1'b1;
+      end else if (advance && take_acknak) begin
+        acknak_offer_r <= 1'b0;
+      end
+      if (fc_load) begin
+        fc_offer_r <= 1'b1;
+      end else if (advance && take_fc) begin
+        fc_offer_r <= 1'b0;
+      end
+      if (pm_load) begin
+        pm_offer_r <= 1'b1;
+      end else if (advance && take_pm) begin
+        pm_offer_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acknak_load) begin
+      acknak_nak_r <= i_acknak_nak;
+      acknak_seq_r <= i_acknak_seq;
+    end
+    if (fc_load) begin
+      fc_urgent_r <= i_fc_urgent;
+      fc_dllp_r   <= i_fc_dllp;
+    end
+    if (pm_load) begin
+      pm_dllp_r <= i_pm_dllp;
+    end
+  end
+
   // Arbiter outputs
-  logic                            take_acknak;
-  logic                            take_fc;
-  logic                            take_pm;
   logic                            any_put;
   seg_t [WIDTH-1:0]                beat;
+  logic [WIDTH-1:0][ SEG_BITS-1:0] view_data;
+  logic [WIDTH-1:0]                put_view;
+  logic [WIDTH-1:0][    CNT_W-1:0] put_slot;
+  dllp_t [WIDTH-1:0]               dllp_word;
   logic [WIDTH-1:0]                beat_new;
   logic [WIDTH-1:0]                beat_write;
   logic [WIDTH-1:0][    PTR_W-1:0] beat_pos;
@@ -159,14 +223,14 @@ module kus_dll_tx
       .i_tlp           (in_head),
       .i_tlp_valid     (in_valid),
       .o_tlp_ready     (in_pop),
-      .i_acknak_req    (i_acknak_req),
-      .i_acknak_nak    (i_acknak_nak),
-      .i_acknak_seq    (i_acknak_seq),
-      .i_fc_req        (i_fc_req),
-      .i_fc_urgent     (i_fc_urgent),
-      .i_fc_dllp       (i_fc_dllp),
-      .i_pm_req        (i_pm_req),
-      .i_pm_dllp       (i_pm_dllp),
+      .i_acknak_req    (acknak_offer_r),
+      .i_acknak_nak    (acknak_nak_r),
+      .i_acknak_seq    (acknak_seq_r),
+      .i_fc_req        (fc_offer_r),
+      .i_fc_urgent     (fc_urgent_r),
+      .i_fc_dllp       (fc_dllp_r),
+      .i_pm_req        (pm_offer_r),
+      .i_pm_dllp       (pm_dllp_r),
       .i_rpl_head_valid(rpl_head_valid),
       .i_rpl_head      (rpl_head),
       .o_rpl_pop       (rpl_pop),
@@ -179,6 +243,10 @@ module kus_dll_tx
       .o_take_pm       (take_pm),
       .o_any_put       (any_put),
       .o_beat          (beat),
+      .o_view_data     (view_data),
+      .o_put_view      (put_view),
+      .o_put_slot      (put_slot),
+      .o_dllp          (dllp_word),
       .o_beat_new      (beat_new),
       .o_beat_write    (beat_write),
       .o_beat_pos      (beat_pos),
@@ -219,28 +287,47 @@ module kus_dll_tx
     end
   end
 
+  logic  [WIDTH-1:0][SEG_BITS-1:0] b_view_r;
+  logic  [WIDTH-1:0]            b_put_view_r;
+  logic  [WIDTH-1:0][CNT_W-1:0] b_put_slot_r;
+  dllp_t [WIDTH-1:0]            b_dllp_r;
+
+  // Keep the markers of the beat, and the view and DLLP words that its data comes from
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      b_beat_r <= beat;
-      b_new_r  <= beat_new;
-      b_pos_r  <= beat_pos;
-      b_seq_r  <= beat_seq;
+      for (int slot = 0; slot < WIDTH; slot++) begin
+        b_beat_r[slot]      <= beat[slot];
+        b_beat_r[slot].data <= '0;
+      end
+      b_view_r     <= view_data;
+      b_put_view_r <= put_view;
+      b_put_slot_r <= put_slot;
+      b_dllp_r     <= dllp_word;
+      b_new_r      <= beat_new;
+      b_pos_r      <= beat_pos;
+      b_seq_r      <= beat_seq;
     end
   end
 
-  // Write the sequence number in place and add DLLP CRCs
+  // Place the data, write the sequence number in place and add DLLP CRCs
   seg_t [WIDTH-1:0] b_seg;
 
   always_comb begin
     b_seg = b_beat_r;
     for (int slot = 0; slot < WIDTH; slot++) begin
+      if (b_put_view_r[slot]) begin
+        for (int src = 0; src < WIDTH; src++) begin
+          if (b_put_slot_r[slot] == CNT_W'(src)) begin
+            b_seg[slot].data = b_view_r[src];
+          end
+        end
+      end
       if (b_new_r[slot] && b_beat_r[slot].sop) begin
         b_seg[slot].data[15:0] = {4'd0, b_seq_r[slot]};
       end
       if (b_beat_r[slot].dllp) begin
-        b_seg[slot].data = '0;
-        b_seg[slot].data[31:0] = b_beat_r[slot].data[31:0];
-        b_seg[slot].data[47:32] = dllp_crc(b_beat_r[slot].data[31:0]);
+        b_seg[slot].data[31:0]  = b_dllp_r[slot];
+        b_seg[slot].data[47:32] = dllp_crc(b_dllp_r[slot]);
       end
     end
   end
@@ -261,6 +348,20 @@ module kus_dll_tx
   logic [WIDTH-1:0][RB_ADDR_W-1:0] wr_addr;
   logic [WIDTH-1:0][ SEG_BITS-1:0] wr_data;
 
+  // Size each frame as it is stored. The frame's segment count goes into the spare high bits of
+  // its framing DW in the replay RAM only, so that the replay reader does not decode the length
+  // behind the RAM.
+  logic [WIDTH-1:0][SEG_BITS-1:0] store_data;
+
+  always_comb begin
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      store_data[slot] = b_seg[slot].data;
+      if (b_new_r[slot] && b_beat_r[slot].sop) begin
+        store_data[slot][31:27] = frame_segs(b_seg[slot].data[23:16]);
+      end
+    end
+  end
+
   always_comb begin
     wr_en   = '0;
     wr_addr = '0;
@@ -269,19 +370,40 @@ module kus_dll_tx
       if (write_pending_r && b_write_r[slot]) begin
         wr_en[pos_lane(b_pos_r[slot], lanes_r)]   = 1'b1;
         wr_addr[pos_lane(b_pos_r[slot], lanes_r)] = pos_word(b_pos_r[slot], lanes_r);
-        wr_data[pos_lane(b_pos_r[slot], lanes_r)] = b_seg[slot].data;
+        wr_data[pos_lane(b_pos_r[slot], lanes_r)] = store_data[slot];
       end
     end
   end
 
   assign rb_write = |wr_en;
 
-  always_comb begin
-    o_rb_en = wr_en | rpl_rd_en;
-    o_rb_we = wr_en;
-    o_rb_addr = rb_write ? wr_addr : rpl_rd_addr;
-    o_rb_wdata = wr_data;
+  // Drive the replay RAM from registers
+  // Reads and writes pass the same register, so the RAM sees them in the order decided, and read
+  // data returns two cycles after the replay reader issues.
+  logic [WIDTH-1:0]                rb_en_r;
+  logic [WIDTH-1:0]                rb_we_r;
+  logic [WIDTH-1:0][RB_ADDR_W-1:0] rb_addr_r;
+  logic [WIDTH-1:0][ SEG_BITS-1:0] rb_wdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rb_en_r <= '0;
+      rb_we_r <= '0;
+    end else begin
+      rb_en_r <= wr_en | rpl_rd_en;
+      rb_we_r <= wr_en;
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    rb_addr_r  <= rb_write ? wr_addr : rpl_rd_addr;
+    rb_wdata_r <= wr_data;
+  end
+
+  assign o_rb_en    = rb_en_r;
+  assign o_rb_we    = rb_we_r;
+  assign o_rb_addr  = rb_addr_r;
+  assign o_rb_wdata = rb_wdata_r;
 
   // LCRC pipeline
   logic [WIDTH-1:0]               pipe_tlp;
@@ -436,9 +558,9 @@ module kus_dll_tx
   assign o_nts = nts;
 
   // DLLP handshakes
-  assign o_acknak_sent = advance && take_acknak && !i_purge;
-  assign o_fc_sent = advance && take_fc && !i_purge;
-  assign o_pm_sent = advance && take_pm && !i_purge;
+  assign o_acknak_sent = acknak_load;
+  assign o_fc_sent = fc_load;
+  assign o_pm_sent = pm_load;
 
   // Purge, REPLAY_TIMER, REPLAY_NUM and index table
   kus_dll_tx_retry #(
@@ -515,14 +637,15 @@ module kus_dll_tx
     if (!i_rst_n) begin
       ev_nak_sent_r <= 1'b0;
     end else begin
-      ev_nak_sent_r <= o_acknak_sent && i_acknak_nak;
+      ev_nak_sent_r <= advance && take_acknak && acknak_nak_r && !i_purge;
     end
   end
 
   assign o_ev_nak_sent = ev_nak_sent_r;
 
   assign o_idle = (outstanding == '0) && !cont && !replay_req && !replay_active && !b_any_r &&
-                  (delay_any_r == '0) && !write_pending_r && in_empty;
+                  (delay_any_r == '0) && !write_pending_r && in_empty && !acknak_offer_r &&
+                  !fc_offer_r && !pm_offer_r;
 
   // Assertions
   if (RB_BANK_WORDS < MAX_FRAME_SEGS) begin : g_size_check

@@ -6,11 +6,13 @@ module kus_dll_tx_arb
   import kus_pkg::segs_t;
   import kus_pkg::dllp_t;
   import kus_pkg::MAX_FRAME_SEGS;
+  import kus_pkg::SEG_BITS;
   import kus_crc_pkg::*;
 #(
     parameter int WIDTH = 4,
     parameter int RB_BANK_WORDS = 256,
-    parameter int PTR_W = 11
+    parameter int PTR_W = 11,
+    localparam int CNT_W = $clog2(WIDTH + 1)
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -42,6 +44,10 @@ module kus_dll_tx_arb
     output logic                         o_take_pm,
     output logic                         o_any_put,
     output seg_t  [WIDTH-1:0]            o_beat,
+    output logic  [WIDTH-1:0][SEG_BITS-1:0] o_view_data,
+    output logic  [WIDTH-1:0]            o_put_view,
+    output logic  [WIDTH-1:0][CNT_W-1:0] o_put_slot,
+    output dllp_t [WIDTH-1:0]            o_dllp,
     output logic  [WIDTH-1:0]            o_beat_new,
     output logic  [WIDTH-1:0]            o_beat_write,
     output logic  [WIDTH-1:0][PTR_W-1:0] o_beat_pos,
@@ -54,8 +60,6 @@ module kus_dll_tx_arb
     output logic                         o_cont,
     output logic                         o_cont_replay
 );
-
-  localparam int CNT_W = $clog2(WIDTH + 1);
 
   // What fills one output segment
   typedef enum logic [2:0] {
@@ -346,12 +350,31 @@ module kus_dll_tx_arb
   end
 
   // Build the beat
-  seg_t [WIDTH-1:0] beat;
-  logic [WIDTH-1:0] beat_new;
+  // Stage B places the segment data from the registered view and DLLP words, so that the late
+  // placement here drives only the markers and the numbering and not the wide data multiplexers.
+  seg_t  [WIDTH-1:0] beat;
+  logic  [WIDTH-1:0] beat_new;
+  seg_t  [WIDTH-1:0] view_taken;
+  logic  [WIDTH-1:0] put_view;
+  dllp_t [WIDTH-1:0] dllp_word;
+
+  assign view_taken = use_replay ? rpl_view : new_view;
+
+  always_comb begin
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      put_view[slot] = put[slot] == PUT_VIEW;
+      case (put[slot])
+        PUT_ACKNAK: dllp_word[slot] = dllp_acknak(i_acknak_nak, i_acknak_seq);
+        PUT_FC: dllp_word[slot] = i_fc_dllp;
+        PUT_PM: dllp_word[slot] = i_pm_dllp;
+        default: dllp_word[slot] = '0;
+      endcase
+    end
+  end
 
   always_comb begin
     seg_t [WIDTH-1:0] view;
-    view = use_replay ? rpl_view : new_view;
+    view = view_taken;
     beat = '0;
     beat_new = '0;
     for (int slot = 0; slot < WIDTH; slot++) begin
@@ -611,6 +634,14 @@ module kus_dll_tx_arb
   assign o_take_pm = take_pm;
   assign o_any_put = |put;
   assign o_beat = beat;
+  always_comb begin
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      o_view_data[slot] = view_taken[slot].data;
+    end
+  end
+  assign o_put_view = put_view;
+  assign o_put_slot = put_slot;
+  assign o_dllp = dllp_word;
   assign o_beat_new = beat_new;
   assign o_beat_write = beat_write;
   assign o_beat_pos = beat_pos;

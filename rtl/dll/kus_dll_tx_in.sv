@@ -23,6 +23,7 @@ module kus_dll_tx_in
   typedef logic [$clog2(ENTRIES + 1)-1:0] count_t;
 
   seg_t   [ENTRIES-1:0][WIDTH-1:0] entry_r;
+  seg_t   [ENTRIES-1:0][WIDTH-1:0] marker_r;
   logic                            wr_ptr_r;
   logic                            rd_ptr_r;
   count_t                          count_r;
@@ -88,8 +89,34 @@ module kus_dll_tx_in
     end
   end
 
+  // Markers of the beats, also in a shift register whose first entry is the head, so that the
+  // arbitration starts from registers. The late pop moves only these few bits, while the data
+  // is read through the pointer and goes no further than the data registers behind the arbiter.
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (i_pop) begin
+        if (take && entry + 1 == int'(count_r)) begin
+          marker_r[entry] <= i_tlp;
+        end else if (entry + 1 < ENTRIES) begin
+          marker_r[entry] <= marker_r[entry+1];
+        end
+      end else if (take && entry == int'(count_r)) begin
+        marker_r[entry] <= i_tlp;
+      end
+      for (int slot = 0; slot < WIDTH; slot++) begin
+        marker_r[entry][slot].data <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      o_head[slot]      = marker_r[0][slot];
+      o_head[slot].data = entry_r[rd_ptr_r][slot].data;
+    end
+  end
+
   assign o_tlp_ready  = ready_r;
-  assign o_head       = entry_r[rd_ptr_r];
   assign o_head_valid = count_r != '0;
   assign o_open       = open_nxt;
   assign o_empty      = count_r == '0;
@@ -100,6 +127,12 @@ module kus_dll_tx_in
 
   a_ready_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r |-> count_r < count_t'(ENTRIES));
+
+  a_markers_follow_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   count_r != '0 |-> marker_r[0][0].valid == entry_r[rd_ptr_r][0].valid &&
+                   marker_r[0][0].sop == entry_r[rd_ptr_r][0].sop &&
+                   marker_r[0][0].eop == entry_r[rd_ptr_r][0].eop);
 
   a_pop_has_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid);

@@ -27,7 +27,7 @@ module kus_dll_tx_replay
     output logic                            o_busy
 );
 
-  localparam int DEPTH = 4;
+  localparam int DEPTH = 5;
   localparam int CNT_W = $clog2(WIDTH + 1);
   localparam int LANE_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
 
@@ -37,6 +37,9 @@ module kus_dll_tx_replay
   logic                                      active_r;
   logic  [          PTR_W-1:0]               rd_ptr_r;
   logic  [          PTR_W-1:0]               left_r;
+  logic                                      read0_r;
+  logic  [          CNT_W-1:0]               count0_r;
+  logic  [         LANE_W-1:0]               rot0_r;
   logic                                      read1_r;
   logic  [          CNT_W-1:0]               count1_r;
   logic  [         LANE_W-1:0]               rot1_r;
@@ -72,7 +75,7 @@ module kus_dll_tx_replay
   logic             issue;
   logic [      3:0] room_used;
 
-  assign room_used = 4'(fifo_count) + 4'(read1_r) + 4'(read2_r);
+  assign room_used = 4'(fifo_count) + 4'(read0_r) + 4'(read1_r) + 4'(read2_r);
   assign issue = active_r && (left_r != '0) && (room_used < 4'(DEPTH)) && !i_inhibit;
 
   always_comb begin
@@ -99,6 +102,9 @@ module kus_dll_tx_replay
       active_r <= 1'b0;
       rd_ptr_r <= '0;
       left_r   <= '0;
+      read0_r  <= 1'b0;
+      count0_r <= '0;
+      rot0_r   <= '0;
       read1_r  <= 1'b0;
       count1_r <= '0;
       rot1_r   <= '0;
@@ -114,9 +120,12 @@ module kus_dll_tx_replay
         rd_ptr_r <= rd_ptr_r + PTR_W'(read_count);
         left_r   <= left_r - PTR_W'(read_count);
       end
-      read1_r  <= issue;
-      count1_r <= read_count;
-      rot1_r   <= pos_lane(rd_ptr_r, i_lanes);
+      read0_r  <= issue;
+      count0_r <= read_count;
+      rot0_r   <= pos_lane(rd_ptr_r, i_lanes);
+      read1_r  <= read0_r;
+      count1_r <= count0_r;
+      rot1_r   <= rot0_r;
     end
   end
 
@@ -131,7 +140,8 @@ module kus_dll_tx_replay
     end
   end
 
-  // Size a frame that would start at each segment as the data is registered
+  // Take the size of a frame that would start at each segment from its framing DW, where the
+  // transmitter stored it
   logic [WIDTH-1:0][SEG_BITS-1:0] data_rot;
 
   always_comb begin
@@ -148,7 +158,7 @@ module kus_dll_tx_replay
   always_ff @(posedge i_clk) begin
     data2_r <= data_rot;
     for (int slot = 0; slot < WIDTH; slot++) begin
-      next2_r[slot]    <= spos_t'(slot) + spos_t'(frame_segs(data_rot[slot][23:16]));
+      next2_r[slot]    <= spos_t'(slot) + spos_t'(data_rot[slot][31:27]);
       last_dw2_r[slot] <= data_rot[slot][18:16] - 3'd1;
     end
   end
@@ -211,6 +221,10 @@ module kus_dll_tx_replay
             rebuilt[slot].sop = 1'b1;
           end
         end
+        // Clear the stored size, which the link must not see
+        if (rebuilt[slot].sop) begin
+          rebuilt[slot].data[31:27] = '0;
+        end
         if (start_at[0] == spos_t'(slot + 1)) begin
           ended = 1'b1;
           rebuilt[slot].eop = 1'b1;
@@ -237,44 +251,82 @@ module kus_dll_tx_replay
     end
   end
 
-  // Beats ready for the arbiter, one FIFO per segment so that none holds a memory too wide
-  logic [WIDTH-1:0]                      seg_full;
-  logic [WIDTH-1:0]                      seg_empty;
-  logic [WIDTH-1:0][$clog2(DEPTH+1)-1:0] seg_count;
+  // Beats ready for the arbiter. The data sit in a ring read through a pointer, and the markers
+  // also in a shift register whose first entry is the head, so that the arbitration starts from
+  // registers and the late pop moves only these few bits.
+  localparam int SLOT_W = $clog2(DEPTH);
 
-  for (genvar slot = 0; slot < WIDTH; slot++) begin : g_fifo
-    kus_fifo #(
-        .DEPTH  (DEPTH),
-        .WIDTH  ($bits(seg_t)),
-        .USE_RAM(1'b0)
-    ) u_fifo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n && !i_flush),
-        .i_push (read2_r),
-        .i_data (rebuilt[slot]),
-        .o_full (seg_full[slot]),
-        .i_pop  (i_pop),
-        .o_data (o_head[slot]),
-        .o_empty(seg_empty[slot]),
-        .o_count(seg_count[slot])
-    );
+  seg_t [DEPTH-1:0][WIDTH-1:0] beat_r;
+  seg_t [DEPTH-1:0][WIDTH-1:0] marker_r;
+  logic [SLOT_W-1:0]           beat_wr_r;
+  logic [SLOT_W-1:0]           beat_rd_r;
+  logic [$clog2(DEPTH+1)-1:0]  beat_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      beat_count_r <= '0;
+      beat_wr_r    <= '0;
+      beat_rd_r    <= '0;
+    end else begin
+      beat_count_r <= beat_count_r + ($clog2(DEPTH + 1))'(read2_r) - ($clog2(DEPTH + 1))'(i_pop);
+      if (read2_r) begin
+        beat_wr_r <= (int'(beat_wr_r) == DEPTH - 1) ? '0 : beat_wr_r + 1'b1;
+      end
+      if (i_pop) begin
+        beat_rd_r <= (int'(beat_rd_r) == DEPTH - 1) ? '0 : beat_rd_r + 1'b1;
+      end
+    end
   end
 
-  assign fifo_full = seg_full[0];
-  assign fifo_empty = seg_empty[0];
-  assign fifo_count = seg_count[0];
+  always_ff @(posedge i_clk) begin
+    if (read2_r) begin
+      beat_r[beat_wr_r] <= rebuilt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (i_pop) begin
+        if (read2_r && entry + 1 == int'(beat_count_r)) begin
+          marker_r[entry] <= rebuilt;
+        end else if (entry + 1 < DEPTH) begin
+          marker_r[entry] <= marker_r[entry+1];
+        end
+      end else if (read2_r && entry == int'(beat_count_r)) begin
+        marker_r[entry] <= rebuilt;
+      end
+      for (int slot = 0; slot < WIDTH; slot++) begin
+        marker_r[entry][slot].data <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      o_head[slot]      = marker_r[0][slot];
+      o_head[slot].data = beat_r[beat_rd_r][slot].data;
+    end
+  end
+
+  assign fifo_count = beat_count_r;
+  assign fifo_full = int'(beat_count_r) == DEPTH;
+  assign fifo_empty = beat_count_r == '0;
 
   assign o_head_valid = !fifo_empty;
-  assign o_busy = active_r && ((left_r != '0) || read1_r || read2_r || !fifo_empty);
+  assign o_busy = active_r && ((left_r != '0) || read0_r || read1_r || read2_r || !fifo_empty);
 
   // Assertions
   a_fifo_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) read2_r |-> !fifo_full);
 
-  a_fifos_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   seg_empty == {WIDTH{seg_empty[0]}} && seg_full == {WIDTH{seg_full[0]}} &&
-                   seg_count == {WIDTH{seg_count[0]}});
+  a_markers_follow_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   beat_count_r != '0 |-> marker_r[0][0].valid == beat_r[beat_rd_r][0].valid &&
+                   marker_r[0][0].sop == beat_r[beat_rd_r][0].sop &&
+                   marker_r[0][0].eop == beat_r[beat_rd_r][0].eop);
+
+  a_fifo_count_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(beat_count_r) <= DEPTH);
 
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_pop |-> !fifo_empty);
