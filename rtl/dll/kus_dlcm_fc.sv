@@ -83,6 +83,7 @@ module kus_dlcm_fc
   // two cycles before it is sent, and a release is seen two cycles late to match.
   fc_set_t                    adv;
   fc_set_t                    room_limit_r;
+  fc_set_t                    room_link_r;
   dllp_t   [NUM_CLS-1:0]      update_dllp_r;
   fc_set_t                    update_adv_r;
   dllp_t                      update_dllp;
@@ -121,6 +122,22 @@ module kus_dlcm_fc
     end
   end
 
+  // Take the base off the room limit as it is registered, with an offset that holds the base, so
+  // that the UpdateFC value waits for one subtract and a select rather than for two subtracts.
+  // The base and the scales only move before DL_Active, where no UpdateFC is built.
+  fc_set_t room_offset_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      room_offset_r[cls].hdr <= (HDR_FIELD_MAX << shift_of(own_hdr_scale_r[cls])) -
+          base_r[cls].hdr;
+      room_offset_r[cls].data <= (DATA_FIELD_MAX << shift_of(own_data_scale_r[cls])) -
+          base_r[cls].data;
+      room_link_r[cls].hdr <= i_fc_rcvd[cls].hdr + room_offset_r[cls].hdr;
+      room_link_r[cls].data <= i_fc_rcvd[cls].data + room_offset_r[cls].data;
+    end
+  end
+
   // Form the InitFC offer from the inputs into a register, and the base from the received count
   // of the same cycle, so their sum is the allocation of that cycle
   fc_set_t init_offer_r;
@@ -143,8 +160,10 @@ module kus_dlcm_fc
       data_over = room_limit_r[cls].data - alloc_q_r[cls].data;
       adv[cls].hdr = hdr_over[FC_HDR_W-1] ? room_limit_r[cls].hdr : alloc_q_r[cls].hdr;
       adv[cls].data = data_over[FC_DATA_W-1] ? room_limit_r[cls].data : alloc_q_r[cls].data;
-      adv_link[cls].hdr = adv[cls].hdr - base_r[cls].hdr;
-      adv_link[cls].data = adv[cls].data - base_r[cls].data;
+      adv_link[cls].hdr = hdr_over[FC_HDR_W-1] ? room_link_r[cls].hdr :
+          alloc_q_r[cls].hdr - base_r[cls].hdr;
+      adv_link[cls].data = data_over[FC_DATA_W-1] ? room_link_r[cls].data :
+          alloc_q_r[cls].data - base_r[cls].data;
       init_offer[cls] = init_offer_r[cls];
       hdr_need[cls] = hdr_scale_of(init_offer[cls].hdr, 1'b1);
       data_need[cls] = data_scale_of(init_offer[cls].data, 1'b1);
@@ -563,6 +582,11 @@ module kus_dlcm_fc
   ));
 
   for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_check
+    a_link_values :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_state != DL_ACTIVE)
+                     adv_link[cls] == fc_cnt_t'({adv[cls].hdr - base_r[cls].hdr,
+                                            adv[cls].data - base_r[cls].data}));
+
     a_hdr_held_on_backlog :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      guard_hold |=> alloc_q_r[cls].hdr == $past(
