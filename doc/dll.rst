@@ -528,11 +528,13 @@ Timing of the front end
        compares every lane with every expected value, runs the lower half of
        the lanes and picks one of the precomputed runs of the upper half.
    * - ``kus_dll_rx_fifo``
-     - -162.7 (+37.0 by the layout estimate)
+     - -203.9 (+35.0 by the layout estimate)
      - The drain, from the head of the ring of held rows through the window
        select and the ranks of the segment starts to the segment of each
        lane, and its loop back to the head, the held count and the
-       pointer. The other stages meet the clock.
+       pointer. The other stages meet the clock. The same run on the tree
+       before the staging rows kept partial rows of open frames gave -162.7,
+       with the same drain paths, which that change does not touch.
 
 Receive FIFO size
 ~~~~~~~~~~~~~~~~~
@@ -737,11 +739,13 @@ so the source's late beat never reaches the arbitration.
    * - Input
      - Take the beat of ``i_tlp`` into the input buffer.
    * - A
-     - Arbitrate and build the beat, assign sequence numbers and buffer
-       positions.
+     - Arbitrate the beat from the registered DLLP offers and the markers of
+       the input and replay heads, assign sequence numbers and buffer
+       positions, and register the placement with the data it selects from.
    * - B
-     - Write the sequence numbers in place and the DLLP CRCs, write the new
-       segments and index entries to RAM, prepare the LCRC.
+     - Place the segment data, write the sequence numbers in place and the
+       DLLP CRCs, register the new segments for the replay RAM, write the
+       index entries, prepare the LCRC.
    * - 1 to 4
      - LCRC shares, sums and combination, as in the receiver.
    * - 5
@@ -774,10 +778,17 @@ that a DLLP of higher priority goes between two frames of one input beat. A
 frame left open at the end of a beat is always the last item of the beat. A
 frame in progress goes on in segment 0 of the next beat, so there is no idle
 beat inside a frame while ``i_phy_tx_ready`` is asserted, as long as
-``i_tlp_valid`` stays asserted inside a frame. The handshakes
-``o_acknak_sent``, ``o_fc_sent`` and ``o_pm_sent`` are asserted in the cycle
-in which the DLLP is taken, and its content is sampled in that cycle. They are
-not asserted in the cycle of ``i_purge``.
+``i_tlp_valid`` stays asserted inside a frame.
+
+Each DLLP request is first taken into an offer register of its kind (Ack or
+Nak, FC, PM or feature), and the arbiter places only registered offers. A
+request is taken while the register of its kind is empty, and
+``o_acknak_sent``, ``o_fc_sent`` and ``o_pm_sent`` are asserted in that cycle,
+with the content sampled in that cycle. The DLLP is placed in a later beat, in
+the order above. A kind therefore sends at most one DLLP every two cycles, and
+a DLLP reaches ``o_phy_tx`` one cycle later than a direct placement would
+allow. Nothing is taken in the cycle of ``i_purge``, which also empties the
+offer registers. ``o_ev_nak_sent`` pulses in the cycle after a Nak is placed.
 
 ``RB_BANK_WORDS`` must be at least ``MAX_FRAME_SEGS`` (17), which elaboration
 checks. New frames are taken only while ``i_tlp_enable`` is asserted, no replay is
@@ -801,15 +812,22 @@ The buffer is circular and counted in segments. Buffer position *p* is in lane
 slot holds ``RB_BANK_WORDS`` times ``i_lanes`` segments (1024 at x16 with 256
 words). Frames are packed back to back. Every new segment is written in the
 cycle after stage A takes it, with the sequence number already in its framing
-DW and the LCRC DW still zero. An index table of ``WIDTH`` banks of
+DW and the LCRC DW still zero. Bits 31:27 of the framing DW, reserved on the
+link, hold the frame's size in segments in the RAM only. Reads and writes
+reach the RAM pins from one register stage, so the RAM sees them in the order
+they were decided. An index table of ``WIDTH`` banks of
 ``RB_BANK_WORDS`` entries (``kus_ram_1r1w``) holds the start position of each
 outstanding sequence number, banked by the number's low bits so that the up to
 ``WIDTH`` frames of a beat are written in one cycle.
 
 A replay reads the index entry of ACKD_SEQ+1 and then reads ``i_lanes``
-consecutive segments per cycle up to the write pointer. The data are rotated
-into segment order, the markers are rebuilt from the length in each framing
-DW, and the beats wait in a four-beat FIFO. Replayed frames go through the
+consecutive segments per cycle up to the write pointer. The data return two
+cycles after the read is issued. They are rotated into segment order, the
+markers are rebuilt from the stored size in each framing DW, which is then
+cleared, and the beats wait in a five-beat FIFO. The markers of the FIFO's
+head, like those of the input buffer's head, also sit in a shift register, so
+that the arbitration starts from registers and the late pop moves only those
+bits. Replayed frames go through the
 same LCRC pipeline as new ones. A read and a write do not share a cycle, because
 a replay starts only after the frame in progress is complete and written,
 and new frames wait while a replay is due or running.
@@ -864,7 +882,8 @@ already on the link when the rollover comes is finished. A fall of PL_LinkUp
 is DL_Down, which purges everything.
 
 ``o_idle`` is high when every frame is acknowledged, no replay is due, the
-input buffer is empty and no frame is in progress or in the pipeline.
+input buffer and the DLLP offers are empty and no frame is in progress or in
+the pipeline.
 
 ``i_purge`` resets NEXT_TRANSMIT_SEQ to 0, ACKD_SEQ to 4095, the buffer
 pointers, REPLAY_NUM, REPLAY_TIMER and the replay, also when a REPLAY_NUM
@@ -886,32 +905,39 @@ link is back starts a new frame, and that frame must be sent.
 Timing of the transmitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` (unit ``kus_dll_tx``) gives a worst setup slack of -502.7 ps
-at the ASAP7 slow corner, with 1,305 failing endpoints. The DLLP requests,
-``i_purge``, ``i_tlp_enable``, ``i_retrain_busy`` and ``i_replay_limit`` come
-from registers of ``kus_dll_rx``, ``kus_dlcm``, ``kus_stack_slot`` and the
-register block, and ``syn/constraints.sdc`` times them at 20% of the cycle.
-The source beat, the DLLP contents and ``i_phy_tx_ready`` keep 40%.
+``make synth`` (unit ``kus_dll_tx``) gives a worst setup slack of -158.6 ps
+at the ASAP7 slow corner, with 385 failing endpoints (+63.0 ps by the layout
+estimate). The DLLP requests, ``i_purge``, ``i_tlp_enable``,
+``i_retrain_busy`` and ``i_replay_limit`` come from registers of
+``kus_dll_rx``, ``kus_dlcm``, ``kus_stack_slot`` and the register block, and
+``syn/constraints.sdc`` times them at 20% of the cycle. The source beat, the
+DLLP contents and ``i_phy_tx_ready`` keep 40%. The DLLP requests now stop at
+the offer registers, the arbitration starts from the markers of the two heads,
+the segment data are placed in stage B, the replay RAM pins are driven from
+registers and the replay reader takes each frame's size from the RAM, so the
+replay reader's sizing and the RAM address outputs no longer fail.
 
 .. list-table:: Worst paths of ``kus_dll_tx`` (``make synth``)
    :header-rows: 1
 
    * - Path
      - Slack (ps)
-   * - ``i_acknak_req`` through the beat arbiter (33 logic levels) to the
-       beat registers of stage B
-     - -502.7
-   * - The same to ``o_pm_sent``
-     - -429.5
-   * - Replay reader, frame sizing of the rotated read data
-     - -151.1
-   * - ``lanes_r`` to the replay RAM address ``o_rb_addr``
-     - -125.3
+   * - The input buffer's offset through the beat arbiter (35 logic levels)
+       to the replay flag of the open frame
+     - -158.6
+   * - The same to the sequence numbers and buffer positions of stage B
+     - -121.7
+   * - The same through the pop to the input buffer's head markers
+     - -116.2
+   * - The same through the pop to the replay FIFO's head markers
+     - -94.6
 
-Before the input buffer, the Ack register and the purge were moved out of the
-arbitration, the unit had -688.6 ps, from ``i_tlp`` through the arbiter and
-from ``i_rcvd_acknak_seq`` through the index read (-653.9 ps). The arbiter
-must be split over two stages to meet the clock.
+The offer registers, the head markers and the registered RAM pins alone gave
+-163.0 ps with 1,300 failing endpoints. Registering both source heads for
+stage B, instead of the selected view, gave -189.0 ps and was not kept. The
+arbitration of one beat, from the continuation of the open frame through the
+DLLPs and the frame takes to the numbering of the new segments, remains in
+one cycle and must be split over two stages to meet the clock.
 
 Control and management
 ----------------------
