@@ -11,45 +11,51 @@ cycles.
 Interface between kus_voq and kus_xbar
 --------------------------------------
 
-Every ``kus_voq`` instance presents the head of each of its queues to
-``kus_xbar``, and the crossbar tells it when a transfer starts and how it ends.
-Source 0 to 2 of the crossbar is the ``kus_voq`` of stack 0 to 2, and source 3
-the local port's instance. The types ``voq_head_t``, ``voq_heads_t``,
-``voq_head_valid_t`` and ``xfer_end_e`` are declared in
-``rtl/xbar/kus_xbar_pkg.sv``. Arrays are indexed by ingress slot, egress port
-(0 to 9) and class (``cls_e``). An instance built with ``NUM_SLOTS`` 1 drives
-slots 1 to 3 to zero. The port lists are those of the previous release; what
-changed is that an instance has up to ``XFER_OPEN_MAX`` (8) open transfers,
-that they end in the order they started, and that a retry rolls back every
-open transfer.
+Every ``kus_voq`` instance presents the first two entries of each of its
+queues to ``kus_xbar``, the head and the next entry, and the crossbar tells
+it when a transfer starts and how it ends. Source 0 to 2 of the crossbar is
+the ``kus_voq`` of stack 0 to 2, and source 3 the local port's instance. The
+types ``voq_head_t``, ``voq_heads_t``, ``voq_head_valid_t`` and
+``xfer_end_e`` are declared in ``rtl/xbar/kus_xbar_pkg.sv``. Arrays are
+indexed by ingress slot, egress port (0 to 9) and class (``cls_e``). An
+instance built with ``NUM_SLOTS`` 1 drives slots 1 to 3 to zero. An instance
+has up to ``XFER_OPEN_MAX`` (8) open transfers, which end in the order they
+started. Every signal in both directions is driven from a register.
 
 .. code-block:: systemverilog
 
    // kus_voq
    output voq_head_valid_t                        o_head_valid,
    output voq_heads_t                             o_head,
+   output voq_head_valid_t                        o_next_valid,
+   output voq_heads_t                             o_next,
    input  logic                                   i_xfer_start,
    input  slot_t                                  i_xfer_slot,
    input  port_t                                  i_xfer_dest,
    input  cls_e                                   i_xfer_cls,
    input  logic                                   i_xfer_end,
    input  xfer_end_e                              i_xfer_result,
+   input  logic [NUM_DESTS-1:0]                   i_dest_inflight,
 
    // kus_xbar
    input  voq_head_valid_t [NUM_SOURCES-1:0]      i_head_valid,
    input  voq_heads_t [NUM_SOURCES-1:0]           i_head,
+   input  voq_head_valid_t [NUM_SOURCES-1:0]      i_next_valid,
+   input  voq_heads_t [NUM_SOURCES-1:0]           i_next,
    output logic [NUM_SOURCES-1:0]                 o_xfer_start,
    output slot_t [NUM_SOURCES-1:0]                o_xfer_slot,
    output port_t [NUM_SOURCES-1:0]                o_xfer_dest,
    output cls_e [NUM_SOURCES-1:0]                 o_xfer_cls,
    output logic [NUM_SOURCES-1:0]                 o_xfer_end,
    output xfer_end_e [NUM_SOURCES-1:0]            o_xfer_result,
+   output logic [NUM_DESTS-1:0]                   o_dest_inflight,
 
 Connect source *s* of the crossbar to the instance by name, for example
 ``.i_xfer_start(xfer_start[s])``. A head (``voq_head_t``) carries the header
 entry (``hid``), the frame length in segments (``segs``), the data credits
 (``data_cr``), the disposition and the Type 1 to Type 0 flag from the routing
-decision.
+decision. Every instance reads the port state from ``port_state_r`` of
+``kus_top``, the register that the crossbar reads too.
 
 .. list-table::
    :header-rows: 1
@@ -58,46 +64,60 @@ decision.
    * - Signal
      - Driven by
      - Rule
-   * - ``o_head_valid``
+   * - ``o_head_valid``, ``o_head``
      - kus_voq
      - The queue has a head that ordering allows to leave now and that has
-       not been started. It can rise or fall in any cycle, also without a
+       not been started. The valid bit can fall in any cycle, also without a
        transfer (a bad TLP, a flush, an IDO match, a rollback).
-   * - ``o_head``
+   * - ``o_next_valid``, ``o_next``
      - kus_voq
-     - The head entry. Stable while ``o_head_valid`` stays high and no
-       transfer of the queue starts. Driven from registers.
-   * - ``i_xfer_start``
+     - The queue's second entry, valid when the head is valid and the
+       second entry may leave right after the head, that is, in the cycle
+       after the head's start. An instance that cannot tell drives it low,
+       which costs a cycle between two starts of the queue.
+   * - (change rule)
+     - kus_voq
+     - An entry shown valid as head in cycle *t* is still the head in
+       *t* + 1, and an entry shown valid as next in *t* is the head in
+       *t* + 1 after a start in *t* + 1. Any other change to the first two
+       entries of a queue (unlink, rollback, walk, restamp) is made only in a
+       cycle after one in which the queue showed its head not valid.
+   * - ``i_xfer_start``, ``i_xfer_cls``
      - kus_xbar
-     - Starts the transfer of the head named by slot, port and class and
-       adds it as the youngest open transfer. It is given only in a cycle in
-       which that head's ``o_head_valid`` is high and fewer than
-       ``XFER_OPEN_MAX`` transfers are open, and the transfer takes the head
-       shown in that cycle. From the next cycle the queue presents its next
-       entry, so one queue can start in consecutive cycles. ``i_xfer_slot``
-       and ``i_xfer_dest`` come from a register of the crossbar (the burst)
-       and ``i_xfer_start`` and ``i_xfer_cls`` late in the cycle, which the
-       queue's pop logic is built for.
+     - Starts the transfer of the current head of the queue named by slot,
+       port and class and adds it as the youngest open transfer. The
+       crossbar admitted it in the cycle before, from the head valid then
+       or, when the start register then held a start of the same queue, from
+       the next entry valid then. Fewer than ``XFER_OPEN_MAX`` transfers are
+       open. The start is given even if the head is not valid in its own
+       cycle, and the instance opens it.
    * - ``i_xfer_end``, ``i_xfer_result``
      - kus_xbar
      - Ends the oldest open transfer with ``XFER_COMMIT``, ``XFER_DROP`` or
-       ``XFER_RETRY``. Transfers end in the order they started, at most one
-       per cycle. An end and a start can fall in the same cycle, and the end
-       then applies to the oldest transfer open before the start. A retry
-       ends the oldest transfer and every later open one: the crossbar has
-       sent none of the later ones and gives no further end for them. In the
-       cycle of a retry the crossbar starts nothing from the instance.
+       ``XFER_RETRY``, at most one per cycle. An end and a start can fall in
+       the same cycle, and the end then applies to the oldest transfer open
+       before the start. A retry ends the oldest transfer and every later
+       open one: the crossbar has sent none of the later ones and gives no
+       further end for them. No start falls in the cycle of a retry.
+   * - ``i_dest_inflight``
+     - kus_xbar
+     - The start register holds a start toward the port. The flush walk of
+       the port does not start while it is high.
 
 A committed or dropped entry leaves for good, and its header entry is freed
 through ``o_free_valid`` (a broadcast header when its last copy leaves). On a
 retry the instance puts every open transfer back in front of its queue, the
 youngest first, one per cycle, so that each queue ends up in its original
-order. Its heads are hidden during this rollback. A bad TLP reported on
-``i_bad_valid`` while it is an open transfer is freed at the end of that
-transfer, whatever the result, and is not put back by a rollback. A posted
-entry counts as outstanding for the ordering of later non-posted requests and
-completions on its path while it is queued or open, and as sent from the
-cycle its transfer ends in commit or drop. It is counted exactly once.
+order. Its heads are hidden during this rollback. Every removal of a queued
+TLP (a bad report on ``i_bad_valid`` for a bad LCRC, a malformed TLP or a
+source drop) goes through the instance, which is the only one that frees a
+header entry. A report for an entry that is an open transfer, including one
+opened by a start in the cycle of the report, marks it, and the entry is
+freed once at the end of that transfer, whatever the result, and is not put
+back by a rollback. A posted entry counts as outstanding for the ordering of
+later non-posted requests and completions on its path while it is queued or
+open, and as sent from the cycle its transfer ends in commit or drop, never
+from its start. It is counted exactly once.
 
 While an instance is held in reset, ``kus_xbar`` ends no transfer toward it,
 fills and nullifies what it had started from it, skips what it had not, and
@@ -418,6 +438,164 @@ pipeline:
    from them in the next cycle into the source's output register.
 5. *End*: each TLP ends in order with commit, drop or retry, toward the queues
    and the credit counters.
+
+Admission pipeline
+~~~~~~~~~~~~~~~~~~
+
+The admission is split into registered stages so that each holds one or two
+arithmetic steps at 600 MHz. A stage reads only registers: the queue heads of
+``kus_voq``, the registers of the stage before it, and the controls that
+``kus_top`` registers once for every reader. Cycle numbers below count from
+the cycle in which a queue first shows a complete TLP at its head.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 16 50
+
+   * - Stage
+     - Unit
+     - Cycle
+     - What it registers
+   * - Q
+     - ``kus_voq``
+     - 0
+     - The head and the next entry of every queue, each with a valid bit.
+   * - P
+     - ``kus_xbar_guard``
+     - any
+     - Per ingress slot: the arrival pace (cell time and cells per beat),
+       a table of cut-through thresholds by payload size, the header entry
+       and threshold of the TLP now arriving, and the start rule judged for
+       it (cells arrived at or above its threshold).
+   * - R
+     - ``kus_xbar_req``
+     - 1
+     - Requests per egress port, ingress port and class (wanted, with
+       credits, with credits and FIFO space).
+   * - G
+     - ``kus_drr_arb``, ``kus_xbar_sched``
+     - 2, 3
+     - The owner of each egress port's arbiter (2), then the burst bound by
+       the sink's offer and the source's accept (3).
+   * - A
+     - ``kus_xbar_sched``, ``kus_xbar_credit``
+     - 4
+     - The admission of one TLP of the burst's path: credits and FIFO space
+       reserved, the arbiter charged, the TLP pushed into the source's
+       table and the start written into the start register.
+   * - S
+     - ``kus_voq``
+     - 5
+     - The pop of the started head, taken from the crossbar's start
+       register.
+
+The controls registered in ``kus_top`` are the port state of every egress
+port (``port_state_r``, which ``kus_xbar`` and every ``kus_voq`` instance read
+instead of the state from ``kus_hpc``), the partner's credit limit valid bits
+(``fc_valid_r``), the stack resets (``stack_up_r``) and the cut-through enable
+(``ct_enable_r``). Each is one register, so the admission, the flush walk and
+the crossbar's credit purge of a port see a change in the same cycle.
+
+Stage P takes the start rule out of the arrival cycle. When a slot's speed,
+width, mode or the margin changes, its pace is registered, and a small
+sequencer refills the slot's threshold table, one payload size per cycle
+for 17 cycles. Each entry holds the fewest cells that must have arrived
+for a TLP of that size to start. While the table refills, every threshold
+equals the TLP's own size, so the slot is store-and-forward for those
+cycles. Every cycle the slot's arriving header entry is matched against the
+head and next entries of its queues, and the threshold for that TLP's size
+is registered with its header entry. In the next cycle the rule is one
+compare of the arriving cell count with that register. The rule itself is
+unchanged (see Cut-through below), and the requests and the admission use the
+rule judged in the cycle before for the TLP the slot showed then.
+
+Stage A reads the registered requests only to know which burst to serve. For
+the TLP it admits it compares the head's credits and segments with the
+registered remainders of ``kus_xbar_credit``, which already include the
+reservation of the cycle before, and with the shared controls. Both outcomes
+of every reservation and of every class's charge are prepared before the
+admitted class is known, so the admission only selects one.
+
+Two admissions of one source
+''''''''''''''''''''''''''''
+
+A source admits at most one TLP per cycle, and every admission of one burst
+goes toward the same egress port and ingress slot.
+
+* *Same queue in consecutive cycles.* The start of an admission in cycle *t*
+  reaches ``kus_voq`` in *t* + 1, which pops the head in that cycle and
+  shows the new head in *t* + 2. In *t* + 1 the source therefore judges the
+  queue by its next entry, because the start register still holds the pop of
+  that queue. In *t* + 2 the queue shows the former next entry as its head,
+  and the start register again holds at most the pop of *t* + 1, so the
+  next entry is used once more. A queue is admitted in every cycle with a
+  view two entries deep, and never a third.
+* *Retry.* A source that decides a retry in cycle *y* holds its admissions
+  from *y* + 1. An admission made in *y* is pushed as cancelled, and its start
+  is dropped from the start register, so ``kus_voq`` never opens it. The
+  retry reaches the queues later through the end queue, and it rolls back
+  exactly the transfers that were started. No start falls in the cycle of a
+  retry (assertion ``a_no_start_with_retry``).
+* *Bad end.* A TLP that ends bad on its slot is not admitted for 31 cycles,
+  from its head or its next entry (the guard of stage P), which covers the
+  time its report takes to reach the queue. A TLP whose bad end comes in the
+  cycle of its admission or the cycle before is dropped by its source. Its
+  start has reached ``kus_voq``, which marks the open transfer bad and frees
+  it once, at its end, and the source releases its reservation and refunds
+  its charge.
+* *Deficit.* The arbiter charges the frame's segments in stage A, in the
+  cycle of the reservation. It charges only its owner, whose deficit is
+  positive, and moves on in the same cycle when the charge spends it, so a
+  deficit goes below zero by less than one frame of 17 segments
+  (``a_deficit_lower_bound`` in ``kus_drr_arb``).
+
+Two admissions toward one sink
+''''''''''''''''''''''''''''''
+
+One burst per sink admits in a cycle, and a port belongs to one sink, so
+every port takes at most one reservation per cycle. When a sink changes
+source, the next burst is bound in the cycle in which the previous one pushes
+its marker and admits nothing, so the two bursts never admit in one cycle.
+
+Suppose a port has one maximum TLP of posted credits left (one header and 32
+data credits) and two 512-byte writes are in flight toward it, the second
+from the same queue or from the burst bound next. Both were requested in
+stage R with the same remainder. The first is admitted in cycle *t* and
+reserves the credits, so the remainder registered for *t* + 1 holds no
+header credit. The second reaches stage A in *t* + 1 or later, compares with
+that remainder and waits. The request bits of stage R never admit anything
+on their own, so a stale request costs at most a grant, and FIFO space is
+handled the same way. ``top_perf_one_credit``, ``top_model_r3_2`` and the
+R3-2 case of ``xbar_unit`` cover this.
+
+Port down and stack reset in each stage
+'''''''''''''''''''''''''''''''''''''''
+
+Let ``port_state_r`` show port *p* down from cycle *d*.
+
+* Q: the queues of *p* enter flush mode in *d* + 1 and their walk starts
+  then. A queue being walked is not presented.
+* R and G: requests and grants registered before *d* can still name *p* in
+  *d*. A burst can even be bound toward *p* in *d*, and it ends without
+  admitting.
+* A: nothing is admitted toward *p* from cycle *d*.
+* S: a start admitted in *d* - 1 reaches ``kus_voq`` in *d*, before flush mode,
+  and becomes an open transfer. The walk therefore never meets a TLP that the
+  crossbar admitted, and a TLP is either sent or flushed, never both.
+  ``o_dest_inflight[p]`` is high while the start register holds a start
+  toward *p*. The walk also waits for it, and it is always low by *d* + 1
+  (assertion).
+* Source pipeline: a TLP admitted before *d* is sent toward the down port's
+  egress FIFO, which drops writes and returns their space until link-up.
+  Its credits were purged with ``fc_valid_r`` and it releases nothing
+  afterwards.
+
+While ``stack_up_r`` shows an ingress stack in reset, its heads are ignored
+and nothing is admitted from it. A start already in the start register
+reaches an instance that is in reset and is forgotten with everything else,
+and the source drops its open TLPs as before. While it shows an egress stack
+in reset, nothing is admitted toward its ports and their FIFO space is held
+at its initial value.
 
 Scheduling
 ~~~~~~~~~~
