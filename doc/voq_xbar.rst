@@ -800,8 +800,17 @@ code out of range counts as 2.5 GT/s at x1.
 The rule counts whole beats because a PHY can hand over a link slower than
 its slot a whole beat at a time, and the next beat can then be a full beat
 time away. It therefore holds whether the PHY delivers at the slot's width or
-at the link rate. The per-slot t and b are registered from
-the port inputs, so a change of speed or width takes effect one cycle later.
+at the link rate.
+
+The rule is never evaluated in the cycle of an arrival. Each slot registers
+its t and b from the port inputs, and after a change of t, b or m it
+refills a table of 17 thresholds, one size per cycle: the entry for C is the
+fewest arrived cells a for which the rule holds. While the table refills,
+every threshold equals C, so a slot is store-and-forward for the 17 cycles
+after a change of its speed, width or mode or of ``ct_margin``. In the cycle
+of an arrival the arrived cell count is compared with every threshold of
+the slot, and the head whose header entry the slot shows takes the result for
+its own size.
 
 With the reset margin of 1 a 512-byte write (C = 16) may start with three
 beats to come from a x16 link at 32 GT/s, with one beat to come at 16 GT/s,

@@ -59,6 +59,18 @@ module kus_xbar_guard
   logic [2:0][3:0] ct_ok_r;
   logic [2:0][3:0][CELL_TIME_W-1:0] cell_time_r;
   logic [2:0][3:0][2:0] beat_cells_r;
+  logic [2:0][3:0][CELL_TIME_W-1:0] cell_time_nxt;
+  logic [2:0][3:0][2:0] beat_cells_nxt;
+  logic [2:0][3:0] pace_changed;
+
+  // Threshold table per slot: the cells that must have arrived for a TLP of C cells to start
+  localparam int MAX_CELLS = 16;
+  localparam int ACC_W = 15;
+  logic [2:0][3:0][MAX_CELLS:0][4:0] thr_tbl_r;
+  logic [2:0][3:0] tbl_valid_r;
+  logic [2:0][3:0][4:0] step_r;
+  logic [2:0][3:0][ACC_W-1:0] acc_r;
+  logic [4:0] margin_r;
 
   // Cell time of a link at its negotiated speed and width, the slowest for a code out of range
   function automatic logic [CELL_TIME_W-1:0] link_cell_time(logic [2:0] speed, logic [4:0] width);
@@ -78,68 +90,119 @@ module kus_xbar_guard
     return link_time;
   endfunction
 
-  // Register the arrival pace of each slot: its link's cell time, never below the slot's own, and
-  // the cells of one beat of the slot, because a link slower than its slot hands over whole beats.
-  // Reset takes the slowest pace.
+  // Find the arrival pace of each slot: its link's cell time, never below the slot's own, and
+  // the cells of one beat of the slot, because a link slower than its slot hands over whole beats
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      for (int k = 0; k < 4; k++) begin
+        logic [CELL_TIME_W-1:0] slot_time;
+        logic [CELL_TIME_W-1:0] link_time;
+        int                     port;
+        port = (s == 0) ? 0 : 1 + 4 * (s - 1) + k;
+        slot_time = SLOT_X4_CELL_TIME;
+        beat_cells_nxt[s][k] = SLOT_X4_BEAT_CELLS;
+        if ((s == 0) || ((i_bif_mode[s] == BIF_X16) && (k == 0))) begin
+          slot_time = SLOT_X16_CELL_TIME;
+          beat_cells_nxt[s][k] = SLOT_X16_BEAT_CELLS;
+        end else if ((i_bif_mode[s] == BIF_X8) && ((k == 0) || (k == 2))) begin
+          slot_time = SLOT_X8_CELL_TIME;
+          beat_cells_nxt[s][k] = SLOT_X8_BEAT_CELLS;
+        end
+        link_time = link_cell_time(i_pl_speed[port], i_pl_width[port]);
+        cell_time_nxt[s][k] = (link_time > slot_time) ? link_time : slot_time;
+        pace_changed[s][k] = (cell_time_nxt[s][k] != cell_time_r[s][k]) ||
+            (beat_cells_nxt[s][k] != beat_cells_r[s][k]) || (i_ct_margin != margin_r);
+      end
+    end
+  end
+
+  // Register the pace. Reset takes the slowest pace.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cell_time_r  <= {12{X16_CELL_TIME[0] << 4}};
       beat_cells_r <= {12{SLOT_X4_BEAT_CELLS}};
+      margin_r     <= '0;
+    end else begin
+      cell_time_r  <= cell_time_nxt;
+      beat_cells_r <= beat_cells_nxt;
+      margin_r     <= i_ct_margin;
+    end
+  end
+
+  // Refill the threshold table of each slot after a change of its pace or of the margin. Step r
+  // of the refill takes r cells still to come, whose last beat arrives r t + 16 m sixteenths of a
+  // cycle after the admission (acc), and lowers the threshold of every size C whose last cell the
+  // crossbar needs no earlier, 4 (C + 7), to C - r. Only whole beats count, so r steps by b. A size
+  // that no step reaches keeps the threshold C, which is store-and-forward, and so does every size
+  // while the table refills.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tbl_valid_r <= '0;
+      step_r      <= '0;
+      acc_r       <= '0;
+      for (int s = 0; s < 3; s++) begin
+        for (int k = 0; k < 4; k++) begin
+          for (int c = 0; c <= MAX_CELLS; c++) begin
+            thr_tbl_r[s][k][c] <= 5'(c);
+          end
+        end
+      end
     end else begin
       for (int s = 0; s < 3; s++) begin
         for (int k = 0; k < 4; k++) begin
-          logic [CELL_TIME_W-1:0] slot_time;
-          logic [CELL_TIME_W-1:0] link_time;
-          logic [            2:0] beat_cells;
-          int                     port;
-          port = (s == 0) ? 0 : 1 + 4 * (s - 1) + k;
-          slot_time = SLOT_X4_CELL_TIME;
-          beat_cells = SLOT_X4_BEAT_CELLS;
-          if ((s == 0) || ((i_bif_mode[s] == BIF_X16) && (k == 0))) begin
-            slot_time  = SLOT_X16_CELL_TIME;
-            beat_cells = SLOT_X16_BEAT_CELLS;
-          end else if ((i_bif_mode[s] == BIF_X8) && ((k == 0) || (k == 2))) begin
-            slot_time  = SLOT_X8_CELL_TIME;
-            beat_cells = SLOT_X8_BEAT_CELLS;
+          if (pace_changed[s][k]) begin
+            tbl_valid_r[s][k] <= 1'b0;
+            step_r[s][k]      <= '0;
+            acc_r[s][k]       <= ACC_W'(i_ct_margin) << 4;
+            for (int c = 0; c <= MAX_CELLS; c++) begin
+              thr_tbl_r[s][k][c] <= 5'(c);
+            end
+          end else if (!tbl_valid_r[s][k]) begin
+            if ((step_r[s][k] & (5'(beat_cells_r[s][k]) - 5'd1)) == '0) begin
+              for (int c = 1; c <= MAX_CELLS; c++) begin
+                if (acc_r[s][k] <= ACC_W'(4 * (c + 7))) begin
+                  thr_tbl_r[s][k][c] <= (step_r[s][k] >= 5'(c)) ? 5'd0 : 5'(c) - step_r[s][k];
+                end
+              end
+            end
+            if (acc_r[s][k] <= ACC_W'(4 * (MAX_CELLS + 7))) begin
+              acc_r[s][k] <= acc_r[s][k] + ACC_W'(cell_time_r[s][k]);
+            end
+            if (step_r[s][k] == 5'(MAX_CELLS)) begin
+              tbl_valid_r[s][k] <= 1'b1;
+            end else begin
+              step_r[s][k] <= step_r[s][k] + 5'd1;
+            end
           end
-          link_time = link_cell_time(i_pl_speed[port], i_pl_width[port]);
-          cell_time_r[s][k]  <= (link_time > slot_time) ? link_time : slot_time;
-          beat_cells_r[s][k] <= beat_cells;
         end
       end
     end
   end
 
-  // Judge the cut-through start rule for the TLP arriving on each slot. The beats that still hold
-  // cells must arrive before the crossbar needs the last cell: ceil((C - a) / b) b t + 16 m <=
-  // 4 (C + 7), in sixteenths of a cycle. The next beat can be up to one beat time away.
+  // Judge the start rule of the TLP arriving on each slot. The arrived cell count is compared
+  // with the threshold of every size at once, and each head whose header entry the slot shows
+  // selects the bit of its own size, so the arrival cycle holds one compare and a multiplexer.
   always_comb begin
     for (int s = 0; s < 3; s++) begin
       for (int k = 0; k < 4; k++) begin
-        logic [ 7:0] credits;
-        logic [ 8:0] total;
-        logic [ 8:0] arrived;
-        logic [ 8:0] remaining;
-        logic [19:0] behind;
-        logic [19:0] ahead;
-        logic        matched;
-        credits = '0;
-        matched = 1'b0;
+        logic [MAX_CELLS:0] size_ok;
+        logic               ok;
+        for (int c = 0; c <= MAX_CELLS; c++) begin
+          size_ok[c] = tbl_valid_r[s][k] ? (i_rx_cells[s][k] >= thr_tbl_r[s][k][c]) :
+              (i_rx_cells[s][k] >= 5'(c));
+        end
+        ok = 1'b0;
         for (int p = 0; p < NUM_DESTS; p++) begin
           for (int c = 0; c < NUM_CLS; c++) begin
-            if (i_head_valid[s][k][p][c] && (i_head[s][k][p][c].hid == i_rx_hid[s][k])) begin
-              credits = i_head[s][k][p][c].data_cr;
-              matched = 1'b1;
+            logic [7:0] total;
+            total = 8'((9'(i_head[s][k][p][c].data_cr) + 9'd1) >> 1);
+            if (i_head_valid[s][k][p][c] && (i_head[s][k][p][c].hid == i_rx_hid[s][k]) &&
+                (total <= 8'(MAX_CELLS)) && size_ok[total[4:0]]) begin
+              ok = 1'b1;
             end
           end
         end
-        total = (9'(credits) + 9'd1) >> 1;
-        arrived = 9'(i_rx_cells[s][k]);
-        remaining = (total - arrived + 9'(beat_cells_r[s][k]) - 9'd1) &
-            ~(9'(beat_cells_r[s][k]) - 9'd1);
-        behind = (20'(remaining) * 20'(cell_time_r[s][k])) + (20'(i_ct_margin) << 4);
-        ahead = 20'(total + 9'd7) << 2;
-        o_ct_ok_nxt[s][k] = matched && ((arrived >= total) || (behind <= ahead));
+        o_ct_ok_nxt[s][k] = ok && i_rx_busy[s][k];
       end
     end
   end
@@ -158,8 +221,9 @@ module kus_xbar_guard
       o_retried_hid <= '0;
       rx_hid_r      <= '0;
     end else begin
-      ct_ok_r  <= o_ct_ok_nxt & i_rx_busy;
-      rx_hid_r <= i_rx_hid;
+      ct_ok_r       <= o_ct_ok_nxt;
+      rx_hid_r      <= i_rx_hid;
+
 
       // Send a TLP that fell behind again only once it has fully arrived
       for (int s = 0; s < 3; s++) begin

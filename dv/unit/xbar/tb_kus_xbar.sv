@@ -1131,6 +1131,8 @@ module tb_kus_xbar;
     // link, and the x8 and x16 TLPs and the 16 GT/s source have then fully arrived.
     $display("[%0d] cut-through on an idle crossbar", cycle);
     csr_dl.ct_margin = 5'd0;
+    // Let every slot refill its start thresholds, which are store-and-forward meanwhile
+    run(20);
     begin
       int good_x16;
       int good_x8;
