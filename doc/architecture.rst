@@ -418,35 +418,43 @@ Budgets
 -------
 
 The unloaded latency of a 64-byte read request from ingress to egress PHY
-interface must stay within 48 cycles. The allotment is:
+interface must stay within 48 cycles. The table splits the read's cycles by
+unit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20
+   :widths: 50 20
 
    * - Unit
      - Cycles
+   * - ``kus_dll_rx`` sequence filter and receive FIFO (empty)
+     - 9
    * - ``kus_dll_rx``
      - 6
    * - ``kus_ing``
      - 5
    * - ``kus_route``
      - 6
-   * - ``kus_voq``
+   * - ``kus_voq`` (decision to head shown)
      - 3
-   * - ``kus_xbar``
+   * - ``kus_xbar`` (head shown to first beat at the egress stack)
      - 8
    * - ``kus_stack`` (FIFO)
      - 3
    * - ``kus_dll_tx``
      - 8
    * - Total
-     - 39
+     - 48
 
-The allotment predates the DW-packed receive front end, whose sequence
-filter and receive FIFO take 9 cycles in front of the segment pipeline when
-the FIFO is empty. The measured read takes 48 cycles in both builds
-(``top_latency``, ``top_min_latency``).
+The rows other than the receive front end are the plan's allotment, 39
+cycles. The DW-packed receive front end came later, and its sequence filter
+and receive FIFO take 9 cycles in front of the segment pipeline when the FIFO
+is empty. Only the total is measured, by ``top_latency`` and
+``top_min_latency``, and it equals the sum. The crossbar's 8 cycles are the
+request, the arbiter's owner, the burst and the admission, then the header
+read, capture, packing and assembly. Its start register toward the queues is
+off this path, because a source reads the header entry in the cycle of the
+admission.
 
 At the ASAP7 slow corner a 32-bit add takes 1.1 ns of the 1.67 ns cycle, so
 each stage holds about one add or compare and its mux. Window compares, LCRC

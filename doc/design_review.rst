@@ -345,3 +345,109 @@ crossbar, and M-1 from the protocol models.
        banks: 4.00 segments per cycle (480 segments in 120 cycles), and
        fails under 3.9. ``top_utilization`` gives the figure with the whole
        switch.
+   * - R4-1
+     - Writes A then B in one queue. A waits for credits as the head, B is
+       shown as the next entry. B ends with a bad LCRC before any of it was
+       sent, the ingress frees it at once, a cycle later B is admitted from
+       the stale next register, read from freed cells, committed and freed a
+       second time. A malformed TLP and a source drop do the same.
+     - Data corruption, cells freed twice
+     - Every removal reaches ``kus_voq`` as a bad report, and only
+       ``kus_voq`` frees a header entry. The report is registered, and from
+       the next cycle the heads and next entries are hidden. An entry
+       admitted before that starts and is marked as an open transfer, which
+       is freed once at its end whatever the result. An entry not yet
+       admitted is unlinked from its queue.
+     - ``voq_unit``: the second entry of a queue reported bad while shown as
+       next, in the cycle before its admission, in the cycle of its
+       admission, in the cycle of its start and while open; it is freed
+       exactly once, started at most once, never from the next register,
+       and random bad reports run throughout the random phase.
+       ``xbar_unit`` hides a queue for a cycle before it unlinks a bad entry,
+       as the queues do, and checks that every start pops the entry shown a
+       cycle before; its TLPs that end bad in mid-transfer and in the middle
+       of a burst are dropped and never committed.
+   * - R4-2
+     - A is admitted and B of the same queue a cycle later. The source then
+       takes another sink's grant, A is refused and stays at the head, and
+       B is accepted first in the next burst, so the write order of the
+       path is broken and a later pop removes A.
+     - Ordering violation, loss
+     - A retry cancels the admission in the crossbar's start register, so
+       the queues never open it, and rolls back every open transfer, the
+       youngest first, so the queue is shown again from the refused TLP. A
+       posted entry counts as sent for later requests and completions of its
+       path only from its end in commit or drop.
+     - ``voq_unit``: three writes of one queue and a read behind them, two
+       writes open and the third in the start register when the oldest ends
+       in retry; the writes return in order, the queue is shown from the
+       first, the read stays hidden until the writes have ended again.
+       ``xbar_unit`` retries a stalled arrival with the TLPs behind it and
+       delivers them in order, and ``a_no_start_with_retry`` holds in it. The
+       case of two sinks granting one source while one queue has consecutive
+       admissions in flight is not written as a directed test.
+   * - R4-3
+     - The admission reads a port state registered a cycle earlier than the
+       flush walk does. B is admitted and also discarded by the walk, freed
+       twice with its credits returned twice, or a read is both sent and
+       answered with UR.
+     - Data corruption, duplication
+     - ``kus_voq`` reads the port state from the one register of ``kus_top``
+       that the crossbar reads, and enters flush mode a cycle after it, so
+       every start toward the port (admitted before the register showed it
+       down) has popped its entry before the walk. Flush mode also waits for
+       a cycle without a start toward the port (``i_dest_inflight``), and an
+       assertion checks that the walk never pops while one is in flight.
+     - ``voq_unit``: a port with three writes and two reads queued goes
+       down 0 to 6 cycles after the first admission; every entry is started
+       or flushed, never both, and the port empties. ``xbar_unit`` flushes a
+       port during a burst and resets an egress and an ingress stack
+       mid-burst with a start in the start register. The top-level sweep of
+       a surprise down over every cycle of an admission is not written.
+   * - R4-4
+     - The deficit was charged a cycle after the accept, so admissions in
+       flight all saw the old deficit. Three 4-segment admissions and then a
+       17-segment TLP took a sink's deficit to -20 segments, and a counter
+       sized for one TLP wraps and grants a huge quantum.
+     - Starvation
+     - The arbiter is charged in the admission stage, in the cycle of the
+       reservation, and only its owner, whose deficit is positive, is
+       charged. It moves on in the same cycle when the charge spends the
+       deficit. The charge of a TLP that is retried or dropped is not
+       refunded, which costs its ingress port one TLP of its share.
+     - ``a_deficit_lower_bound`` of ``kus_drr_arb`` (deficit above -17
+       segments) runs in ``xbar_unit`` and in every top-level row.
+   * - R5-1
+     - A read admitted toward a port in the cycle before the port state
+       register shows it down opens its transfer before the flush. Its frame
+       is written to the port's egress FIFO, which drops writes until
+       link-up, and the transfer commits. The read never left the switch and
+       gets neither a completion nor UR.
+     - Rule (completion timeout instead of UR)
+     - Open. The fix is to end a transfer toward a port shown down before
+       its frame was written in full in retry, so that it comes back into a
+       queue in flush mode and a read is completed with UR.
+     - None yet.
+   * - R5-2
+     - A source decides a retry while its end queue still holds commits. It
+       leaves its hold once its table is empty, admits the head of another
+       queue, and that start reaches the queues in the cycle of the retry or
+       before it, so the rollback puts back a TLP that the crossbar sends.
+     - Duplication
+     - A source holds its admissions until its end queue has sent the retry
+       and one cycle more, so the queues have hidden their heads for the
+       rollback before the next admission.
+     - ``a_no_start_with_retry`` in ``kus_xbar`` runs in ``xbar_unit``. A
+       directed case with commits queued behind the retry is not written.
+   * - R5-3
+     - TLPs of one slot end bad a few cycles apart (a rewind of the data
+       link layer) while the first waits in a next entry. Once the guard
+       entries of the slot are all in use, a further bad end pushes out the
+       oldest, which can then be admitted before its report reaches the
+       queue.
+     - Data corruption, entry freed twice
+     - Each slot holds two guarded header entries for 31 cycles. A bad end
+       that pushes out an entry still held blocks every TLP of the slot for
+       31 cycles.
+     - Reasoned from the guard's registers. A directed case with bad ends
+       on one slot in consecutive cycles is not written.

@@ -202,10 +202,11 @@ The queues are ``kus_voq`` with the parts in this table, listed with
 ``kus_voq_queues`` and ``kus_voq_clear`` take the events of a cycle on the
 queues (two pops, a push in front, an unlink and an append) as one
 ``voq_qevent_t`` from ``kus_voq_pkg``. The crossbar's pop carries its path and
-class apart, because ``i_xfer_cls`` arrives late in the cycle. Every read that
-the start makes in that cycle (the head node, its information and the node RAM
-address for the new second entry) first selects the three queues of the path
-and takes the class in the last multiplexer. Paths and queues are numbered by
+class apart, so that every read the start makes (the head node, its
+information and the node RAM address for the new second entry) first selects
+the three queues of the path and takes the class in the last multiplexer. The
+start, its path and its class come from the start register of the crossbar,
+so the pop has the whole cycle. Paths and queues are numbered by
 ``voq_path_of`` and ``voq_queue_of`` in ``kus_voq_pkg``.
 
 The crossbar is ``kus_xbar`` with ``kus_xbar_sched`` (bursts and admissions),
@@ -265,6 +266,16 @@ registers, and the successor read in that cycle names the node read next, so a
 queue pops once per cycle. A start uses read port A, the walk and the unlink
 port B.
 
+The second entry is shown to the crossbar as ``o_next``. It comes from the
+second entry's registers, or, in the cycle after a pop, straight from the node
+RAM read that lands in that cycle, which is what lets a queue be admitted in
+every cycle. ``o_next_valid`` is high only while the head is shown valid. A
+second entry that is in the registers and was there in the cycle before uses
+its registered ordering check. A second entry that moved up or is landing has
+no check yet, so a non-posted request or completion in that place is shown
+only while its path has no posted entry outstanding. A posted second entry is
+always shown.
+
 The RAM writes are registered, so that no decision of a cycle reaches the RAM
 inputs. A read of a node whose write is still in the register returns the
 registered data, so every read sees the writes of the cycles before it. An
@@ -276,13 +287,16 @@ are read again.
 Open transfers
 ~~~~~~~~~~~~~~
 
-A started entry leaves its queue and enters a FIFO of ``XFER_OPEN_MAX`` open
-transfers, with its node, queue and information. Each end takes the oldest. A
+A start pops the head of its queue in the start's own cycle, whether or not
+the head is shown valid in that cycle, and the entry enters a FIFO of
+``XFER_OPEN_MAX`` open transfers, with its node, queue and information. Each end takes the oldest. A
 commit or drop releases it. A retry starts the rollback: from the youngest
 open transfer to the oldest, one per cycle, each is pushed back in front of
 its queue (its node becomes the head, the old head becomes the second entry
 and the old second the third; the next pointer of the pushed node is
-rewritten). The heads are hidden until the rollback is done.
+rewritten). The heads are hidden from the cycle of the retry until the
+rollback is done. The walk and new decisions wait from the cycle after the
+retry, because nothing is pushed back in the retry's own cycle.
 
 Decisions
 ~~~~~~~~~
@@ -299,7 +313,8 @@ cycles when the queue is empty.
 
 A broadcast takes one of two broadcast groups and as many spare nodes as it has
 copies less one, then appends one posted copy per cycle to every downstream
-port that is up and not in flush mode. A broadcast decision with ``dest`` 9
+port that is not in flush mode (a port that went down in the cycle of the
+broadcast gets its copy, which the walk discards). A broadcast decision with ``dest`` 9
 (PME_Turn_Off) gets one more copy, queued last on the local port. The group
 counts the copies and frees the shared header entry when the last one leaves.
 While no group or too few spare nodes are free, the decision waits in the
@@ -351,19 +366,29 @@ never shorter.
 Bad TLPs
 ~~~~~~~~
 
-A bad report for a header entry whose decision has not yet been handled marks
+Every removal of a TLP that the ingress makes (a bad LCRC, a malformed TLP or
+a source drop) reaches the queues as a bad report, and only ``kus_voq`` frees
+the header entry. Reports are registered on arrival, and a report for the
+entry freed on ``o_free_valid`` in the report's own cycle is dropped there. A
+bad report for a header entry whose decision has not yet been handled marks
 it, and the decision is freed when it arrives. Any other report enters a FIFO
-of 16 and is handled one at a time, with the heads hidden from the crossbar and
-new decisions held until it is done:
+of 16 and is handled one at a time, with the heads and next entries hidden
+from the crossbar from the cycle after the report is registered, and new
+decisions held until it is done. An entry that the crossbar admitted before
+the heads were hidden (in the report's cycle or the cycle after it) still
+starts and is handled as an open transfer. An entry shown as next but not
+admitted is unlinked like any queued entry.
 
 * An open transfer is marked and freed at its end, whatever the result. Other
   open transfers go on.
 * A queued entry waits until no transfer is open, then is unlinked through its
   previous and next pointers (and the head, second, third and tail registers
   when it is one of them), its path's posted table is corrected, and it is
-  freed. The heads stay hidden for one more cycle, while the successor of the
-  unlinked entry is read, so that no head is popped before its successor is
-  known.
+  freed. The place of the entry in its queue (head, second, third, tail) is
+  registered one cycle before the unlink, so that the unlink does not select
+  among the queues in its own cycle. The heads stay hidden for one more
+  cycle, while the successor of the unlinked entry is read, so that no head
+  is popped before its successor is known.
 * A report is not evaluated while a rollback runs, because an open entry that
   is returned to its queue in the same cycle would be neither marked nor
   unlinked.
@@ -384,7 +409,13 @@ Flush
 
 Every downstream and upstream port leaves reset in flush mode. A port enters
 flush mode the cycle after ``i_port_state`` shows it not present,
-not ``dl_up``, contained or flushed. Its queues are then walked at one head per
+not ``dl_up``, contained or flushed, unless that cycle's start goes toward
+the port (``i_dest_inflight``), in which case it enters a cycle later.
+``i_port_state`` must be the one register of ``kus_top`` that the crossbar
+reads too. The crossbar admits nothing toward a port from the cycle the
+register shows it down, so every start toward it reaches the queues before
+flush mode, and the walk never meets an entry that an admission is about to
+pop. Its queues are then walked at one head per
 cycle: posted entries and completions are discarded and freed, non-posted
 requests are moved to the local port's queue of their slot with ``DISP_UR``, and
 the local instance discards every class. New decisions for the port are handled
@@ -395,13 +426,14 @@ made earlier can still be in the route pipeline, and no entry is left for it,
 queued or open. The local instance, whose decisions come from ``kus_cfg`` and
 not from the route pipeline, waits one cycle of ``o_dec_ready`` instead of 32,
 so that a completion to a request received just after the port came up is not
-discarded. The walk registers the queue it picks with its head node and
-information, and pops it in the next cycle; the head cannot change in between,
-because a walked queue is not presented, the queue being popped is not picked
-again, and no pick is taken during a rollback or a bad report. The walk pops
-one queue at most every two cycles, so a walk of
-752 nodes of one instance takes at most 1,504 cycles, and the four instances
-walk in parallel, within the 4,096-cycle bound.
+discarded. The walk registers the queue it picks, then in the next cycle
+that queue's head node and information, and pops it in the cycle after. The
+head cannot change in between, because a walked queue is not presented, the
+queues in the walk are not picked again, and no pick is taken during a
+rollback or a bad report. Other queues are picked in the meantime, and one
+queue is popped at most every four cycles, so a walk of 752 nodes of one
+instance takes at most 3,008 cycles, and the four instances walk in parallel,
+within the 4,096-cycle bound.
 
 Frees
 ~~~~~
@@ -463,10 +495,10 @@ the cycle in which a queue first shows a complete TLP at its head.
    * - P
      - ``kus_xbar_guard``
      - any
-     - Per ingress slot: the arrival pace (cell time and cells per beat),
-       a table of cut-through thresholds by payload size, the header entry
-       and threshold of the TLP now arriving, and the start rule judged for
-       it (cells arrived at or above its threshold).
+     - Per ingress slot: the link inputs, the arrival pace (cell time and
+       cells per beat), a table of cut-through thresholds by payload size,
+       and the start rule judged for the TLP now arriving (cells arrived at
+       or above the threshold of its size).
    * - R
      - ``kus_xbar_req``
      - 1
@@ -491,23 +523,25 @@ the cycle in which a queue first shows a complete TLP at its head.
 
 The controls registered in ``kus_top`` are the port state of every egress
 port (``port_state_r``, which ``kus_xbar`` and every ``kus_voq`` instance read
-instead of the state from ``kus_hpc``), the partner's credit limit valid bits
-(``fc_valid_r``), the stack resets (``stack_up_r``) and the cut-through enable
-(``ct_enable_r``). Each is one register, so the admission, the flush walk and
-the crossbar's credit purge of a port see a change in the same cycle.
+instead of the state from ``kus_hpc``), the stack resets (``stack_up_r``), the
+data link controls with the cut-through enable (``xbar_csr_dl_r``) and the
+arbitration weights (``weight_r``). Each is one register, so the admission and the flush walk of
+a port see a change in the same cycle. The partner's credit limits and their
+valid bits reach the crossbar directly, and a take in the cycle the limit
+becomes invalid is cleared with the counts.
 
-Stage P takes the start rule out of the arrival cycle. When a slot's speed,
-width, mode or the margin changes, its pace is registered, and a small
-sequencer refills the slot's threshold table, one payload size per cycle
-for 17 cycles. Each entry holds the fewest cells that must have arrived
-for a TLP of that size to start. While the table refills, every threshold
-equals the TLP's own size, so the slot is store-and-forward for those
-cycles. Every cycle the slot's arriving header entry is matched against the
-head and next entries of its queues, and the threshold for that TLP's size
-is registered with its header entry. In the next cycle the rule is one
-compare of the arriving cell count with that register. The rule itself is
-unchanged (see Cut-through below), and the requests and the admission use the
-rule judged in the cycle before for the TLP the slot showed then.
+Stage P takes the multiply of the start rule out of the arrival cycle. The
+link inputs are registered, the slot's pace is registered from them, and
+after a change of speed, width, mode or margin a small sequencer refills the
+slot's threshold table, one payload size per cycle for 17 cycles. Each entry
+holds the fewest cells that must have arrived for a TLP of that size to
+start. While the table refills, every threshold equals the TLP's own size,
+so the slot is store-and-forward for those cycles. In the cycle of an
+arrival the cell count is compared with every threshold of the slot, and
+each head or next entry whose header entry the slot shows selects the result
+for its own size. The rule itself is unchanged (see Cut-through below). The
+requests use the rule of the cycle, and the admission the rule registered in
+the cycle before for the TLP the slot showed then.
 
 Stage A reads the registered requests only to know which burst to serve. For
 the TLP it admits it compares the head's credits and segments with the
@@ -534,11 +568,15 @@ goes toward the same egress port and ingress slot.
   from *y* + 1. An admission made in *y* is pushed as cancelled, and its start
   is dropped from the start register, so ``kus_voq`` never opens it. The
   retry reaches the queues later through the end queue, and it rolls back
-  exactly the transfers that were started. No start falls in the cycle of a
-  retry (assertion ``a_no_start_with_retry``).
+  exactly the transfers that were started. The hold lasts until the source's
+  table and end queue are empty and one cycle more, so the queues hide their
+  heads for the rollback before the source admits again. No start falls in
+  the cycle of a retry (assertion ``a_no_start_with_retry``).
 * *Bad end.* A TLP that ends bad on its slot is not admitted for 31 cycles,
   from its head or its next entry (the guard of stage P), which covers the
-  time its report takes to reach the queue. A TLP whose bad end comes in the
+  time its report takes to reach the queue. The guard holds two header
+  entries per slot. A bad end that pushes out an entry still held blocks
+  every TLP of the slot for 31 cycles instead. A TLP whose bad end comes in the
   cycle of its admission or the cycle before is dropped by its source. Its
   start has reached ``kus_voq``, which marks the open transfer bad and frees
   it once, at its end, and the source releases its reservation and refunds
@@ -547,7 +585,8 @@ goes toward the same egress port and ingress slot.
   cycle of the reservation. It charges only its owner, whose deficit is
   positive, and moves on in the same cycle when the charge spends it, so a
   deficit goes below zero by less than one frame of 17 segments
-  (``a_deficit_lower_bound`` in ``kus_drr_arb``).
+  (``a_deficit_lower_bound`` in ``kus_drr_arb``). The charge of a TLP that
+  is later retried or dropped is not refunded.
 
 Two admissions toward one sink
 ''''''''''''''''''''''''''''''
@@ -587,8 +626,9 @@ Let ``port_state_r`` show port *p* down from cycle *d*.
   (assertion).
 * Source pipeline: a TLP admitted before *d* is sent toward the down port's
   egress FIFO, which drops writes and returns their space until link-up.
-  Its credits were purged with ``fc_valid_r`` and it releases nothing
-  afterwards.
+  Its credits were purged with the partner's limit and it releases nothing
+  afterwards. A non-posted request admitted this way therefore gets no UR,
+  and its requester sees a completion timeout (review row R5-1, open).
 
 While ``stack_up_r`` shows an ingress stack in reset, its heads are ignored
 and nothing is admitted from it. A start already in the start register
@@ -807,7 +847,8 @@ its t and b from the port inputs, and after a change of t, b or m it
 refills a table of 17 thresholds, one size per cycle: the entry for C is the
 fewest arrived cells a for which the rule holds. While the table refills,
 every threshold equals C, so a slot is store-and-forward for the 17 cycles
-after a change of its speed, width or mode or of ``ct_margin``. In the cycle
+after a change of its speed, width or mode or of ``ct_margin``, which it
+sees two cycles after its input changes. In the cycle
 of an arrival the arrived cell count is compared with every threshold of
 the slot, and the head whose header entry the slot shows takes the result for
 its own size.
@@ -879,12 +920,31 @@ and run by ``dv/run_tests.sh``.
        of one queue and of several queues (rollback order), a bad report for
        a queued entry next to an open one, a read held while 3,000 posted
        writes pass it and then passing four writes queued after it (a wrap of
-       the posted numbers), then random decisions with port
-       flaps, stalls, bad reports and retries with up to eight open
-       transfers. Every start is checked for order within its queue,
-       ordering against earlier posted entries, and flush and bad state;
-       every free for a header entry that is no longer queued or open; and
-       every port's flush against the 4,096-cycle bound.
+       the posted numbers), the staged admission cases below, then random
+       decisions with port flaps, stalls, bad reports and retries with up to
+       eight open transfers. The testbench admits like the crossbar: from the
+       head shown in one cycle, or from the next entry while its start
+       register holds a start of the same queue, and it starts the admitted
+       entry in the next cycle. Every start is checked against the entry
+       admitted, for order within its queue, ordering against earlier posted
+       entries, and flush and bad state; every free for a header entry that
+       is no longer queued or open; and every port's flush against the
+       4,096-cycle bound. At least one admission from a next entry is
+       required.
+
+       Staged admission cases: R4-1, the second entry of a queue reported
+       bad while it is shown as next and not admitted, in the cycle before
+       its admission, in the cycle of its admission, in the cycle of its
+       start and while it is open (freed exactly once, started at most once,
+       never started from the next register, always opened once admitted
+       before the report); R4-2, three posted writes of one queue with a read
+       behind them on the same path, the first two open and the third in
+       the start register when the oldest ends in retry (the third's start is
+       cancelled, the writes return in order, the queue is shown again from
+       the first write, and the read stays hidden until the writes that
+       started again have ended); R4-3, the port of three writes and two
+       reads going down 0 to 6 cycles after the first admission (each entry
+       started or flushed, never both, and the port flushed).
    * - ``voq_local_unit``
      - The same testbench on the local port's instance (one slot, ``LOCAL``
        set), whose flush discards non-posted requests too.

@@ -24,11 +24,12 @@ if {![info exists ::env(KUS_TIME_RESET)]} {
 }
 
 # Transfer inputs of the queues
-# kus_voq takes the slot, the port and the end of a transfer from registers of kus_xbar (the
-# burst's registers and the end queue of a source), so these inputs get the delay of a register
-# output instead of 40% of the cycle. The start and the class are decided late in the crossbar
-# and keep the port budget.
-set xfer_register_inputs [get_ports -quiet {i_xfer_slot* i_xfer_dest* i_xfer_end* i_xfer_result*}]
+# kus_voq takes the start, slot, port and class of a transfer from the start register of kus_xbar
+# (start_r, start_slot_r, start_dest_r and start_cls_r of kus_xbar_sched), and its end from the
+# end queue of a source, so these inputs get the delay of a register output instead of 40% of the
+# cycle.
+set xfer_register_inputs [get_ports -quiet {i_xfer_start* i_xfer_slot* i_xfer_dest* i_xfer_cls* \
+  i_xfer_end* i_xfer_result*}]
 if {[llength $xfer_register_inputs] > 0} {
   set_input_delay -max [expr {0.1 * $clock_period}] -clock core_clk $xfer_register_inputs
 }
@@ -42,4 +43,16 @@ if {[llength [get_ports -quiet i_acknak_req]] > 0} {
   set link_register_inputs [get_ports {i_acknak_req i_acknak_nak i_acknak_seq* i_fc_req \
     i_fc_urgent i_pm_req i_tlp_enable i_purge i_retrain_busy i_replay_limit*}]
   set_input_delay -max [expr {0.2 * $clock_period}] -clock core_clk $link_register_inputs
+}
+
+# Port state, stack resets, cut-through controls and weights of the crossbar and the queues
+# kus_top registers the port state (port_state_r), the stack resets (stack_up_r), the data link
+# controls (xbar_csr_dl_r) and the arbitration weights (weight_r) once for kus_xbar and every
+# kus_voq, so these inputs of the two units get the delay of a register output instead of 40% of
+# the cycle.
+if {[llength [get_ports -quiet {o_xfer_start* i_xfer_start*}]] > 0} {
+  set shared_state_inputs [get_ports -quiet {i_port_state* i_stack_rst_n* i_csr_dl* i_weight*}]
+  if {[llength $shared_state_inputs] > 0} {
+    set_input_delay -max [expr {0.1 * $clock_period}] -clock core_clk $shared_state_inputs
+  }
 }

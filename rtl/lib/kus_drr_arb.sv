@@ -5,6 +5,8 @@ module kus_drr_arb #(
     parameter int NUM_CLASSES = 1,
     parameter int QUANTUM_W = 8,
     parameter int DEFICIT_W = QUANTUM_W + 1,
+    // Largest charge of one grant, which bounds how far a deficit goes below zero
+    parameter int MAX_COST = (1 << QUANTUM_W) - 1,
     localparam int IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic                                  i_clk,
@@ -194,6 +196,13 @@ module kus_drr_arb #(
     a_others_not_in_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(owner_valid_r && (owner_r == IDX_W'(i))) |-> deficit_r[i] <= deficit_t'(0));
+  end
+
+  // A charge is taken only by the owner, whose deficit is positive, so no deficit goes below zero
+  // by a whole charge
+  for (genvar i = 0; i < N; i++) begin : g_deficit_bound
+    a_deficit_lower_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_r[i] > -deficit_t'(MAX_COST));
   end
 
   a_one_class_accepted :

@@ -95,6 +95,10 @@ module kus_top
   logic [NUM_PORTS-1:0] port_fc_limit_valid;
   port_state_t [NUM_DESTS-1:0] port_state;
   port_state_t [NUM_DESTS-1:0] route_port_state;
+  port_state_t [NUM_DESTS-1:0] port_state_r;
+  logic [NUM_STACKS-1:0] stack_up_r;
+  csr_dl_t xbar_csr_dl_r;
+  logic [NUM_DESTS-1:0][7:0] weight_r;
 
   // Stack-indexed wiring
   logic [NUM_STACKS-1:0][3:0] stack_pl_retrain;
@@ -168,6 +172,9 @@ module kus_top
   logic [NUM_STACKS-1:0][NUM_DESTS-1:0] dest_flush;
   voq_head_valid_t [NUM_SOURCES-1:0] head_valid;
   voq_heads_t [NUM_SOURCES-1:0] head;
+  voq_head_valid_t [NUM_SOURCES-1:0] next_valid;
+  voq_heads_t [NUM_SOURCES-1:0] next;
+  logic [NUM_DESTS-1:0] dest_inflight;
   logic [NUM_SOURCES-1:0] xfer_start;
   slot_t [NUM_SOURCES-1:0] xfer_slot;
   port_t [NUM_SOURCES-1:0] xfer_dest;
@@ -177,6 +184,7 @@ module kus_top
 
   // Crossbar sinks
   logic [NUM_STACKS-1:0] eg_valid;
+  logic [NUM_STACKS-1:0] eg_write;
   slot_t [NUM_STACKS-1:0] eg_slot;
   beat_t [NUM_STACKS-1:0] eg_beat;
   logic [NUM_STACKS-1:0][3:0][2:0] eg_ret;
@@ -339,7 +347,7 @@ module kus_top
         .i_fc_init_ok     (fc_init_ok[stack]),
         .o_fc_limit       (slot_fc_limit[stack]),
         .o_fc_limit_valid (slot_fc_limit_valid[stack]),
-        .i_eg_valid       (eg_valid[stack]),
+        .i_eg_valid       (eg_write[stack]),
         .i_eg_slot        (eg_slot[stack]),
         .i_eg_beat        (eg_beat[stack]),
         .o_eg_ret         (eg_ret[stack]),
@@ -415,19 +423,22 @@ module kus_top
         .o_dec_ready  (dec_ready[stack]),
         .i_bad_valid  (bad_valid[stack]),
         .i_bad_hid    (bad_hid[stack]),
-        .i_port_state (port_state),
+        .i_port_state (port_state_r),
         .o_free_valid (free_valid[stack]),
         .o_free_hid   (free_hid[stack]),
         .o_dest_empty (dest_empty[stack]),
         .o_dest_flush (dest_flush[stack]),
         .o_head_valid (head_valid[stack]),
         .o_head       (head[stack]),
+        .o_next_valid (next_valid[stack]),
+        .o_next       (next[stack]),
         .i_xfer_start (xfer_start[stack]),
         .i_xfer_slot  (xfer_slot[stack]),
         .i_xfer_dest  (xfer_dest[stack]),
         .i_xfer_cls   (xfer_cls[stack]),
         .i_xfer_end   (xfer_end[stack]),
-        .i_xfer_result(xfer_result[stack])
+        .i_xfer_result(xfer_result[stack]),
+        .i_dest_inflight(dest_inflight)
     );
   end
 
@@ -444,7 +455,7 @@ module kus_top
       .o_dec_ready  (dec_ready[LOCAL_SOURCE]),
       .i_bad_valid  (1'b0),
       .i_bad_hid    ('0),
-      .i_port_state (port_state),
+      .i_port_state (port_state_r),
       .o_free_valid (free_valid[LOCAL_SOURCE]),
       .o_free_hid   (free_hid[LOCAL_SOURCE]),
       .o_dest_empty (dest_empty[LOCAL_SOURCE]),
@@ -454,12 +465,15 @@ module kus_top
       /* verilator lint_on PINCONNECTEMPTY */
       .o_head_valid (head_valid[LOCAL_SOURCE]),
       .o_head       (head[LOCAL_SOURCE]),
+      .o_next_valid (next_valid[LOCAL_SOURCE]),
+      .o_next       (next[LOCAL_SOURCE]),
       .i_xfer_start (xfer_start[LOCAL_SOURCE]),
       .i_xfer_slot  (xfer_slot[LOCAL_SOURCE]),
       .i_xfer_dest  (xfer_dest[LOCAL_SOURCE]),
       .i_xfer_cls   (xfer_cls[LOCAL_SOURCE]),
       .i_xfer_end   (xfer_end[LOCAL_SOURCE]),
-      .i_xfer_result(xfer_result[LOCAL_SOURCE])
+      .i_xfer_result(xfer_result[LOCAL_SOURCE]),
+      .i_dest_inflight(dest_inflight)
   );
 
   // Crossbar
@@ -468,9 +482,12 @@ module kus_top
   ) u_xbar (
       .i_clk           (i_clk),
       .i_rst_n         (core_rst_n),
-      .i_stack_rst_n   (stack_rst_n),
+      .i_stack_rst_n   (stack_up_r),
       .i_head_valid    (head_valid),
       .i_head          (head),
+      .i_next_valid    (next_valid),
+      .i_next          (next),
+      .o_dest_inflight (dest_inflight),
       .o_xfer_start    (xfer_start),
       .o_xfer_slot     (xfer_slot),
       .o_xfer_dest     (xfer_dest),
@@ -501,9 +518,9 @@ module kus_top
       .i_loc_ret       (loc_ret),
       .i_fc_limit      (port_fc_limit),
       .i_fc_limit_valid(port_fc_limit_valid),
-      .i_port_state    (port_state),
-      .i_weight        (weight),
-      .i_csr_dl        (csr_dl),
+      .i_port_state    (port_state_r),
+      .i_weight        (weight_r),
+      .i_csr_dl        (xbar_csr_dl_r),
       .i_bif_mode      (bif_mode),
       .i_pl_speed      (i_pl_speed),
       .i_pl_width      (i_pl_width),
@@ -594,6 +611,27 @@ module kus_top
       .i_dest_flush (dest_flush),
       .o_route_state(route_port_state)
   );
+
+  // Register the port state, the stack resets, the cut-through controls and the arbitration
+  // weights once. The crossbar's admission and the queues' flush walk read the same registers, so
+  // that a port going down is seen by both in the same cycle and a TLP is never both admitted and
+  // flushed.
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      port_state_r  <= '0;
+      stack_up_r    <= '0;
+      xbar_csr_dl_r <= '0;
+      weight_r      <= '0;
+    end else begin
+      port_state_r  <= port_state;
+      stack_up_r    <= stack_rst_n;
+      xbar_csr_dl_r <= csr_dl;
+      weight_r      <= weight;
+    end
+  end
+
+  // Write no beat into a stack in its first cycle of reset, which the crossbar sees a cycle late
+  assign eg_write = eg_valid & stack_rst_n;
 
   // Register the receive FIFO overflows on their way across the chip to the register block
   always_ff @(posedge i_clk) begin

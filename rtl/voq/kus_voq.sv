@@ -21,15 +21,18 @@ module kus_voq
     output hid_t                            o_free_hid,
     output logic            [NUM_DESTS-1:0] o_dest_empty,
     output logic            [NUM_DESTS-1:0] o_dest_flush,
-    // heads toward kus_xbar
+    // heads and next entries toward kus_xbar
     output voq_head_valid_t                 o_head_valid,
     output voq_heads_t                      o_head,
+    output voq_head_valid_t                 o_next_valid,
+    output voq_heads_t                      o_next,
     input  logic                            i_xfer_start,
     input  slot_t                           i_xfer_slot,
     input  port_t                           i_xfer_dest,
     input  cls_e                            i_xfer_cls,
     input  logic                            i_xfer_end,
-    input  xfer_end_e                       i_xfer_result
+    input  xfer_end_e                       i_xfer_result,
+    input  logic            [NUM_DESTS-1:0] i_dest_inflight
 );
 
   localparam int SPARE_NODES = 16;
@@ -67,6 +70,8 @@ module kus_voq
   logic        [  NUM_QUEUES-1:0]             q_popped;
   logic        [  NUM_QUEUES-1:0]             q_changed;
   logic                                       q_loading;
+  logic        [  NUM_QUEUES-1:0]             q_land_a;
+  logic        [  NUM_QUEUES-1:0]             q_land_b;
   logic        [  NUM_QUEUES-1:0]             presentable;
 
   // Header entries that sit in a queue, and bad reports waiting for their decision
@@ -79,6 +84,9 @@ module kus_voq
   logic                                       open_empty;
   logic                                       open_bad_hit;
   logic                                       rollback;
+  // A retry pushes nothing back in its own cycle, so the walk and the decisions wait only for the
+  // registered rollback, which keeps the crossbar's end off their paths
+  logic                                       rolling;
   logic                                       pushf;
   qidx_t                                      pushf_q;
   node_t                                      pushf_node;
@@ -108,7 +116,6 @@ module kus_voq
   node_t                                      prev_data;
 
   // Port state and flush mode
-  logic        [   NUM_DESTS-1:0]             port_ok;
   logic        [   NUM_DESTS-1:0]             flush_r;
   logic        [   NUM_DESTS-1:0]             dest_busy;
 
@@ -179,12 +186,14 @@ module kus_voq
   hid_t                                       free_b_hid;
 
   // Bad TLP handling
+  hid_t                                       report_hid;
   logic                                       lock_r;
   logic                                       bad_evaluating;
   logic                                       bad_loading_entry;
   hid_t                                       bad_hid;
   logic                                       bad_group_hit;
   logic                                       bad_eval;
+  logic                                       fix_prep;
   logic                                       fix_valid;
   qidx_t                                      fix_q_r;
   voq_node_t                                  fix_info;
@@ -199,7 +208,7 @@ module kus_voq
   logic        [             1:0][      15:0] rel_id;
   logic        [             1:0]             rel_untracked;
 
-  // Crossbar start: the path comes from a register of the crossbar, the class late
+  // Crossbar start, from the start register of the crossbar. It pops the current head.
   assign start_q = qidx_t'(voq_queue_of(NUM_SLOTS, i_xfer_slot, i_xfer_dest, i_xfer_cls));
   assign start   = i_xfer_start;
 
@@ -229,7 +238,7 @@ module kus_voq
       .i_sld        (q_sld),
       .i_flush      (flush_r),
       .i_group_bad  (grp_bad),
-      .i_hold       (lock_r || rollback),
+      .i_hold       (lock_r || rolling),
       .i_free_room  (free_room_b),
       .o_presentable(presentable),
       .o_go         (walk_go),
@@ -256,9 +265,9 @@ module kus_voq
       .o_dec_ready     (o_dec_ready),
       .i_pending_bad   (pending_bad_r),
       .i_bad_to_pending(bad_to_pending),
-      .i_bad_hid       (i_bad_hid),
+      .i_bad_hid       (report_hid),
       .i_flush         (flush_r),
-      .i_hold          (lock_r || rollback),
+      .i_hold          (lock_r || rolling),
       .i_free_room     (free_room_b),
       .i_walk_go       (walk_go),
       .i_walk_move     (walk_move),
@@ -307,7 +316,6 @@ module kus_voq
   ) u_bcast (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_port_ok      (port_ok),
       .i_flush        (flush_r),
       .i_hid          (dec_hid),
       .i_local_copy   (dec_dest == port_t'(LOCAL_PORT)),
@@ -350,6 +358,9 @@ module kus_voq
       .i_rst_n        (i_rst_n),
       .i_bad_valid    (i_bad_valid),
       .i_bad_hid      (i_bad_hid),
+      .i_free_valid   (o_free_valid),
+      .i_free_hid     (o_free_hid),
+      .o_report_hid   (report_hid),
       .i_dec_valid    (dec_valid),
       .i_dec_hid      (dec_hid),
       .i_dec_bcast    (dec_bcast),
@@ -370,6 +381,7 @@ module kus_voq
       .o_eval         (bad_eval),
       .o_evaluating   (bad_evaluating),
       .o_loading_entry(bad_loading_entry),
+      .o_prep         (fix_prep),
       .o_fix          (fix_valid),
       .o_fix_q        (fix_q_r),
       .o_fix_is_head  (fix_is_head),
@@ -384,6 +396,8 @@ module kus_voq
     queue_event            = '0;
     queue_event.pop_a      = start;
     queue_event.pop_a_path = voq_path_t'(start_path);
+    queue_event.pop_a_slot = i_xfer_slot;
+    queue_event.pop_a_dest = i_xfer_dest;
     queue_event.pop_a_cls  = i_xfer_cls;
     queue_event.pop_b      = walk_go || (fix_valid && fix_is_head);
     queue_event.pop_b_q    = fix_valid ? voq_qidx_t'(fix_q_r) : voq_qidx_t'(walk_q);
@@ -407,6 +421,7 @@ module kus_voq
       .i_pushf_info  (pushf_info),
       .i_app_node    (app_node),
       .i_app_info    (app_info),
+      .i_fix_prep    (fix_prep),
       .i_fix_node    (fix_node),
       .i_fix_next    (next_b_data),
       .i_fix_prev    (prev_data),
@@ -432,7 +447,9 @@ module kus_voq
       .o_sld         (q_sld),
       .o_popped      (q_popped),
       .o_changed     (q_changed),
-      .o_loading     (q_loading)
+      .o_loading     (q_loading),
+      .o_land_a      (q_land_a),
+      .o_land_b      (q_land_b)
   );
 
   // Open transfers
@@ -457,6 +474,7 @@ module kus_voq
       .o_rel_node    (rel_a_node),
       .o_rel_info    (rel_a_info),
       .o_rollback    (rollback),
+      .o_rolling     (rolling),
       .o_pushf       (pushf),
       .o_pushf_q     (pushf_q),
       .o_pushf_node  (pushf_node),
@@ -483,6 +501,10 @@ module kus_voq
       .i_sld              (q_sld),
       .i_popped           (q_popped),
       .i_changed          (q_changed),
+      .i_land_a           (q_land_a),
+      .i_land_b           (q_land_b),
+      .i_info_a           (info_a_data),
+      .i_info_b           (info_b_data),
       .i_open_posted_valid(open_posted_valid),
       .i_open_posted_seq  (open_posted_seq),
       .i_event            (queue_event),
@@ -502,9 +524,12 @@ module kus_voq
       .i_start_cls        (i_xfer_cls),
       .o_start_info       (start_info),
       .i_presentable      (presentable),
+      .i_group_bad        (grp_bad),
       .i_hide             (lock_r || rollback),
       .o_head_valid       (o_head_valid),
-      .o_head             (o_head)
+      .o_head             (o_head),
+      .o_next_valid       (o_next_valid),
+      .o_next             (o_next)
   );
 
   // Posted entries leaving, for the ordering
@@ -579,7 +604,7 @@ module kus_voq
       .i_app             (app_valid),
       .i_app_info        (app_info),
       .i_bad_to_pending  (bad_to_pending),
-      .i_bad_hid         (i_bad_hid),
+      .i_bad_hid         (report_hid),
       .i_pending_free    (dec_free && dec_pending_bad),
       .i_pending_free_hid(dec_hid),
       .o_queued          (queued_r),
@@ -598,9 +623,9 @@ module kus_voq
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_port_state(i_port_state),
-      .o_port_ok   (port_ok),
       .i_count     (q_count),
       .i_open_busy (open_dest_busy),
+      .i_inflight  (i_dest_inflight),
       .o_dest_busy (dest_busy),
       .i_advance   (o_dec_ready),
       .o_flush     (flush_r)
@@ -632,9 +657,16 @@ module kus_voq
   );
 
   // Assertions
-  a_start_on_valid_head :
+  a_start_has_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_xfer_start |-> o_head_valid[i_xfer_slot][i_xfer_dest][i_xfer_cls]);
+      i_xfer_start |-> ((q_count[start_q] != '0) && q_hld[start_q]));
+
+  // A flush walk never meets a start toward its port. A bad broadcast copy can be discarded while
+  // another queue of its port starts.
+  a_no_flush_walk_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (walk_go && flush_r[(int'(walk_q) / NUM_CLS) % NUM_DESTS]) |->
+      !i_dest_inflight[(int'(walk_q) / NUM_CLS) % NUM_DESTS]);
 
   a_no_start_in_retry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -645,7 +677,7 @@ module kus_voq
 
   a_unlink_data_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bad_loading_entry |-> (!rdb_en && !prev_rd_en && open_empty && !start));
+      (bad_loading_entry || fix_prep) |-> (!rdb_en && !prev_rd_en && open_empty && !start));
 
   a_free_b_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_b_push |-> free_room_b);

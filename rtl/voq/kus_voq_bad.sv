@@ -15,6 +15,11 @@ module kus_voq_bad
     input  logic                        i_rst_n,
     input  logic                        i_bad_valid,
     input  hid_t                        i_bad_hid,
+    // the entry freed now, whose report in the same cycle is dropped
+    input  logic                        i_free_valid,
+    input  hid_t                        i_free_hid,
+    // the registered report
+    output hid_t                        o_report_hid,
     // decision stage
     input  logic                        i_dec_valid,
     input  hid_t                        i_dec_hid,
@@ -42,6 +47,7 @@ module kus_voq_bad
     output logic                        o_eval,
     output logic                        o_evaluating,
     output logic                        o_loading_entry,
+    output logic                        o_prep,
     output logic                        o_fix,
     output logic      [        Q_W-1:0] o_fix_q,
     output logic                        o_fix_is_head,
@@ -58,12 +64,16 @@ module kus_voq_bad
     BAD_SETTLE,
     BAD_LOAD,
     BAD_EVAL,
+    BAD_PREP,
     BAD_FIX
   } bad_state_e;
 
   bad_state_e               state_r;
+  logic                     report_valid_r;
+  hid_t                     report_hid_r;
   logic                     lock_r;
   logic       [    Q_W-1:0] fix_q_r;
+  logic                     fix_is_head_r;
   logic                     in_stage;
   logic                     push;
   logic                     more;
@@ -81,14 +91,29 @@ module kus_voq_bad
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Register the reports of the ingress before any lookup. A report for the entry freed in the
+  // same cycle is dropped here, because the freed number can be decided again before the
+  // registered report is looked up, and would then be taken as bad.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_valid_r <= 1'b0;
+      report_hid_r   <= '0;
+    end else begin
+      report_valid_r <= i_bad_valid && !(i_free_valid && (i_free_hid == i_bad_hid));
+      report_hid_r   <= i_bad_hid;
+    end
+  end
+
+  assign o_report_hid = report_hid_r;
+
   // Hold a report for a decision still to come, queue the others for the unlink
-  assign in_stage = i_dec_valid && (i_dec_hid == i_bad_hid);
-  assign o_to_pending = i_bad_valid &&
+  assign in_stage = i_dec_valid && (i_dec_hid == report_hid_r);
+  assign o_to_pending = report_valid_r &&
       ((in_stage && !i_dec_done && !(i_dec_bcast && i_bc_busy)) ||
        (!in_stage && !i_arrived[entry_of(
-      i_bad_hid
+      report_hid_r
   )]));
-  assign push = i_bad_valid && !o_to_pending;
+  assign push = report_valid_r && !o_to_pending;
 
   // Keep the heads masked while further reports wait
   assign more = (count > COUNT_W'(1)) || push;
@@ -101,7 +126,7 @@ module kus_voq_bad
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (push && !full),
-      .i_data (i_bad_hid),
+      .i_data (report_hid_r),
       .o_full (full),
       .i_pop  (pop),
       .o_data (o_hid),
@@ -121,18 +146,25 @@ module kus_voq_bad
       (state_r == BAD_FIX);
   assign o_evaluating = (state_r == BAD_EVAL);
   assign o_loading_entry = (state_r == BAD_LOAD);
+  assign o_prep = (state_r == BAD_PREP);
   assign o_fix = (state_r == BAD_FIX);
   assign o_fix_q = fix_q_r;
-  assign o_fix_is_head = (i_head[fix_q_r] == NODE_W'(o_hid));
-  assign o_lock = lock_r;
+  assign o_fix_is_head = fix_is_head_r;
+  // Hide the heads as soon as a report waits, a cycle ahead of the state register, so that the
+  // input register of the reports adds no cycle in which a reported head can start
+  assign o_lock = lock_r || !empty;
 
   // Register the queue of the entry read for the unlink, so that the RAM output does not select
   // among the queues in the same cycle. The read data holds while the lock stops every other read.
+  // Compare the entry with its queue's head a cycle later, in the preparation of the unlink.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fix_q_r <= '0;
+      fix_q_r       <= '0;
+      fix_is_head_r <= 1'b0;
     end else if (state_r == BAD_LOAD) begin
       fix_q_r <= Q_W'(voq_queue_of(NUM_SLOTS, i_info_b.slot, i_info_b.dest, i_info_b.cls));
+    end else if (state_r == BAD_PREP) begin
+      fix_is_head_r <= (i_head[fix_q_r] == NODE_W'(o_hid));
     end
   end
 
@@ -154,6 +186,9 @@ module kus_voq_bad
           if (!i_loading) state_r <= BAD_EVAL;
         end
         BAD_LOAD: begin
+          state_r <= BAD_PREP;
+        end
+        BAD_PREP: begin
           state_r <= BAD_FIX;
         end
         BAD_EVAL: begin
@@ -181,7 +216,7 @@ module kus_voq_bad
 
   // Assertions
   a_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bad_valid |-> !full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_valid_r |-> !full);
 
   a_count_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) empty == (count == '0));

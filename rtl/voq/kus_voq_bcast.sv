@@ -9,7 +9,6 @@ module kus_voq_bcast
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
-    input  logic      [NUM_DESTS-1:0] i_port_ok,
     input  logic      [NUM_DESTS-1:0] i_flush,
     // broadcast decision in the stage register
     input  hid_t                      i_hid,
@@ -85,7 +84,7 @@ module kus_voq_bcast
   // Copies of a new broadcast, a free group and the next copy's port
   always_comb begin
     for (int i = 0; i < NUM_DS_PORTS; i++) begin
-      mask_now[i] = i_port_ok[i+1] && !i_flush[i+1];
+      mask_now[i] = !i_flush[i+1];
     end
     mask_now[NUM_DS_PORTS] = i_local_copy;
     copies = '0;

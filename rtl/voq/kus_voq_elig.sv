@@ -24,6 +24,11 @@ module kus_voq_elig
     input  logic            [NUM_QUEUES-1:0]             i_sld,
     input  logic            [NUM_QUEUES-1:0]             i_popped,
     input  logic            [NUM_QUEUES-1:0]             i_changed,
+    // second entries whose information lands from a node RAM read now, and the read data
+    input  logic            [NUM_QUEUES-1:0]             i_land_a,
+    input  logic            [NUM_QUEUES-1:0]             i_land_b,
+    input  voq_node_t                                    i_info_a,
+    input  voq_node_t                                    i_info_b,
     // oldest open posted entry of each path
     input  logic            [ NUM_PATHS-1:0]             i_open_posted_valid,
     input  voq_seq_t        [ NUM_PATHS-1:0]             i_open_posted_seq,
@@ -47,11 +52,14 @@ module kus_voq_elig
     input  logic            [    PATH_W-1:0]             i_start_path,
     input  cls_e                                         i_start_cls,
     output voq_node_t                                    o_start_info,
-    // heads toward the crossbar
+    // heads and next entries toward the crossbar
     input  logic            [NUM_QUEUES-1:0]             i_presentable,
+    input  logic            [           1:0]             i_group_bad,
     input  logic                                         i_hide,
     output voq_head_valid_t                              o_head_valid,
-    output voq_heads_t                                   o_head
+    output voq_heads_t                                   o_head,
+    output voq_head_valid_t                              o_next_valid,
+    output voq_heads_t                                   o_next
 );
 
   typedef logic [Q_W-1:0] qidx_t;
@@ -88,6 +96,8 @@ module kus_voq_elig
   logic      [ NUM_PATHS-1:0][ 1:0] second_clear;
   voq_node_t                        start_heads  [NUM_CLS];
   voq_seq_t  [ NUM_PATHS-1:0]       path_seq;
+  logic      [NUM_QUEUES-1:0]       head_shown;
+  logic      [NUM_QUEUES-1:0]       next_shown;
 
   // Oldest posted entry of each path and the ordering fields of the heads and second entries
   always_comb begin
@@ -227,29 +237,84 @@ module kus_voq_elig
   always_comb begin
     o_head_valid = '0;
     o_head       = '0;
+    o_next_valid = '0;
+    o_next       = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      int   slot;
-      int   dest;
-      int   cls;
-      logic ok;
+      int        slot;
+      int        dest;
+      int        cls;
+      logic      clear;
+      logic      ok;
+      logic      next_ok;
+      logic      landing;
+      // Only the fields of the head toward the crossbar and the broadcast group are read
+      /* verilator lint_off UNUSEDSIGNAL */
+      voq_node_t second;
+      /* verilator lint_on UNUSEDSIGNAL */
       slot = q / (NUM_DESTS * NUM_CLS);
       dest = (q / NUM_CLS) % NUM_DESTS;
       cls = q % NUM_CLS;
       // A path without posted entries queued or open lets every class go. Posted entries that
       // arrived since were queued after the head, so they do not hold it back.
-      ok   = (cls == int'(CLS_P)) || path_clear_r[q/NUM_CLS] ||
-          (!i_changed[q] && (i_popped[q] ? (sld_last_r[q] && oks_r[q]) : okh_r[q]));
-      o_head_valid[slot][dest][cls]      = (i_count[q] != '0) && i_hld[q] && ok &&
-          i_presentable[q] && !i_hide;
+      clear = (cls == int'(CLS_P)) || path_clear_r[q/NUM_CLS];
+      ok = clear || (!i_changed[q] && (i_popped[q] ? (sld_last_r[q] && oks_r[q]) : okh_r[q]));
+      head_shown[q] = (i_count[q] != '0) && i_hld[q] && ok && i_presentable[q] && !i_hide;
+      o_head_valid[slot][dest][cls] = head_shown[q];
       o_head[slot][dest][cls].hid = i_hinfo[q].hid;
       o_head[slot][dest][cls].segs = i_hinfo[q].segs;
       o_head[slot][dest][cls].data_cr = i_hinfo[q].data_cr;
       o_head[slot][dest][cls].disp = i_hinfo[q].disp;
       o_head[slot][dest][cls].t0_convert = i_hinfo[q].t0_convert;
+
+      // Show the second entry from its registers, or from the node RAM read that lands now
+      // after a pop, so that one queue can be admitted in every cycle. A second entry that is
+      // not in the registers, or moved up or landed last cycle, has no ordering check yet, and
+      // only a path without posted entries outstanding lets it follow the head.
+      landing = !i_sld[q] && (i_land_a[q] || i_land_b[q]);
+      second = i_sld[q] ? i_sinfo[q] : (i_land_b[q] ? i_info_b : i_info_a);
+      next_ok = clear || (i_sld[q] && !i_changed[q] && !i_popped[q] && sld_last_r[q] && oks_r[q]);
+      next_shown[q] = head_shown[q] && (i_count[q] >= CNT_W'(2)) && (i_sld[q] || landing) &&
+          next_ok && !(second.bcast && i_group_bad[second.group]);
+      o_next_valid[slot][dest][cls] = next_shown[q];
+      o_next[slot][dest][cls].hid = second.hid;
+      o_next[slot][dest][cls].segs = second.segs;
+      o_next[slot][dest][cls].data_cr = second.data_cr;
+      o_next[slot][dest][cls].disp = second.disp;
+      o_next[slot][dest][cls].t0_convert = second.t0_convert;
+    end
+  end
+
+  // Views of the last cycle, for the start check
+  logic  [NUM_QUEUES-1:0] last_head_shown_r;
+  logic  [NUM_QUEUES-1:0] last_next_shown_r;
+  logic                   last_start_r;
+  qidx_t                  last_start_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_head_shown_r <= '0;
+      last_next_shown_r <= '0;
+      last_start_r      <= 1'b0;
+      last_start_q_r    <= '0;
+    end else begin
+      last_head_shown_r <= head_shown;
+      last_next_shown_r <= next_shown;
+      last_start_r      <= i_start;
+      last_start_q_r    <= i_start_q;
     end
   end
 
   // Assertions
+  // A start was admitted in the cycle before, from the head shown then, or from the next entry
+  // when that cycle started the same queue
+  a_start_on_shown_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> ((last_start_r && (last_start_q_r == i_start_q)) ?
+      last_next_shown_r[i_start_q] : last_head_shown_r[i_start_q]));
+
+  a_next_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (next_shown & ~head_shown) == '0);
+
   for (genvar p = 0; p < NUM_PATHS; p++) begin : g_path_checks
     localparam int QN = p * NUM_CLS + int'(CLS_NP);
     localparam int QC = p * NUM_CLS + int'(CLS_CPL);

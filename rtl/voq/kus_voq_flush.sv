@@ -10,9 +10,9 @@ module kus_voq_flush
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  port_state_t [NUM_DESTS-1:0] i_port_state,
-    output logic        [NUM_DESTS-1:0] o_port_ok,
     input  logic        [    CNT_W-1:0] i_count     [NUM_QUEUES],
     input  logic        [NUM_DESTS-1:0] i_open_busy,
+    input  logic        [NUM_DESTS-1:0] i_inflight,
     output logic        [NUM_DESTS-1:0] o_dest_busy,
     input  logic                        i_advance,
     output logic        [NUM_DESTS-1:0] o_flush
@@ -23,21 +23,14 @@ module kus_voq_flush
   localparam logic [NUM_DESTS-1:0] REMOTE_PORTS = ~(NUM_DESTS'(1) << LOCAL_PORT);
 
   logic [HOLD_W-1:0] hold_r[NUM_DESTS];
-  port_state_t [NUM_DESTS-1:0] port_state_r;
+  logic [NUM_DESTS-1:0] port_ok;
 
-  // Register the port state
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      port_state_r <= '0;
-    end else begin
-      port_state_r <= i_port_state;
-    end
-  end
-
+  // Read the port state from the one register that the crossbar reads too, so that the
+  // admission, the walk and the credit purge see a port go down in the same cycle
   always_comb begin
     for (int d = 0; d < NUM_DESTS; d++) begin
-      o_port_ok[d] = port_state_r[d].present && port_state_r[d].dl_up &&
-          !port_state_r[d].contained && !port_state_r[d].flush;
+      port_ok[d] = i_port_state[d].present && i_port_state[d].dl_up &&
+          !i_port_state[d].contained && !i_port_state[d].flush;
     end
   end
 
@@ -64,9 +57,11 @@ module kus_voq_flush
       for (int d = 0; d < NUM_DESTS; d++) begin
         if (d == LOCAL_PORT) begin
           o_flush[d] <= 1'b0;
-        end else if (!o_port_ok[d]) begin
-          o_flush[d] <= 1'b1;
-          hold_r[d]  <= '0;
+        end else if (!port_ok[d]) begin
+          // Enter flush mode only in a cycle without a start toward the port, so that the walk
+          // never meets a head that an admission in flight is about to pop
+          if (!i_inflight[d]) o_flush[d] <= 1'b1;
+          hold_r[d] <= '0;
         end else if (o_flush[d]) begin
           if (hold_r[d] != HOLD_W'(ROUTE_DEPTH)) begin
             if (i_advance) hold_r[d] <= hold_r[d] + 1'b1;
@@ -82,12 +77,13 @@ module kus_voq_flush
   for (genvar d = 0; d < NUM_DESTS; d++) begin : g_checks
     a_leave_when_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (o_flush[d] && o_port_ok[d] && (hold_r[d] == HOLD_W'(ROUTE_DEPTH)) && !o_dest_busy[d]) |=>
+        (o_flush[d] && port_ok[d] && (hold_r[d] == HOLD_W'(ROUTE_DEPTH)) && !o_dest_busy[d]) |=>
         !o_flush[d]);
 
     if (d != LOCAL_PORT) begin : g_remote
       a_enter_when_down :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_port_ok[d] |=> o_flush[d]);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (!port_ok[d] && !i_inflight[d]) |=> o_flush[d]);
     end
   end
 

@@ -33,6 +33,7 @@ module kus_voq_open
     output voq_node_t                 o_rel_info,
     // rollback: the youngest goes back in front of its queue, one per cycle
     output logic                      o_rollback,
+    output logic                      o_rolling,
     output logic                      o_pushf,
     output logic      [      Q_W-1:0] o_pushf_q,
     output logic      [   NODE_W-1:0] o_pushf_node,
@@ -95,6 +96,7 @@ module kus_voq_open
   end
 
   assign o_rollback = rb_r || (i_end && (i_result == XFER_RETRY));
+  assign o_rolling  = rb_r;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin

@@ -34,6 +34,8 @@ package kus_voq_pkg;
   typedef struct packed {
     logic      pop_a;
     voq_path_t pop_a_path;
+    slot_t     pop_a_slot;
+    port_t     pop_a_dest;
     cls_e      pop_a_cls;
     logic      pop_b;
     voq_qidx_t pop_b_q;

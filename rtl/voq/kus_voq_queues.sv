@@ -26,7 +26,9 @@ module kus_voq_queues
     // the node appended at the tail
     input  logic        [    NODE_W-1:0] i_app_node,
     input  voq_node_t                    i_app_info,
-    // unlink of a bad entry behind the head, with its neighbours read from the RAMs
+    // unlink of a bad entry behind the head, with its neighbours read from the RAMs, after a
+    // cycle that registers where the entry sits in its queue
+    input  logic                         i_fix_prep,
     input  logic        [    NODE_W-1:0] i_fix_node,
     input  logic        [    NODE_W-1:0] i_fix_next,
     input  logic        [    NODE_W-1:0] i_fix_prev,
@@ -55,7 +57,10 @@ module kus_voq_queues
     output logic        [NUM_QUEUES-1:0] o_sld,
     output logic        [NUM_QUEUES-1:0] o_popped,
     output logic        [NUM_QUEUES-1:0] o_changed,
-    output logic                         o_loading
+    output logic                         o_loading,
+    // second entries whose information lands from read port A or B now
+    output logic        [NUM_QUEUES-1:0] o_land_a,
+    output logic        [NUM_QUEUES-1:0] o_land_b
 );
 
   typedef logic [NODE_W-1:0] node_t;
@@ -63,13 +68,13 @@ module kus_voq_queues
   typedef logic [Q_W-1:0] qidx_t;
   typedef logic [PATH_W-1:0] path_t;
 
-  cnt_t                       cnt_r      [NUM_QUEUES];
-  node_t                      h_r        [NUM_QUEUES];
-  node_t                      s_r        [NUM_QUEUES];
-  node_t                      t_r        [NUM_QUEUES];
-  node_t                      tail_r     [NUM_QUEUES];
-  voq_node_t                  hinfo_r    [NUM_QUEUES];
-  voq_node_t                  sinfo_r    [NUM_QUEUES];
+  cnt_t                       cnt_r        [NUM_QUEUES];
+  node_t                      h_r          [NUM_QUEUES];
+  node_t                      s_r          [NUM_QUEUES];
+  node_t                      t_r          [NUM_QUEUES];
+  node_t                      tail_r       [NUM_QUEUES];
+  voq_node_t                  hinfo_r      [NUM_QUEUES];
+  voq_node_t                  sinfo_r      [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] hld_r;
   logic      [NUM_QUEUES-1:0] sld_r;
   logic      [NUM_QUEUES-1:0] tld_r;
@@ -78,11 +83,12 @@ module kus_voq_queues
 
   // Queue events, with the queue numbers of this instance
   logic                       pop_a;
+  logic      [NUM_QUEUES-1:0] pop_a_sel;
   path_t                      pop_a_path;
   cls_e                       pop_a_cls;
   qidx_t                      pop_a_q;
   logic      [   NUM_CLS-1:0] rda_ready;
-  node_t                      rda_third  [   NUM_CLS];
+  node_t                      rda_third    [   NUM_CLS];
   logic                       pop_b;
   qidx_t                      pop_b_q;
   logic                       pushf;
@@ -92,19 +98,28 @@ module kus_voq_queues
   logic                       app;
   qidx_t                      app_q;
 
+  // Place of the entry to unlink, registered in the cycle before the unlink
+  logic      [NUM_QUEUES-1:0] fix_sel_r;
+  logic                       fix_second_r;
+  logic                       fix_third_r;
+  logic                       fix_tail_r;
+  logic                       fix_read_r;
+  node_t                      fix_h_r;
+  node_t                      fix_t_r;
+
   // Loads in flight, one per read port, landing the cycle after the read
   logic                       lda_r;
   qidx_t                      lda_q_r;
   logic                       ldb_r;
   qidx_t                      ldb_q_r;
 
-  cnt_t                       cnt_n      [NUM_QUEUES];
-  node_t                      h_n        [NUM_QUEUES];
-  node_t                      s_n        [NUM_QUEUES];
-  node_t                      t_n        [NUM_QUEUES];
-  node_t                      tail_n     [NUM_QUEUES];
-  voq_node_t                  hinfo_n    [NUM_QUEUES];
-  voq_node_t                  sinfo_n    [NUM_QUEUES];
+  cnt_t                       cnt_n        [NUM_QUEUES];
+  node_t                      h_n          [NUM_QUEUES];
+  node_t                      s_n          [NUM_QUEUES];
+  node_t                      t_n          [NUM_QUEUES];
+  node_t                      tail_n       [NUM_QUEUES];
+  voq_node_t                  hinfo_n      [NUM_QUEUES];
+  voq_node_t                  sinfo_n      [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] hld_n;
   logic      [NUM_QUEUES-1:0] sld_n;
   logic      [NUM_QUEUES-1:0] tld_n;
@@ -133,16 +148,39 @@ module kus_voq_queues
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Next state of every queue: landing loads, a pop or a push in front, an unlink, an append
+  // Crossbar pop of each queue, decoded from the slot, port and class one-hot, so that no queue
+  // number is computed and compared in the pop's cycle
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      cnt_t      c;
+      logic slot_hit;
+      slot_hit = (NUM_PATHS == NUM_DESTS) ||
+          (i_event.pop_a_slot == slot_t'((q / NUM_CLS) / NUM_DESTS));
+      pop_a_sel[q] = pop_a && slot_hit &&
+          (i_event.pop_a_dest == port_t'((q / NUM_CLS) % NUM_DESTS)) &&
+          (pop_a_cls == cls_e'(q % NUM_CLS));
+    end
+  end
+
+  // Next state of every queue: landing loads, a pop or a push in front, an unlink, an append. At
+  // most one of a pop, a push in front and an unlink meets a queue in a cycle, and an append only
+  // a pop. The count compares are made on the registered count and selected by the events, so that
+  // no compare waits for the count's own increment or decrement.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
       logic      land;
       voq_node_t land_info;
       node_t     land_next;
       logic      pop_here;
-      logic      pop_b_here;
-      c = cnt_r[q];
+      logic      push_here;
+      logic      fix_here;
+      logic      app_here;
+      logic      was0;
+      logic      was1;
+      logic      was2;
+      logic      was3;
+      logic      mid0;
+      logic      mid1;
+      logic      mid2;
       h_n[q] = h_r[q];
       s_n[q] = s_r[q];
       t_n[q] = t_r[q];
@@ -157,33 +195,52 @@ module kus_voq_queues
       land = (lda_r && (lda_q_r == qidx_t'(q))) || (ldb_r && (ldb_q_r == qidx_t'(q)));
       land_info = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_info_b : i_info_a;
       land_next = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_next_b : i_next_a;
-      pop_b_here = pop_b && (pop_b_q == qidx_t'(q));
-      pop_here     = (pop_a && (pop_a_path == path_t'(q / NUM_CLS)) &&
-          (pop_a_cls == cls_e'(q % NUM_CLS))) || pop_b_here;
+      pop_here = pop_a_sel[q] || (pop_b && (pop_b_q == qidx_t'(q)));
+      push_here = pushf && (pushf_q == qidx_t'(q));
+      fix_here = fix && fix_sel_r[q];
+      app_here = app && (app_q == qidx_t'(q));
 
+      // Count compares before the events, then after a pop, push in front or unlink
+      was0 = (cnt_r[q] == cnt_t'(0));
+      was1 = (cnt_r[q] == cnt_t'(1));
+      was2 = (cnt_r[q] == cnt_t'(2));
+      was3 = (cnt_r[q] == cnt_t'(3));
+      if (pop_here || fix_here) begin
+        mid0 = was1;
+        mid1 = was2;
+        mid2 = was3;
+      end else if (push_here) begin
+        mid0 = 1'b0;
+        mid1 = was0;
+        mid2 = was1;
+      end else begin
+        mid0 = was0;
+        mid1 = was1;
+        mid2 = was2;
+      end
+
+      // Pop: the second entry moves up, and the third is read for its information and successor
       if (pop_here) begin
-        // The second entry moves up, and the third is read for its information and successor
         h_n[q]      = s_r[q];
         hinfo_n[q]  = sld_r[q] ? sinfo_r[q] : land_info;
         hld_n[q]    = sld_r[q] || land;
         s_n[q]      = third_now(q);
         sld_n[q]    = 1'b0;
         tld_n[q]    = 1'b0;
-        c           = c - 1'b1;
         popped_n[q] = 1'b1;
       end else if (land) begin
         sinfo_n[q] = land_info;
         sld_n[q]   = 1'b1;
         if (!tld_r[q]) begin
           t_n[q]   = land_next;
-          tld_n[q] = (c >= cnt_t'(3));
+          tld_n[q] = !(was0 || was1 || was2);
         end
       end
 
       // Put an open transfer back in front
-      if (pushf && (pushf_q == qidx_t'(q))) begin
+      if (push_here) begin
         t_n[q]       = s_n[q];
-        tld_n[q]     = (c >= cnt_t'(2));
+        tld_n[q]     = !(was0 || was1);
         s_n[q]       = h_n[q];
         sinfo_n[q]   = hinfo_n[q];
         sld_n[q]     = hld_n[q];
@@ -191,55 +248,62 @@ module kus_voq_queues
         hinfo_n[q]   = i_pushf_info;
         hld_n[q]     = 1'b1;
         changed_n[q] = 1'b1;
-        if (c == '0) tail_n[q] = i_pushf_node;
-        c = c + 1'b1;
+        if (was0) tail_n[q] = i_pushf_node;
       end
 
       // Unlink a bad entry behind the head
-      if (fix && (fix_q == qidx_t'(q))) begin
-        if (i_fix_node == s_r[q]) begin
+      if (fix_here) begin
+        if (fix_second_r) begin
           s_n[q]   = t_r[q];
           sld_n[q] = 1'b0;
           tld_n[q] = 1'b0;
-          if (tail_r[q] == i_fix_node) tail_n[q] = h_r[q];
+          if (fix_tail_r) tail_n[q] = h_r[q];
         end else begin
-          if ((i_fix_node == t_r[q]) && tld_r[q]) begin
+          if (fix_third_r) begin
             t_n[q]   = i_fix_next;
-            tld_n[q] = (c >= cnt_t'(4));
+            tld_n[q] = !(was0 || was1 || was2 || was3);
           end
-          if (tail_r[q] == i_fix_node) tail_n[q] = i_fix_prev;
+          if (fix_tail_r) tail_n[q] = i_fix_prev;
         end
-        c = c - 1'b1;
       end
 
       // Append at the tail
-      if (app && (app_q == qidx_t'(q))) begin
-        if (c == '0) begin
+      if (app_here) begin
+        if (mid0) begin
           h_n[q]       = i_app_node;
           hinfo_n[q]   = i_app_info;
           hld_n[q]     = 1'b1;
           changed_n[q] = 1'b1;
-        end else if (c == cnt_t'(1)) begin
+        end else if (mid1) begin
           s_n[q]     = i_app_node;
           sinfo_n[q] = i_app_info;
           sld_n[q]   = 1'b1;
-        end else if (c == cnt_t'(2)) begin
+        end else if (mid2) begin
           t_n[q]   = i_app_node;
           tld_n[q] = 1'b1;
         end
         tail_n[q] = i_app_node;
-        c = c + 1'b1;
       end
-      if (c == '0) begin
+
+      // Loaded flags of entries that no longer exist
+      if (app_here ? 1'b0 : mid0) begin
         hld_n[q] = 1'b0;
       end
-      if (c < cnt_t'(2)) begin
+      if (app_here ? mid0 : (mid0 || mid1)) begin
         sld_n[q] = 1'b0;
       end
-      if (c < cnt_t'(3)) begin
+      if (app_here ? (mid0 || mid1) : (mid0 || mid1 || mid2)) begin
         tld_n[q] = 1'b0;
       end
-      cnt_n[q] = c;
+
+      // Count: one up or down, or unchanged, from increments prepared on the register
+      if ((pop_here || fix_here) && !app_here) begin
+        cnt_n[q] = cnt_r[q] - 1'b1;
+      end else if ((push_here || app_here) && !(pop_here || fix_here)) begin
+        cnt_n[q] = cnt_r[q] + 1'b1;
+      end else begin
+        cnt_n[q] = cnt_r[q];
+      end
     end
   end
 
@@ -262,9 +326,9 @@ module kus_voq_queues
     o_rda_addr = rda_third[pop_a_cls];
     o_rdb_en   = pop_b && (cnt_r[pop_b_q] >= cnt_t'(3));
     o_rdb_addr = third_now(int'(pop_b_q));
-    if (fix && (i_fix_node == s_r[fix_q])) begin
-      o_rdb_en   = (cnt_r[fix_q] >= cnt_t'(3));
-      o_rdb_addr = t_r[fix_q];
+    if (fix && fix_second_r) begin
+      o_rdb_en   = fix_read_r;
+      o_rdb_addr = fix_t_r;
     end
   end
 
@@ -286,18 +350,18 @@ module kus_voq_queues
       o_prev_wr_en   = (cnt_r[pushf_q] != '0);
       o_prev_wr_addr = h_r[pushf_q];
       o_prev_wr_data = i_pushf_node;
-    end else if (fix && (i_fix_node == s_r[fix_q])) begin
-      o_next_wr_en   = (tail_r[fix_q] != i_fix_node);
-      o_next_wr_addr = h_r[fix_q];
+    end else if (fix && fix_second_r) begin
+      o_next_wr_en   = !fix_tail_r;
+      o_next_wr_addr = fix_h_r;
       o_next_wr_data = i_fix_next;
-      o_prev_wr_en   = (tail_r[fix_q] != i_fix_node);
+      o_prev_wr_en   = !fix_tail_r;
       o_prev_wr_addr = i_fix_next;
-      o_prev_wr_data = h_r[fix_q];
+      o_prev_wr_data = fix_h_r;
     end else if (fix) begin
       o_next_wr_en   = 1'b1;
       o_next_wr_addr = i_fix_prev;
       o_next_wr_data = i_fix_next;
-      o_prev_wr_en   = (tail_r[fix_q] != i_fix_node);
+      o_prev_wr_en   = !fix_tail_r;
       o_prev_wr_addr = i_fix_next;
       o_prev_wr_data = i_fix_prev;
     end else if (app) begin
@@ -348,6 +412,30 @@ module kus_voq_queues
     end
   end
 
+  // Register the place of the entry to unlink. The queues do not change in between, because the
+  // bad report's lock hides every head and holds the walk and the decisions.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fix_sel_r    <= '0;
+      fix_second_r <= 1'b0;
+      fix_third_r  <= 1'b0;
+      fix_tail_r   <= 1'b0;
+      fix_read_r   <= 1'b0;
+      fix_h_r      <= '0;
+      fix_t_r      <= '0;
+    end else if (i_fix_prep) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        fix_sel_r[q] <= (fix_q == qidx_t'(q));
+      end
+      fix_second_r <= (i_fix_node == s_r[fix_q]);
+      fix_third_r  <= (i_fix_node == t_r[fix_q]) && tld_r[fix_q];
+      fix_tail_r   <= (i_fix_node == tail_r[fix_q]);
+      fix_read_r   <= (cnt_r[fix_q] >= cnt_t'(3));
+      fix_h_r      <= h_r[fix_q];
+      fix_t_r      <= t_r[fix_q];
+    end
+  end
+
   // Node information needs no reset, it is valid only with its loaded flag
   always_ff @(posedge i_clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -371,6 +459,13 @@ module kus_voq_queues
   assign o_changed = changed_r;
   assign o_loading = lda_r || ldb_r;
 
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      o_land_a[q] = lda_r && (lda_q_r == qidx_t'(q)) && !(ldb_r && (ldb_q_r == qidx_t'(q)));
+      o_land_b[q] = ldb_r && (ldb_q_r == qidx_t'(q));
+    end
+  end
+
   // Assertions
   a_one_pop_per_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -378,6 +473,13 @@ module kus_voq_queues
 
   a_no_pushf_with_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pushf |-> !(pop_a || pop_b));
+
+  a_fix_after_prep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fix |-> $past(i_fix_prep));
+
+  a_queues_still_in_prep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fix_prep |-> !(pop_a || pop_b || pushf || app || lda_r || ldb_r));
 
   a_fix_without_loads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fix |-> !(lda_r || ldb_r));

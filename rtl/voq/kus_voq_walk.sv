@@ -45,11 +45,14 @@ module kus_voq_walk
   logic      [NUM_QUEUES-1:0] walkable;
   logic                       found;
   qidx_t                      pick;
+  logic                       pick_valid_r;
+  qidx_t                      pick_q_r;
   voq_node_t                  pick_info;
   logic                       valid_r;
 
   // Pick a queue head to flush or to discard as a bad broadcast copy. A walk pops only a head
-  // whose successor's information is ready, so the next head is loaded at once.
+  // whose successor's information is ready, so the next head is loaded at once. The queues picked
+  // in the last two cycles are still in the walk and are not picked again.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       o_presentable[q] = !i_flush[(q/NUM_CLS)%NUM_DESTS] &&
@@ -60,18 +63,31 @@ module kus_voq_walk
     found = 1'b0;
     pick  = '0;
     for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
-      if (walkable[q] && !(valid_r && (o_q == qidx_t'(q)))) begin
+      if (walkable[q] && !(valid_r && (o_q == qidx_t'(q))) &&
+          !(pick_valid_r && (pick_q_r == qidx_t'(q)))) begin
         found = 1'b1;
         pick  = qidx_t'(q);
       end
     end
   end
 
-  assign pick_info = i_hinfo[pick];
+  // Register the pick alone, then its head in the next cycle, and pop it in the cycle after.
+  // The search over the queues and the selection of the picked head are each a cycle's work.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      pick_q_r     <= '0;
+    end else begin
+      pick_valid_r <= found && !i_hold;
+      pick_q_r     <= pick;
+    end
+  end
 
-  // Register the pick with its head, and pop it in the next cycle. The head cannot change in
-  // between: a walkable queue is not presented, the queue popped by the walk is not picked
-  // again, and no pick is taken while a rollback or a bad report can push or unlink.
+  assign pick_info = i_hinfo[pick_q_r];
+
+  // Register the picked head, and pop it in the next cycle. The head cannot change in between:
+  // a walkable queue is not presented, the queue popped by the walk is not picked again, and no
+  // pick is taken while a rollback or a bad report can push or unlink.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r    <= 1'b0;
@@ -81,11 +97,11 @@ module kus_voq_walk
       o_app_q    <= '0;
       o_app_path <= '0;
     end else begin
-      valid_r <= found && !i_hold;
-      o_q <= pick;
+      valid_r <= pick_valid_r && walkable[pick_q_r] && !i_hold;
+      o_q <= pick_q_r;
       o_move     <= !LOCAL && !(pick_info.bcast && i_group_bad[pick_info.group]) &&
           (pick_info.cls == CLS_NP);
-      o_node <= i_head[pick];
+      o_node <= i_head[pick_q_r];
       o_app_q <= qidx_t'(voq_queue_of(NUM_SLOTS, pick_info.slot, port_t'(LOCAL_PORT), CLS_NP));
       o_app_path <= path_t'(voq_path_of(NUM_SLOTS, pick_info.slot, port_t'(LOCAL_PORT)));
     end

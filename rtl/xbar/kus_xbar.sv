@@ -52,12 +52,15 @@ module kus_xbar
     // queue heads and transfers, one set per source
     input  voq_head_valid_t [NUM_SOURCES-1:0]                         i_head_valid,
     input  voq_heads_t      [NUM_SOURCES-1:0]                         i_head,
+    input  voq_head_valid_t [NUM_SOURCES-1:0]                         i_next_valid,
+    input  voq_heads_t      [NUM_SOURCES-1:0]                         i_next,
     output logic            [NUM_SOURCES-1:0]                         o_xfer_start,
     output slot_t           [NUM_SOURCES-1:0]                         o_xfer_slot,
     output port_t           [NUM_SOURCES-1:0]                         o_xfer_dest,
     output cls_e            [NUM_SOURCES-1:0]                         o_xfer_cls,
     output logic            [NUM_SOURCES-1:0]                         o_xfer_end,
-    output xfer_end_e       [NUM_SOURCES-1:0]                         o_xfer_result
+    output xfer_end_e       [NUM_SOURCES-1:0]                         o_xfer_result,
+    output logic            [  NUM_DESTS-1:0]                         o_dest_inflight
 );
 
   localparam int NUM_SINKS = 4;
@@ -83,6 +86,7 @@ module kus_xbar
   logic    [NUM_SOURCES-1:0]                   src_hold;
   logic    [NUM_SOURCES-1:0]                   src_empty;
   logic    [NUM_SOURCES-1:0]                   src_retry;
+  logic    [NUM_SOURCES-1:0]                   src_retry_now;
   slot_t   [NUM_SOURCES-1:0]                   src_retry_slot;
   hid_t    [NUM_SOURCES-1:0]                   src_retry_hid;
   logic    [NUM_SOURCES-1:0]                   end_valid;
@@ -127,6 +131,8 @@ module kus_xbar
       .i_port_ok       (port_ok),
       .i_head_valid    (i_head_valid),
       .i_head          (i_head),
+      .i_next_valid    (i_next_valid),
+      .i_next          (i_next),
       .i_rx_busy       (i_rx_busy),
       .i_rx_hid        (i_rx_hid),
       .i_rx_cells      (i_rx_cells),
@@ -147,6 +153,7 @@ module kus_xbar
       .i_src_room      (src_room),
       .i_src_hold      (src_hold),
       .i_src_retry     (src_retry),
+      .i_src_retry_now (src_retry_now),
       .i_src_retry_slot(src_retry_slot),
       .i_src_retry_hid (src_retry_hid),
       .o_push          (push),
@@ -155,6 +162,7 @@ module kus_xbar
       .o_xfer_slot     (o_xfer_slot),
       .o_xfer_dest     (o_xfer_dest),
       .o_xfer_cls      (o_xfer_cls),
+      .o_dest_inflight (o_dest_inflight),
       .o_turn_valid    (turn_valid),
       .o_turn_src      (turn_src),
       .i_turn_pop      (turn_pop),
@@ -199,6 +207,7 @@ module kus_xbar
           .o_hold        (src_hold[s]),
           .o_empty       (src_empty[s]),
           .o_retry       (src_retry[s]),
+          .o_retry_now   (src_retry_now[s]),
           .o_retry_slot  (src_retry_slot[s]),
           .o_retry_hid   (src_retry_hid[s]),
           .i_turn_valid  (turn_valid),
@@ -239,6 +248,7 @@ module kus_xbar
           .o_hold        (src_hold[s]),
           .o_empty       (src_empty[s]),
           .o_retry       (src_retry[s]),
+          .o_retry_now   (src_retry_now[s]),
           .o_retry_slot  (src_retry_slot[s]),
           .o_retry_hid   (src_retry_hid[s]),
           .i_turn_valid  (turn_valid),
@@ -338,6 +348,13 @@ module kus_xbar
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_eg_valid[e] |-> (o_eg_beat[e][0].valid && (!o_eg_beat[e][2].valid || o_eg_beat[e][1].valid) &&
                            (!o_eg_beat[e][3].valid || o_eg_beat[e][2].valid)));
+  end
+
+  // A retry reaches the queues in a cycle without a start from the same instance
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_start_checks
+    a_no_start_with_retry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(o_xfer_start[s] && o_xfer_end[s] && (o_xfer_result[s] == XFER_RETRY)));
   end
 
   a_local_source_reads_no_cells :

@@ -34,7 +34,8 @@ module kus_xbar_guard
     output logic            [            2:0][3:0]                    o_retried,
     output hid_t            [            2:0][3:0]                    o_retried_hid,
     output logic            [            2:0][3:0][GUARD_ENTRIES-1:0] o_guard_valid,
-    output hid_t            [            2:0][3:0][GUARD_ENTRIES-1:0] o_guard_hid
+    output hid_t            [            2:0][3:0][GUARD_ENTRIES-1:0] o_guard_hid,
+    output logic            [            2:0][3:0]                    o_slot_block
 );
 
   localparam int GUARD_CYCLES = 31;
@@ -55,10 +56,15 @@ module kus_xbar_guard
   localparam logic [2:0] SLOT_X4_BEAT_CELLS = 3'd1;
 
   logic [2:0][3:0][GUARD_ENTRIES-1:0][4:0] guard_timer_r;
+  logic [2:0][3:0][4:0] block_timer_r;
   hid_t [2:0][3:0] rx_hid_r;
   logic [2:0][3:0] ct_ok_r;
   logic [2:0][3:0][CELL_TIME_W-1:0] cell_time_r;
   logic [2:0][3:0][2:0] beat_cells_r;
+  logic [NUM_PORTS-1:0][2:0] pl_speed_r;
+  logic [NUM_PORTS-1:0][4:0] pl_width_r;
+  bif_e [2:0] bif_mode_r;
+  logic [4:0] margin_in_r;
   logic [2:0][3:0][CELL_TIME_W-1:0] cell_time_nxt;
   logic [2:0][3:0][2:0] beat_cells_nxt;
   logic [2:0][3:0] pace_changed;
@@ -101,31 +107,39 @@ module kus_xbar_guard
         port = (s == 0) ? 0 : 1 + 4 * (s - 1) + k;
         slot_time = SLOT_X4_CELL_TIME;
         beat_cells_nxt[s][k] = SLOT_X4_BEAT_CELLS;
-        if ((s == 0) || ((i_bif_mode[s] == BIF_X16) && (k == 0))) begin
+        if ((s == 0) || ((bif_mode_r[s] == BIF_X16) && (k == 0))) begin
           slot_time = SLOT_X16_CELL_TIME;
           beat_cells_nxt[s][k] = SLOT_X16_BEAT_CELLS;
-        end else if ((i_bif_mode[s] == BIF_X8) && ((k == 0) || (k == 2))) begin
+        end else if ((bif_mode_r[s] == BIF_X8) && ((k == 0) || (k == 2))) begin
           slot_time = SLOT_X8_CELL_TIME;
           beat_cells_nxt[s][k] = SLOT_X8_BEAT_CELLS;
         end
-        link_time = link_cell_time(i_pl_speed[port], i_pl_width[port]);
+        link_time = link_cell_time(pl_speed_r[port], pl_width_r[port]);
         cell_time_nxt[s][k] = (link_time > slot_time) ? link_time : slot_time;
         pace_changed[s][k] = (cell_time_nxt[s][k] != cell_time_r[s][k]) ||
-            (beat_cells_nxt[s][k] != beat_cells_r[s][k]) || (i_ct_margin != margin_r);
+            (beat_cells_nxt[s][k] != beat_cells_r[s][k]) || (margin_in_r != margin_r);
       end
     end
   end
 
-  // Register the pace. Reset takes the slowest pace.
+  // Register the link inputs, then the pace found from them. Reset takes the slowest pace.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      pl_speed_r   <= '0;
+      pl_width_r   <= '0;
+      bif_mode_r   <= {3{BIF_X4}};
+      margin_in_r  <= '0;
       cell_time_r  <= {12{X16_CELL_TIME[0] << 4}};
       beat_cells_r <= {12{SLOT_X4_BEAT_CELLS}};
       margin_r     <= '0;
     end else begin
+      pl_speed_r   <= i_pl_speed;
+      pl_width_r   <= i_pl_width;
+      bif_mode_r   <= i_bif_mode;
+      margin_in_r  <= i_ct_margin;
       cell_time_r  <= cell_time_nxt;
       beat_cells_r <= beat_cells_nxt;
-      margin_r     <= i_ct_margin;
+      margin_r     <= margin_in_r;
     end
   end
 
@@ -153,7 +167,7 @@ module kus_xbar_guard
           if (pace_changed[s][k]) begin
             tbl_valid_r[s][k] <= 1'b0;
             step_r[s][k]      <= '0;
-            acc_r[s][k]       <= ACC_W'(i_ct_margin) << 4;
+            acc_r[s][k]       <= ACC_W'(margin_in_r) << 4;
             for (int c = 0; c <= MAX_CELLS; c++) begin
               thr_tbl_r[s][k][c] <= 5'(c);
             end
@@ -217,12 +231,13 @@ module kus_xbar_guard
       o_guard_valid <= '0;
       o_guard_hid   <= '0;
       guard_timer_r <= '0;
+      block_timer_r <= '0;
       o_retried     <= '0;
       o_retried_hid <= '0;
       rx_hid_r      <= '0;
     end else begin
-      ct_ok_r       <= o_ct_ok_nxt;
-      rx_hid_r      <= i_rx_hid;
+      ct_ok_r  <= o_ct_ok_nxt;
+      rx_hid_r <= i_rx_hid;
 
 
       // Send a TLP that fell behind again only once it has fully arrived
@@ -249,6 +264,15 @@ module kus_xbar_guard
               o_guard_valid[s][k][g] <= 1'b0;
             end
           end
+          if (block_timer_r[s][k] != '0) begin
+            block_timer_r[s][k] <= block_timer_r[s][k] - 1'b1;
+          end
+          // A bad end that pushes out the oldest entry still held blocks the whole slot for as
+          // long, because the pushed-out TLP can still sit at a queue head or in a next entry
+          if (i_rx_end[s][k] && i_rx_end_bad[s][k] && o_guard_valid[s][k][GUARD_ENTRIES-1] &&
+              (guard_timer_r[s][k][GUARD_ENTRIES-1] != '0)) begin
+            block_timer_r[s][k] <= 5'(GUARD_CYCLES);
+          end
           if (i_rx_end[s][k] && i_rx_end_bad[s][k]) begin
             for (int g = 1; g < GUARD_ENTRIES; g++) begin
               o_guard_valid[s][k][g] <= o_guard_valid[s][k][g-1];
@@ -260,6 +284,14 @@ module kus_xbar_guard
             guard_timer_r[s][k][0] <= 5'(GUARD_CYCLES);
           end
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      for (int k = 0; k < 4; k++) begin
+        o_slot_block[s][k] = (block_timer_r[s][k] != '0);
       end
     end
   end

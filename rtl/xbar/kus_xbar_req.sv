@@ -53,6 +53,7 @@ module kus_xbar_req
   hid_t [2:0][3:0] retried_hid_r;
   logic [2:0][3:0][GUARD_ENTRIES-1:0] guard_valid_r;
   hid_t [2:0][3:0][GUARD_ENTRIES-1:0] guard_hid_r;
+  logic [2:0][3:0] slot_block_r;
   logic ct_allowed;
 
   // TLP shown on each slot last cycle, and whether the slot still shows it
@@ -98,6 +99,9 @@ module kus_xbar_req
         if (guard_valid_r[source][slot][g] && (guard_hid_r[source][slot][g] == hid)) begin
           ok = 1'b0;
         end
+      end
+      if (slot_block_r[source][slot]) begin
+        ok = 1'b0;
       end
     end
     return ok;
@@ -178,7 +182,8 @@ module kus_xbar_req
       .o_retried    (retried_r),
       .o_retried_hid(retried_hid_r),
       .o_guard_valid(guard_valid_r),
-      .o_guard_hid  (guard_hid_r)
+      .o_guard_hid  (guard_hid_r),
+      .o_slot_block (slot_block_r)
   );
 
   always_ff @(posedge i_clk) begin

@@ -13,6 +13,8 @@ module kus_xbar_sched
     // queue heads
     input  voq_head_valid_t [NUM_SOURCES-1:0]                   i_head_valid,
     input  voq_heads_t      [NUM_SOURCES-1:0]                   i_head,
+    input  voq_head_valid_t [NUM_SOURCES-1:0]                   i_next_valid,
+    input  voq_heads_t      [NUM_SOURCES-1:0]                   i_next,
     // TLPs arriving on each ingress slot
     input  logic            [            2:0][        3:0]      i_rx_busy,
     input  hid_t            [            2:0][        3:0]      i_rx_hid,
@@ -37,6 +39,7 @@ module kus_xbar_sched
     input  logic            [NUM_SOURCES-1:0]                   i_src_room,
     input  logic            [NUM_SOURCES-1:0]                   i_src_hold,
     input  logic            [NUM_SOURCES-1:0]                   i_src_retry,
+    input  logic            [NUM_SOURCES-1:0]                   i_src_retry_now,
     input  slot_t           [NUM_SOURCES-1:0]                   i_src_retry_slot,
     input  hid_t            [NUM_SOURCES-1:0]                   i_src_retry_hid,
     output logic            [NUM_SOURCES-1:0]                   o_push,
@@ -46,6 +49,7 @@ module kus_xbar_sched
     output slot_t           [NUM_SOURCES-1:0]                   o_xfer_slot,
     output port_t           [NUM_SOURCES-1:0]                   o_xfer_dest,
     output cls_e            [NUM_SOURCES-1:0]                   o_xfer_cls,
+    output logic            [  NUM_DESTS-1:0]                   o_dest_inflight,
     // order of the bursts at each sink
     output logic            [            3:0]                   o_turn_valid,
     output logic            [            3:0][        1:0]      o_turn_src,
@@ -76,69 +80,93 @@ module kus_xbar_sched
     return 4 * stack - 3 + slot;
   endfunction
 
+  // Queue view of the admission: the head, or the next entry of the queue that the start
+  // register pops in this cycle
+  voq_head_valid_t [NUM_SOURCES-1:0]                                        view_valid;
+  voq_heads_t      [NUM_SOURCES-1:0]                                        view;
+  logic            [NUM_SOURCES-1:0]                                        start_r;
+  slot_t           [NUM_SOURCES-1:0]                                        start_slot_r;
+  port_t           [NUM_SOURCES-1:0]                                        start_dest_r;
+  cls_e            [NUM_SOURCES-1:0]                                        start_cls_r;
+
   // Requests, registered: wanted, with credits, with credits and FIFO space
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] want_r;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] paid_r;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] cand_r;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0]              drr_req;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] adm_ok;
-  logic      [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] arrived;
+  logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] want_r;
+  logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] paid_r;
+  logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] cand_r;
+  logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0]              drr_req;
+  logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] adm_ok;
+  logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] arrived;
 
   // Arbiters
-  logic      [  NUM_DESTS-1:0]                                        drr_valid;
-  in_idx_t   [  NUM_DESTS-1:0]                                        drr_owner;
-  logic      [  NUM_DESTS-1:0][             NUM_CLS-1:0]              drr_accept;
-  logic      [  NUM_DESTS-1:0]                                        drr_end;
-  quantum_t  [  NUM_DESTS-1:0][             NUM_CLS-1:0]              drr_cost;
-  logic      [  NUM_DESTS-1:0]                                        wide_r;
-  quantum_t  [  NUM_DESTS-1:0][           NUM_DESTS-1:0]              quantum;
-  logic      [  NUM_SINKS-1:0][                     3:0]              sink_req;
-  logic      [  NUM_SINKS-1:0][                     3:0]              sink_grant;
-  logic      [  NUM_SINKS-1:0][                     1:0]              sink_grant_idx;
-  logic      [  NUM_SINKS-1:0]                                        sink_advance;
-  logic      [NUM_SOURCES-1:0][           NUM_SINKS-1:0]              src_req;
-  logic      [NUM_SOURCES-1:0][           NUM_SINKS-1:0]              src_grant;
-  logic      [NUM_SOURCES-1:0][                     1:0]              src_grant_idx;
-  logic      [NUM_SOURCES-1:0]                                        src_advance;
-  logic      [  NUM_DESTS-1:0]                                        owner_stuck;
-  logic      [  NUM_DESTS-1:0][                     2:0]              stuck_r;
+  logic            [  NUM_DESTS-1:0]                                        drr_valid;
+  in_idx_t         [  NUM_DESTS-1:0]                                        drr_owner;
+  logic            [  NUM_DESTS-1:0][             NUM_CLS-1:0]              drr_accept;
+  logic            [  NUM_DESTS-1:0]                                        drr_end;
+  quantum_t        [  NUM_DESTS-1:0][             NUM_CLS-1:0]              drr_cost;
+  logic            [  NUM_DESTS-1:0]                                        wide_r;
+  quantum_t        [  NUM_DESTS-1:0][           NUM_DESTS-1:0]              quantum;
+  logic            [  NUM_SINKS-1:0][                     3:0]              sink_req;
+  logic            [  NUM_SINKS-1:0][                     3:0]              sink_grant;
+  logic            [  NUM_SINKS-1:0][                     1:0]              sink_grant_idx;
+  logic            [  NUM_SINKS-1:0]                                        sink_advance;
+  logic            [NUM_SOURCES-1:0][           NUM_SINKS-1:0]              src_req;
+  logic            [NUM_SOURCES-1:0][           NUM_SINKS-1:0]              src_grant;
+  logic            [NUM_SOURCES-1:0][                     1:0]              src_grant_idx;
+  logic            [NUM_SOURCES-1:0]                                        src_advance;
+  logic            [  NUM_DESTS-1:0]                                        owner_stuck;
+  logic            [  NUM_DESTS-1:0][                     2:0]              stuck_r;
 
   // Bursts: a source bound to one sink, ingress slot and egress port while it admits
-  logic      [  NUM_SINKS-1:0]                                        sink_bound_r;
-  logic      [  NUM_SINKS-1:0]                                        sink_handover;
-  logic      [NUM_SOURCES-1:0]                                        bound_r;
-  logic      [NUM_SOURCES-1:0][                     1:0]              bsink_r;
-  slot_t     [NUM_SOURCES-1:0]                                        bslot_r;
-  port_t     [NUM_SOURCES-1:0]                                        bport_r;
-  logic      [NUM_SOURCES-1:0][                     1:0]              cls_ptr_r;
-  logic      [NUM_SOURCES-1:0]                                        bind_now;
-  logic      [NUM_SOURCES-1:0][                     1:0]              bind_sink;
-  port_t     [NUM_SOURCES-1:0]                                        bind_port;
-  logic      [NUM_SOURCES-1:0]                                        burst_end;
-  logic      [NUM_SOURCES-1:0]                                        burst_quit;
-  logic      [NUM_SOURCES-1:0]                                        path_paid;
-  logic      [NUM_SOURCES-1:0]                                        owner_now;
-  logic      [NUM_SOURCES-1:0][                     2:0]              wait_r;
-  logic      [NUM_SOURCES-1:0][                     5:0]              ahead_r;
-  logic      [NUM_SOURCES-1:0][             SPENT_W-1:0]              spent_r;
-  logic      [NUM_SOURCES-1:0]                                        spent;
-  logic      [NUM_SOURCES-1:0]                                        other_work_r;
-  logic      [NUM_SOURCES-1:0]                                        ahead_ok;
+  logic            [  NUM_SINKS-1:0]                                        sink_bound_r;
+  logic            [  NUM_SINKS-1:0]                                        sink_handover;
+  logic            [NUM_SOURCES-1:0]                                        bound_r;
+  logic            [NUM_SOURCES-1:0][                     1:0]              bsink_r;
+  slot_t           [NUM_SOURCES-1:0]                                        bslot_r;
+  port_t           [NUM_SOURCES-1:0]                                        bport_r;
+  logic            [NUM_SOURCES-1:0][                     1:0]              cls_ptr_r;
+  logic            [NUM_SOURCES-1:0]                                        bind_now;
+  logic            [NUM_SOURCES-1:0][                     1:0]              bind_sink;
+  port_t           [NUM_SOURCES-1:0]                                        bind_port;
+  logic            [NUM_SOURCES-1:0]                                        burst_end;
+  logic            [NUM_SOURCES-1:0]                                        burst_quit;
+  logic            [NUM_SOURCES-1:0]                                        path_paid;
+  logic            [NUM_SOURCES-1:0]                                        owner_now;
+  logic            [NUM_SOURCES-1:0][                     2:0]              wait_r;
+  logic            [NUM_SOURCES-1:0][                     5:0]              ahead_r;
+  logic            [NUM_SOURCES-1:0][             SPENT_W-1:0]              spent_r;
+  logic            [NUM_SOURCES-1:0]                                        spent;
+  logic            [NUM_SOURCES-1:0]                                        other_work_r;
+  logic            [NUM_SOURCES-1:0]                                        ahead_ok;
 
   // Admission
-  logic      [NUM_SOURCES-1:0]                                        admit;
-  cls_e      [NUM_SOURCES-1:0]                                        admit_cls;
-  voq_head_t [NUM_SOURCES-1:0]                                        admit_head;
-  logic      [NUM_SOURCES-1:0]                                        admit_ct;
-  voq_head_t [NUM_SOURCES-1:0][             NUM_CLS-1:0]              path_head;
-  logic      [NUM_SOURCES-1:0][             NUM_CLS-1:0]              path_ok;
+  logic            [NUM_SOURCES-1:0]                                        admit;
+  cls_e            [NUM_SOURCES-1:0]                                        admit_cls;
+  voq_head_t       [NUM_SOURCES-1:0]                                        admit_head;
+  logic            [NUM_SOURCES-1:0]                                        admit_ct;
+  voq_head_t       [NUM_SOURCES-1:0][             NUM_CLS-1:0]              path_head;
+  logic            [NUM_SOURCES-1:0][             NUM_CLS-1:0]              path_ok;
 
   // Sink order queues. A marker's pop is registered and applied in the next cycle.
-  logic      [  NUM_SINKS-1:0][          TURN_DEPTH-1:0][        1:0] turn_q_r;
-  logic      [  NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]              turn_cnt_r;
-  logic      [  NUM_SINKS-1:0]                                        turn_pop_r;
-  logic      [  NUM_SINKS-1:0][          TURN_DEPTH-1:0][        1:0] turn_q;
-  logic      [  NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]              turn_cnt;
+  logic            [  NUM_SINKS-1:0][          TURN_DEPTH-1:0][        1:0] turn_q_r;
+  logic            [  NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]              turn_cnt_r;
+  logic            [  NUM_SINKS-1:0]                                        turn_pop_r;
+  logic            [  NUM_SINKS-1:0][          TURN_DEPTH-1:0][        1:0] turn_q;
+  logic            [  NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]              turn_cnt;
+
+  // Show the next entry of the queue whose head the start register pops in this cycle, so that
+  // one queue can be admitted in consecutive cycles. Both selects come from registers.
+  always_comb begin
+    view_valid = i_head_valid;
+    view       = i_head;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (start_r[s]) begin
+        view_valid[s][start_slot_r[s]][start_dest_r[s]][start_cls_r[s]] =
+            i_next_valid[s][start_slot_r[s]][start_dest_r[s]][start_cls_r[s]];
+        view[s][start_slot_r[s]][start_dest_r[s]][start_cls_r[s]] =
+            i_next[s][start_slot_r[s]][start_dest_r[s]][start_cls_r[s]];
+      end
+    end
+  end
 
   // Requests of every ingress port to every egress port, and the admission's view of each head
   kus_xbar_req #(
@@ -149,8 +177,8 @@ module kus_xbar_sched
       .i_rst_n     (i_rst_n),
       .i_src_up    (i_src_up),
       .i_port_ok   (i_port_ok),
-      .i_head_valid(i_head_valid),
-      .i_head      (i_head),
+      .i_head_valid(view_valid),
+      .i_head      (view),
       .i_rx_busy   (i_rx_busy),
       .i_rx_hid    (i_rx_hid),
       .i_rx_cells  (i_rx_cells),
@@ -218,7 +246,8 @@ module kus_xbar_sched
     kus_drr_arb #(
         .N          (NUM_DESTS),
         .NUM_CLASSES(NUM_CLS),
-        .QUANTUM_W  (QUANTUM_W)
+        .QUANTUM_W  (QUANTUM_W),
+        .MAX_COST   (MAX_FRAME_SEGS)
     ) u_drr (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -348,7 +377,7 @@ module kus_xbar_sched
       ahead_ok[s] = (o_turn_valid[bsink_r[s]] && (o_turn_src[bsink_r[s]] == 2'(s))) ||
           (ahead_r[s] < 6'(AHEAD_SEGS));
       for (int c = 0; c < NUM_CLS; c++) begin
-        path_head[s][c] = i_head[s][k][p][c];
+        path_head[s][c] = view[s][k][p][c];
         path_ok[s][c]   = adm_ok[p][i][c];
       end
       found = 1'b0;
@@ -371,7 +400,7 @@ module kus_xbar_sched
       // been able to go for a few cycles (FIFO space, credits, a TLP ending on the slot) while
       // the pipeline has room for the marker
       burst_quit[s] = !owner || !i_src_up[s] || i_src_hold[s] || spent[s] ||
-          !(|i_head_valid[s][k][p]);
+          !(|view_valid[s][k][p]);
       burst_end[s] = bound_r[s] && !admit[s] && (i_src_room[s] || spent[s]) &&
           (burst_quit[s] || (!(|path_ok[s]) && (wait_r[s] == WAIT_MAX)));
     end
@@ -452,10 +481,35 @@ module kus_xbar_sched
       o_push_adm[s].disp       = admit_head[s].disp;
       o_push_adm[s].t0_convert = admit_head[s].t0_convert;
       o_push_adm[s].ct         = admit_ct[s];
-      o_xfer_start[s]          = admit[s];
-      o_xfer_slot[s]           = bslot_r[s];
-      o_xfer_dest[s]           = bport_r[s];
-      o_xfer_cls[s]            = admit_cls[s];
+    end
+  end
+
+  // Register the starts toward the queues. A start admitted in the cycle of its source's retry is
+  // dropped, because its source cancels it and the retry must find the queues without it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_r      <= '0;
+      start_slot_r <= '0;
+      start_dest_r <= '0;
+      start_cls_r  <= cls_e'(0);
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        start_r[s]      <= admit[s] && !i_src_retry_now[s];
+        start_slot_r[s] <= bslot_r[s];
+        start_dest_r[s] <= bport_r[s];
+        start_cls_r[s]  <= admit_cls[s];
+      end
+    end
+  end
+
+  always_comb begin
+    o_dest_inflight = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      o_xfer_start[s] = start_r[s];
+      o_xfer_slot[s]  = start_slot_r[s];
+      o_xfer_dest[s]  = start_dest_r[s];
+      o_xfer_cls[s]   = start_cls_r[s];
+      if (start_r[s]) o_dest_inflight[start_dest_r[s]] = 1'b1;
     end
   end
 
@@ -505,7 +559,7 @@ module kus_xbar_sched
         other_work_r[s] <= 1'b0;
         for (int k = 0; k < STACK_SLOTS; k++) begin
           for (int p = 0; p < NUM_DESTS; p++) begin
-            if ((port_t'(p) != bport_r[s]) && (|i_head_valid[s][k][p])) other_work_r[s] <= 1'b1;
+            if ((port_t'(p) != bport_r[s]) && (|view_valid[s][k][p])) other_work_r[s] <= 1'b1;
           end
         end
         if (bind_now[s]) begin
@@ -581,9 +635,16 @@ module kus_xbar_sched
 
   // Assertions
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source_checks
-    a_start_on_valid_head :
+    a_admit_on_valid_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_xfer_start[s] |-> i_head_valid[s][o_xfer_slot[s]][o_xfer_dest[s]][o_xfer_cls[s]]);
+        admit[s] |-> view_valid[s][bslot_r[s]][bport_r[s]][admit_cls[s]]);
+
+    // The next entry is taken only for the queue the start register pops
+    a_next_only_behind_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (admit[s] && !(start_r[s] && (start_slot_r[s] == bslot_r[s]) &&
+                       (start_dest_r[s] == bport_r[s]) && (start_cls_r[s] == admit_cls[s]))) |->
+        i_head_valid[s][bslot_r[s]][bport_r[s]][admit_cls[s]]);
 
     a_one_offer_taken :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(src_grant[s]));

@@ -19,6 +19,7 @@ module kus_xbar_src
     output logic                                          o_hold,
     output logic                                          o_empty,
     output logic                                          o_retry,
+    output logic                                          o_retry_now,
     output slot_t                                         o_retry_slot,
     output hid_t                                          o_retry_hid,
     // order of the bursts at each sink
@@ -91,6 +92,7 @@ module kus_xbar_src
   segs_t                                           bseg_r;
   xb_pos_t                                         cf_r;
   logic                                            hold_r;
+  logic                                            hold_drained_r;
   logic     [                   1:0]               hq_v_r;
   dix_t     [                   1:0]               hq_ix_r;
 
@@ -388,26 +390,27 @@ module kus_xbar_src
   // Keep the open TLPs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_r     <= '0;
-      bp_r     <= '0;
-      cnt_r    <= '0;
-      goff_r   <= '0;
-      gi_r     <= '0;
-      bseg_r   <= '0;
-      cf_r     <= '0;
-      hold_r   <= 1'b0;
-      hq_v_r   <= '0;
-      hq_ix_r  <= '0;
-      d_hv     <= '0;
-      d_ctl    <= '0;
-      d_drop   <= '0;
-      d_retry  <= '0;
-      d_cancel <= '0;
-      d_nore   <= '0;
-      d_lostc  <= '0;
-      d_lostf  <= '0;
-      d_sent   <= '0;
-      d_gdone  <= '0;
+      wr_r           <= '0;
+      bp_r           <= '0;
+      cnt_r          <= '0;
+      goff_r         <= '0;
+      gi_r           <= '0;
+      bseg_r         <= '0;
+      cf_r           <= '0;
+      hold_r         <= 1'b0;
+      hold_drained_r <= 1'b0;
+      hq_v_r         <= '0;
+      hq_ix_r        <= '0;
+      d_hv           <= '0;
+      d_ctl          <= '0;
+      d_drop         <= '0;
+      d_retry        <= '0;
+      d_cancel       <= '0;
+      d_nore         <= '0;
+      d_lostc        <= '0;
+      d_lostf        <= '0;
+      d_sent         <= '0;
+      d_gdone        <= '0;
     end else begin
       logic [DW:0] goff;
       hq_v_r  <= {hq_v_r[0], push && !push_adm.marker};
@@ -497,12 +500,14 @@ module kus_xbar_src
           if (dix_t'(e) != xi) d_cancel[e] <= 1'b1;
         end
         hold_r <= 1'b1;
-      end else if (!push && (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0)) begin
+      end else if (hold_drained_r && !push && (cnt_r == '0) && (eq_cnt_r == '0) &&
+                   (e_pend == '0)) begin
         hold_r <= 1'b0;
       end
+      hold_drained_r <= hold_r && !push && (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0);
       bseg_r <= bseg_nxt;
-      cf_r   <= cf_nxt;
-      bp_r   <= bp_r + dix_t'(b_adv) + dix_t'(merge_marker);
+      cf_r <= cf_nxt;
+      bp_r <= bp_r + dix_t'(b_adv) + dix_t'(merge_marker);
 
       // Take a new TLP or marker
       if (push) begin
@@ -544,6 +549,7 @@ module kus_xbar_src
   assign o_room       = ((cnt_r + (DW + 1)'(eq_cnt_r) + (DW + 1)'(e_pend)) <=
                          (DW + 1)'(XFER_OPEN_MAX - 1)) && !hold_r;
   assign o_hold = hold_r;
+  assign o_retry_now = b_retry;
   assign o_empty = !push && (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0) && out_idle;
 
   // Tell the scheduler of a retry one cycle later, while the hold already stops admissions

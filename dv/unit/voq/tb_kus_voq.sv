@@ -33,6 +33,9 @@ module tb_kus_voq #(
   logic            [NUM_DESTS-1:0] dest_flush;
   voq_head_valid_t                 head_valid;
   voq_heads_t                      head;
+  voq_head_valid_t                 next_valid;
+  voq_heads_t                      next;
+  logic            [NUM_DESTS-1:0] dest_inflight;
   logic                            xfer_start;
   slot_t                           xfer_slot;
   port_t                           xfer_dest;
@@ -48,26 +51,29 @@ module tb_kus_voq #(
       .HDR_ENTRIES(HDR),
       .LOCAL      (LOCAL)
   ) u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_dec_valid  (dec_valid),
-      .i_dec        (dec),
-      .o_dec_ready  (dec_ready),
-      .i_bad_valid  (bad_valid),
-      .i_bad_hid    (bad_hid),
-      .i_port_state (port_state),
-      .o_free_valid (free_valid),
-      .o_free_hid   (free_hid),
-      .o_dest_empty (dest_empty),
-      .o_dest_flush (dest_flush),
-      .o_head_valid (head_valid),
-      .o_head       (head),
-      .i_xfer_start (xfer_start),
-      .i_xfer_slot  (xfer_slot),
-      .i_xfer_dest  (xfer_dest),
-      .i_xfer_cls   (xfer_cls),
-      .i_xfer_end   (xfer_end),
-      .i_xfer_result(xfer_result)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_dec_valid    (dec_valid),
+      .i_dec          (dec),
+      .o_dec_ready    (dec_ready),
+      .i_bad_valid    (bad_valid),
+      .i_bad_hid      (bad_hid),
+      .i_port_state   (port_state),
+      .o_free_valid   (free_valid),
+      .o_free_hid     (free_hid),
+      .o_dest_empty   (dest_empty),
+      .o_dest_flush   (dest_flush),
+      .o_head_valid   (head_valid),
+      .o_head         (head),
+      .o_next_valid   (next_valid),
+      .o_next         (next),
+      .i_xfer_start   (xfer_start),
+      .i_xfer_slot    (xfer_slot),
+      .i_xfer_dest    (xfer_dest),
+      .i_xfer_cls     (xfer_cls),
+      .i_xfer_end     (xfer_end),
+      .i_xfer_result  (xfer_result),
+      .i_dest_inflight(dest_inflight)
   );
 
   // Random numbers that every simulator draws alike
@@ -125,7 +131,7 @@ module tb_kus_voq #(
     longint bad_cycle[int];
     bit     committed[int];
     entry_c open[$];
-    int     open_left[$];
+    int     open_left      [    $];
     int     dec_seq;
     int     errors;
     int     starts;
@@ -173,6 +179,8 @@ module tb_kus_voq #(
   bit      port_up       [NUM_DESTS];
   int      hid_state     [      HDR];
   longint  hid_freed     [      HDR];
+  int      hid_starts    [      HDR];
+  int      hid_frees     [      HDR];
   bit      blocked       [    SLOTS] [NUM_DESTS][NUM_CLS];
   int      max_flush;
   int      xfer_hold_min;
@@ -359,10 +367,17 @@ module tb_kus_voq #(
     e     = null;
     moved = 1'b0;
     model.starts++;
+    if (h < HDR) hid_starts[h]++;
 
-    if (model.bad.exists(h) && model.bad[h] && (cycle > model.bad_cycle[h] + 1)) begin
+    if (int'(shown.hid) != start_hid) begin
+      model.fail($sformatf("start pops hid %0d, but hid %0d was admitted", h, start_hid));
+    end
+    if (model.bad.exists(h) && model.bad[h] && (start_adm_cycle > model.bad_cycle[h] + 1)) begin
       model.fail($sformatf(
-                 "hid %0d started %0d cycles after its bad report", h, cycle - model.bad_cycle[h]));
+                 "hid %0d admitted %0d cycles after its bad report",
+                 h,
+                 start_adm_cycle - model.bad_cycle[h]
+                 ));
     end
     if ((dest != LOCAL_PORT) && (down_old[dest] > down_since[dest]) && !port_up[dest]) begin
       model.fail($sformatf("hid %0d started toward port %0d, which is down", h, dest));
@@ -531,6 +546,7 @@ module tb_kus_voq #(
   // Reference: a header entry was freed
   function automatic void model_free(int h);
     model.frees++;
+    if (h < HDR) hid_frees[h]++;
     if ((h >= HDR) || (hid_state[h] != HID_USED)) begin
       model.fail($sformatf("hid %0d freed while not in use", h));
       return;
@@ -586,23 +602,56 @@ module tb_kus_voq #(
   endfunction
 
   // Crossbar model: keep up to XFER_OPEN_MAX open transfers, end the oldest after a few cycles,
-  // and start a valid head, preferring the queue of the last start so that queues pop back to back
-  int last_s;
-  int last_d;
-  int last_c;
+  // and admit a shown head, preferring the queue of the last admission so that queues pop back
+  // to back. An admission is held in a start register and reaches the queues in the next cycle,
+  // and while that register holds a start of a queue, the queue's next entry is admitted instead.
+  int     last_s;
+  int     last_d;
+  int     last_c;
+  logic   adm_valid_r;
+  int     adm_s_r;
+  int     adm_d_r;
+  int     adm_c_r;
+  int     adm_hid_r;
+  longint adm_cycle_r;
+  int     adm_next_count;
+  int     start_hid;
+  longint start_adm_cycle;
+
+  function automatic bit shown_now(int s, int d, int c, bit start_now);
+    bit same;
+    same = start_now && (adm_s_r == s) && (adm_d_r == d) && (adm_c_r == c);
+    if (block_enable && blocked[s][d][c]) return 1'b0;
+    if ((d != LOCAL_PORT) && !port_up[d]) return 1'b0;
+    return same ? next_valid[s][d][c] : head_valid[s][d][c];
+  endfunction
+
+  function automatic void admit(int s, int d, int c, bit start_now);
+    bit same;
+    same        = start_now && (adm_s_r == s) && (adm_d_r == d) && (adm_c_r == c);
+    adm_valid_r = 1'b1;
+    adm_s_r     = s;
+    adm_d_r     = d;
+    adm_c_r     = c;
+    adm_hid_r   = same ? int'(next[s][d][c].hid) : int'(head[s][d][c].hid);
+    adm_cycle_r = cycle;
+    if (same) adm_next_count++;
+  endfunction
 
   function automatic void xbar_step(output logic start, output slot_t slot, output port_t dest,
                                     output cls_e cls, output logic ended, output xfer_end_e result);
-    int   count;
-    int   pick;
-    bit   retried;
-    start   = 1'b0;
-    slot    = '0;
-    dest    = '0;
-    cls     = CLS_P;
-    ended   = 1'b0;
-    result  = XFER_COMMIT;
-    retried = 1'b0;
+    int count;
+    int pick;
+    bit retried;
+    start           = adm_valid_r;
+    start_hid       = adm_hid_r;
+    start_adm_cycle = adm_cycle_r;
+    slot            = slot_t'(adm_s_r);
+    dest            = port_t'(adm_d_r);
+    cls             = cls_e'(adm_c_r);
+    ended           = 1'b0;
+    result          = XFER_COMMIT;
+    retried         = 1'b0;
     for (int i = 0; i < model.open_left.size(); i++) begin
       if (model.open_left[i] > 0) model.open_left[i]--;
     end
@@ -620,23 +669,21 @@ module tb_kus_voq #(
       end
       retried = (result == XFER_RETRY);
     end
+
+    // A retry cancels the admission in the start register, which the queues never see
+    if (retried) start = 1'b0;
+    adm_valid_r = 1'b0;
     if (retried || !start_enable || !rng.chance(start_percent)) return;
-    if ((model.open.size() - int'(ended && !retried)) >= XFER_OPEN_MAX) return;
-    if (head_valid[last_s][last_d][last_c] && !(block_enable && blocked[last_s][last_d][last_c]) &&
-        rng.chance(burst_percent)) begin
-      start = 1'b1;
-      slot  = slot_t'(last_s);
-      dest  = port_t'(last_d);
-      cls   = cls_e'(last_c);
+    if ((model.open.size() - int'(ended) + int'(start) + 1) > XFER_OPEN_MAX) return;
+    if (shown_now(last_s, last_d, last_c, start) && rng.chance(burst_percent)) begin
+      admit(last_s, last_d, last_c, start);
       return;
     end
     count = 0;
     for (int s = 0; s < SLOTS; s++) begin
       for (int d = 0; d < NUM_DESTS; d++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
-          if (head_valid[s][d][c] && !(block_enable && blocked[s][d][c])) begin
-            count++;
-          end
+          if (shown_now(s, d, c, start)) count++;
         end
       end
     end
@@ -645,12 +692,9 @@ module tb_kus_voq #(
     for (int s = 0; s < SLOTS; s++) begin
       for (int d = 0; d < NUM_DESTS; d++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
-          if (head_valid[s][d][c] && !(block_enable && blocked[s][d][c])) begin
+          if (shown_now(s, d, c, start)) begin
             if (pick == 0) begin
-              start  = 1'b1;
-              slot   = slot_t'(s);
-              dest   = port_t'(d);
-              cls    = cls_e'(c);
+              admit(s, d, c, start);
               last_s = s;
               last_d = d;
               last_c = c;
@@ -783,6 +827,9 @@ module tb_kus_voq #(
     xfer_cls    = cyc_cls;
     xfer_end    = cyc_ended;
     xfer_result = cyc_result;
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      dest_inflight[d] = cyc_start && (cyc_dest == port_t'(d));
+    end
     bad_step(bad, bad_h);
     bad_valid = bad;
     bad_hid   = bad_h;
@@ -979,21 +1026,30 @@ module tb_kus_voq #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles_random)) cycles_random = 20000;
     if (!$value$plusargs("trace_hid=%d", trace_hid)) trace_hid = -1;
-    rng = new(longint'(seed));
-    model = new();
-    cycle = 0;
-    max_flush = 0;
-    xfer_hold_min = 0;
-    xfer_hold_max = 6;
-    end_hold      = 1'b0;
-    force_retry   = 1'b0;
-    retry_enable  = 1'b1;
-    start_percent = 70;
-    burst_percent = 60;
-    rollbacks     = 0;
-    last_s        = 0;
-    last_d        = 0;
-    last_c        = 0;
+    rng             = new(longint'(seed));
+    model           = new();
+    cycle           = 0;
+    max_flush       = 0;
+    xfer_hold_min   = 0;
+    xfer_hold_max   = 6;
+    end_hold        = 1'b0;
+    force_retry     = 1'b0;
+    retry_enable    = 1'b1;
+    start_percent   = 70;
+    burst_percent   = 60;
+    rollbacks       = 0;
+    last_s          = 0;
+    last_d          = 0;
+    last_c          = 0;
+    adm_valid_r     = 1'b0;
+    adm_s_r         = 0;
+    adm_d_r         = 0;
+    adm_c_r         = 0;
+    adm_hid_r       = -1;
+    adm_cycle_r     = 0;
+    adm_next_count  = 0;
+    start_hid       = -1;
+    start_adm_cycle = 0;
     for (int d = 0; d < NUM_DESTS; d++) begin
       down_total[d] = 0;
       down_old[d]   = 0;
@@ -1006,28 +1062,31 @@ module tb_kus_voq #(
       port_up[d]    = 1'b1;
     end
     for (int h = 0; h < HDR; h++) begin
-      hid_state[h] = HID_FREE;
-      hid_freed[h] = -100;
+      hid_state[h]  = HID_FREE;
+      hid_freed[h]  = -100;
+      hid_starts[h] = 0;
+      hid_frees[h]  = 0;
     end
     block_all(1'b0);
-    gen_enable   = 1'b0;
-    flap_enable  = 1'b0;
-    block_enable = 1'b0;
-    start_enable = 1'b0;
-    bad_enable   = 1'b0;
-    gen_percent  = 60;
-    dec_valid    = 1'b0;
-    dec          = '0;
-    bad_valid    = 1'b0;
-    bad_hid      = '0;
-    xfer_start   = 1'b0;
-    xfer_slot    = '0;
-    xfer_dest    = '0;
-    xfer_cls     = CLS_P;
-    xfer_end     = 1'b0;
-    xfer_result  = XFER_COMMIT;
-    port_state   = '0;
-    rst_n        = 1'b0;
+    gen_enable    = 1'b0;
+    flap_enable   = 1'b0;
+    block_enable  = 1'b0;
+    start_enable  = 1'b0;
+    bad_enable    = 1'b0;
+    gen_percent   = 60;
+    dec_valid     = 1'b0;
+    dec           = '0;
+    bad_valid     = 1'b0;
+    bad_hid       = '0;
+    xfer_start    = 1'b0;
+    xfer_slot     = '0;
+    xfer_dest     = '0;
+    xfer_cls      = CLS_P;
+    xfer_end      = 1'b0;
+    xfer_result   = XFER_COMMIT;
+    dest_inflight = '0;
+    port_state    = '0;
+    rst_n         = 1'b0;
     $display("%s: seed %0d, %0d random cycles, %0d slots", test_name, seed, cycles_random, SLOTS);
     repeat (5) @(posedge clk);
     rst_n = 1'b0;
@@ -1135,16 +1194,16 @@ module tb_kus_voq #(
 
     // One queue pops in consecutive cycles: a burst of posted writes, then of reads
     for (int k = 0; k < 2; k++) begin
-      cls_e   bc;
-      int     first;
-      int     last;
-      int     seen;
+      cls_e bc;
+      int   first;
+      int   last;
+      int   seen;
       bc = (k == 0) ? CLS_P : CLS_NP;
       $display("[%0d] directed: consecutive pops of one queue (class %0d)", cycle, bc);
       block_all(1'b1);
-      block_enable  = 1'b1;
-      start_enable  = 1'b1;
-      end_hold      = 1'b1;
+      block_enable = 1'b1;
+      start_enable = 1'b1;
+      end_hold     = 1'b1;
       for (int n = 0; n < XFER_OPEN_MAX; n++) push(1 % SLOTS, 2, bc, 0, 0, 'h700, 0);
       run(5);
       start_percent = 100;
@@ -1154,8 +1213,8 @@ module tb_kus_voq #(
       last_c = int'(bc);
       blocked[1%SLOTS][2][bc] = 1'b0;
       first = -1;
-      last  = -1;
-      seen  = 0;
+      last = -1;
+      seen = 0;
       for (int n = 0; n < 3 * XFER_OPEN_MAX; n++) begin
         step();
         if (cyc_start && (cyc_slot == slot_t'(1 % SLOTS)) && (cyc_dest == 4'd2) && (cyc_cls == bc)) begin
@@ -1165,10 +1224,16 @@ module tb_kus_voq #(
         end
       end
       if ((seen != XFER_OPEN_MAX) || (last - first != XFER_OPEN_MAX - 1)) begin
-        model.fail($sformatf("%0d pops of one queue took cycles %0d to %0d, not %0d in a row", seen,
-                             first, last, XFER_OPEN_MAX));
+        model.fail($sformatf(
+                   "%0d pops of one queue took cycles %0d to %0d, not %0d in a row",
+                   seen,
+                   first,
+                   last,
+                   XFER_OPEN_MAX
+                   ));
       end else begin
-        $display("[%0d] %0d pops of one queue in %0d consecutive cycles", cycle, seen, last - first + 1);
+        $display("[%0d] %0d pops of one queue in %0d consecutive cycles", cycle, seen,
+                 last - first + 1);
       end
       end_hold      = 1'b0;
       start_percent = 70;
@@ -1186,14 +1251,15 @@ module tb_kus_voq #(
     for (int n = 0; n < 4; n++) push(0, 3, CLS_P, 0, 0, 'h710, 0);
     for (int n = 0; n < 3; n++) push(0, 4, CLS_NP, 0, 0, 'h711, 0);
     for (int n = 0; n < 2; n++) push(0, 6, CLS_CPL, 0, 0, 'h712, 0);
-    blocked[0][3][CLS_P]   = 1'b0;
-    blocked[0][4][CLS_NP]  = 1'b0;
+    blocked[0][3][CLS_P] = 1'b0;
+    blocked[0][4][CLS_NP] = 1'b0;
     blocked[0][6][CLS_CPL] = 1'b0;
     start_percent = 100;
     run(30);
     if (model.open.size() != XFER_OPEN_MAX) begin
-      model.fail($sformatf("%0d open transfers before the retry, expected %0d", model.open.size(),
-                           XFER_OPEN_MAX));
+      model.fail(
+          $sformatf(
+          "%0d open transfers before the retry, expected %0d", model.open.size(), XFER_OPEN_MAX));
     end
     begin
       int rb_before;
@@ -1222,7 +1288,7 @@ module tb_kus_voq #(
     blocked[2%SLOTS][5][CLS_P] = 1'b0;
     start_percent = 100;
     burst_percent = 0;
-    while (model.open.size() == 0) step();
+    while (!adm_valid_r && (model.open.size() == 0)) step();
     blocked[2%SLOTS][5][CLS_P] = 1'b1;
     run(2);
     if (model.queue[2%SLOTS][5][CLS_P].size() != 0) begin
@@ -1264,6 +1330,9 @@ module tb_kus_voq #(
     block_all(1'b0);
     drain("held read");
 
+    // Bad reports, retries and port downs against admissions in flight
+    run_r4_cases();
+
     // Random traffic with flaps, stalls, bad TLPs and retries
     $display("[%0d] random traffic", cycle);
     gen_enable   = 1'b1;
@@ -1278,6 +1347,8 @@ module tb_kus_voq #(
     end
     drain("random");
     $display("[%0d] longest flush %0d cycles (bound %0d)", cycle, max_flush, FLUSH_BOUND);
+    $display("[%0d] %0d admissions from a next entry", cycle, adm_next_count);
+    if (adm_next_count == 0) model.fail("no entry was admitted from a next register");
 
     if (model.errors == 0) begin
       $display("TEST PASSED %s", test_name);
@@ -1286,6 +1357,8 @@ module tb_kus_voq #(
     end
     $finish;
   end
+
+  `include "tb_kus_voq_r4.svh"
 
   // Cycle watchdog
   initial begin

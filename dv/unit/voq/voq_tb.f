@@ -1,3 +1,4 @@
++incdir+dv/unit/voq
 rtl/kus_pkg.sv
 -f rtl/lib/macros.f
 rtl/lib/kus_ram_1r1w.sv

@@ -48,6 +48,9 @@ module tb_kus_xbar;
   logic            [            2:0]                         stack_idle;
   voq_head_valid_t [NUM_SOURCES-1:0]                         head_valid;
   voq_heads_t      [NUM_SOURCES-1:0]                         head;
+  voq_head_valid_t [NUM_SOURCES-1:0]                         next_valid;
+  voq_heads_t      [NUM_SOURCES-1:0]                         next;
+  logic            [  NUM_DESTS-1:0]                         dest_inflight;
   logic            [NUM_SOURCES-1:0]                         xfer_start;
   slot_t           [NUM_SOURCES-1:0]                         xfer_slot;
   port_t           [NUM_SOURCES-1:0]                         xfer_dest;
@@ -98,6 +101,9 @@ module tb_kus_xbar;
       .o_stack_idle    (stack_idle),
       .i_head_valid    (head_valid),
       .i_head          (head),
+      .i_next_valid    (next_valid),
+      .i_next          (next),
+      .o_dest_inflight (dest_inflight),
       .o_xfer_start    (xfer_start),
       .o_xfer_slot     (xfer_slot),
       .o_xfer_dest     (xfer_dest),
@@ -161,6 +167,19 @@ module tb_kus_xbar;
   bit                         prev_busy      [        3] [        4];
   int                         prev_hid       [        3] [        4];
   int                         prev_cells     [        3] [        4];
+  bit                         prev2_busy     [        3] [        4];
+  int                         prev2_hid      [        3] [        4];
+  int                         prev2_cells    [        3] [        4];
+  voq_head_valid_t [NUM_SOURCES-1:0] prev_head_valid;
+  voq_head_valid_t [NUM_SOURCES-1:0] prev_next_valid;
+  logic            [NUM_SOURCES-1:0] prev_start;
+  slot_t           [NUM_SOURCES-1:0] prev_start_slot;
+  port_t           [NUM_SOURCES-1:0] prev_start_dest;
+  cls_e            [NUM_SOURCES-1:0] prev_start_cls;
+  // Queues hidden for a cycle before a bad entry is unlinked from them
+  bit                         q_hidden       [4] [4] [NUM_DESTS] [NUM_CLS];
+  int                         unlink_armed   [$];
+  int                         prev_arrive_tlp[        3] [        4];
 
   // Egress side
   int                         fifo_fill      [NUM_DESTS];
@@ -347,26 +366,48 @@ module tb_kus_xbar;
   bit rollback_busy[4];
 
   // Present the heads of the queue model
+  // A TLP reaches its queue head only after its slot has shown it, as routing takes cycles, and
+  // the crossbar relies on that
+  function automatic bit entry_shown(int s, int k, int n);
+    return !((s < 3) && (arrive_tlp[s][k] == n) &&
+             !(prev_busy[s][k] && (prev_hid[s][k] == t_hid[n])));
+  endfunction
+
+  function automatic voq_head_t entry_of(int n);
+    voq_head_t h;
+    h            = '0;
+    h.hid        = hid_t'(t_hid[n]);
+    h.segs       = segs_t'(t_segs[n]);
+    h.data_cr    = 8'(t_cr[n]);
+    h.disp       = DISP_FWD;
+    h.t0_convert = (t_dw[n][1][4:0] == TYPE_CFG0);
+    return h;
+  endfunction
+
+  // Show the head and the next entry of every queue, as the queues do from their registers
   function automatic void update_heads();
     head_valid = '0;
+    next_valid = '0;
     for (int s = 0; s < 4; s++) head[s] = '0;
+    for (int s = 0; s < 4; s++) next[s] = '0;
     for (int s = 0; s < 4; s++) begin
       for (int k = 0; k < 4; k++) begin
         for (int d = 0; d < NUM_DESTS; d++) begin
           for (int c = 0; c < NUM_CLS; c++) begin
-            if (queue[s][k][d][c].size() != 0) begin
+            if ((queue[s][k][d][c].size() != 0) && !rollback_busy[s] && !q_hidden[s][k][d][c]) begin
               int n;
               n = queue[s][k][d][c][0];
-              // A TLP reaches its queue head only after its slot has shown it, as routing
-              // takes cycles, and the crossbar relies on that
-              if (!rollback_busy[s] && !((s < 3) && (arrive_tlp[s][k] == n) &&
-                                         !(prev_busy[s][k] && (prev_hid[s][k] == t_hid[n])))) begin
-                head_valid[s][k][d][c]      = 1'b1;
-                head[s][k][d][c].hid        = hid_t'(t_hid[n]);
-                head[s][k][d][c].segs       = segs_t'(t_segs[n]);
-                head[s][k][d][c].data_cr    = 8'(t_cr[n]);
-                head[s][k][d][c].disp       = DISP_FWD;
-                head[s][k][d][c].t0_convert = (t_dw[n][1][4:0] == TYPE_CFG0);
+              if (entry_shown(s, k, n)) begin
+                head_valid[s][k][d][c] = 1'b1;
+                head[s][k][d][c]       = entry_of(n);
+                if (queue[s][k][d][c].size() > 1) begin
+                  int m;
+                  m = queue[s][k][d][c][1];
+                  if (entry_shown(s, k, m)) begin
+                    next_valid[s][k][d][c] = 1'b1;
+                    next[s][k][d][c]       = entry_of(m);
+                  end
+                end
               end
             end
           end
@@ -496,20 +537,28 @@ module tb_kus_xbar;
   endfunction
 
   // Unlink a TLP that ended bad a few cycles later, as the queues would
+  // Unlink a bad entry as the queues do: its queue is hidden for a cycle first, so that a start
+  // admitted from the queue's head or next entry in the cycle before still pops the entry it saw.
+  // An entry started meanwhile is an open transfer and is freed at its end.
   function automatic void unlink_step();
+    while (unlink_armed.size() != 0) begin
+      int n;
+      n = unlink_armed.pop_front();
+      q_hidden[t_source[n]][t_slot[n]][t_dest[n]][t_cls[n]] = 1'b0;
+      for (int i = 0; i < queue[t_source[n]][t_slot[n]][t_dest[n]][t_cls[n]].size(); i++) begin
+        if (queue[t_source[n]][t_slot[n]][t_dest[n]][t_cls[n]][i] == n) begin
+          queue[t_source[n]][t_slot[n]][t_dest[n]][t_cls[n]].delete(i);
+          break;
+        end
+      end
+    end
     while ((unlink_at.size() != 0) && (unlink_at[0] <= int'(cycle))) begin
       int n;
       n = unlink_tlp.pop_front();
       void'(unlink_at.pop_front());
       t_unlinked[n] = 1'b1;
-      begin
-        for (int i = 0; i < queue[t_source[n]][t_slot[n]][t_dest[n]][t_cls[n]].size(); i++) begin
-          if (queue[t_source[n]][t_slot[n]][t_dest[n]][t_cls[n]][i] == n) begin
-            queue[t_source[n]][t_slot[n]][t_dest[n]][t_cls[n]].delete(i);
-            break;
-          end
-        end
-      end
+      q_hidden[t_source[n]][t_slot[n]][t_dest[n]][t_cls[n]] = 1'b1;
+      unlink_armed.push_back(n);
     end
   endfunction
 
@@ -552,17 +601,25 @@ module tb_kus_xbar;
           end
         end
       end
-      if (xfer_start[s]) begin
+      // An instance in reset ignores the start that its crossbar admitted before the reset
+      if (xfer_start[s] && ((s == 3) || stack_rst_n[s])) begin
         int n;
         if (retried) fail($sformatf("source %0d started in the cycle of a retry", s));
         if (l1_port[xfer_dest[s]] && port_state[xfer_dest[s]].l1_block) begin
           fail($sformatf("source %0d started a TLP toward port %0d in L1 entry", s, xfer_dest[s]));
         end
-        if (!head_valid[s][xfer_slot[s]][xfer_dest[s]][xfer_cls[s]]) begin
-          fail($sformatf("source %0d started a queue without a valid head", s));
+        // A start pops the entry the crossbar admitted a cycle before: the head shown then, or
+        // the next entry when the start of that cycle popped the same queue
+        if (!((prev_start[s] && (prev_start_slot[s] == xfer_slot[s]) &&
+               (prev_start_dest[s] == xfer_dest[s]) && (prev_start_cls[s] == xfer_cls[s])) ?
+              prev_next_valid[s][xfer_slot[s]][xfer_dest[s]][xfer_cls[s]] :
+              prev_head_valid[s][xfer_slot[s]][xfer_dest[s]][xfer_cls[s]])) begin
+          fail($sformatf("source %0d started a queue entry that was not shown", s));
+        end else if (queue[s][xfer_slot[s]][xfer_dest[s]][xfer_cls[s]].size() == 0) begin
+          fail($sformatf("source %0d started an empty queue", s));
         end else begin
           n = queue[s][xfer_slot[s]][xfer_dest[s]][xfer_cls[s]].pop_front();
-          if ((s < 3) && (arrive_tlp[s][xfer_slot[s]] == n)) begin
+          if ((s < 3) && (prev_arrive_tlp[s][xfer_slot[s]] == n)) begin
             check_start_rule(s, int'(xfer_slot[s]), n);
             ct_starts[s]++;
             ct_fraction[s] += 100 * int'(rx_cells[s][xfer_slot[s]]) / (((t_pay[n] + 7) / 8 == 0) ? 1 :
@@ -605,17 +662,17 @@ module tb_kus_xbar;
     port = (s == 0) ? 0 : 1 + 4 * (s - 1) + k;
     link_cells = real'(int'(pl_width[port]) * lane_milli(int'(pl_speed[port]))) / 32000.0;
     cell_cycles = 1.0 / ((link_cells < real'(slot_cells)) ? link_cells : real'(slot_cells));
-    if (!prev_busy[s][k] || (prev_hid[s][k] != t_hid[n])) begin
+    if (!prev2_busy[s][k] || (prev2_hid[s][k] != t_hid[n])) begin
       fail($sformatf(
            "TLP %0d started while arriving, but its slot did not show it a cycle before", n));
-    end else if ((prev_cells[s][k] < total) &&
-                 (real'((total - prev_cells[s][k] + slot_cells - 1) / slot_cells * slot_cells) *
+    end else if ((prev2_cells[s][k] < total) &&
+                 (real'((total - prev2_cells[s][k] + slot_cells - 1) / slot_cells * slot_cells) *
                   cell_cycles +
                   real'(csr_dl.ct_margin) > real'(total + 7) / 4.0)) begin
       fail($sformatf(
            "TLP %0d started with %0d of %0d cells in, against the start rule",
            n,
-           prev_cells[s][k],
+           prev2_cells[s][k],
            total
            ));
     end
@@ -766,11 +823,21 @@ module tb_kus_xbar;
     queue_step();
     for (int s = 0; s < 3; s++) begin
       for (int k = 0; k < 4; k++) begin
-        prev_busy[s][k]  = rx_busy[s][k];
-        prev_hid[s][k]   = int'(rx_hid[s][k]);
-        prev_cells[s][k] = int'(rx_cells[s][k]);
+        prev2_busy[s][k]  = prev_busy[s][k];
+        prev2_hid[s][k]   = prev_hid[s][k];
+        prev2_cells[s][k] = prev_cells[s][k];
+        prev_arrive_tlp[s][k] = arrive_tlp[s][k];
+        prev_busy[s][k]   = rx_busy[s][k];
+        prev_hid[s][k]    = int'(rx_hid[s][k]);
+        prev_cells[s][k]  = int'(rx_cells[s][k]);
       end
     end
+    prev_head_valid = head_valid;
+    prev_next_valid = next_valid;
+    prev_start      = xfer_start;
+    prev_start_slot = xfer_slot;
+    prev_start_dest = xfer_dest;
+    prev_start_cls  = xfer_cls;
   endfunction
 
   // One driver process: inputs after the falling edge, checks before the rising edge
@@ -857,11 +924,17 @@ module tb_kus_xbar;
     for (int s = 0; s < 4; s++) begin
       for (int k = 0; k < 4; k++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
-          while (queue[s][k][port][c].size() != 0) begin
-            int n;
-            n             = queue[s][k][port][c].pop_front();
-            t_lost[n]     = 1'b1;
-            t_nocredit[n] = 1'b1;
+          // The start in the start register was admitted before the port went down, and reaches
+          // the queue before its flush, so its entry stays to be popped
+          int keep;
+          keep = (xfer_start[s] && (xfer_slot[s] == slot_t'(k)) && (xfer_dest[s] == port_t'(port)) &&
+                  (xfer_cls[s] == cls_e'(c))) ? 1 : 0;
+          for (int i = 0; i < queue[s][k][port][c].size(); i++) begin
+            t_lost[queue[s][k][port][c][i]]     = 1'b1;
+            t_nocredit[queue[s][k][port][c][i]] = 1'b1;
+          end
+          while (queue[s][k][port][c].size() > keep) begin
+            void'(queue[s][k][port][c].pop_back());
           end
         end
       end
@@ -1058,6 +1131,10 @@ module tb_kus_xbar;
         prev_busy[s][k]    = 1'b0;
         prev_hid[s][k]     = 0;
         prev_cells[s][k]   = 0;
+        prev2_busy[s][k]   = 1'b0;
+        prev_arrive_tlp[s][k] = -1;
+        prev2_hid[s][k]    = 0;
+        prev2_cells[s][k]  = 0;
       end
     end
     // Stack 0 at x16, stack 1 as two x8, stack 2 as four x4
