@@ -571,8 +571,12 @@ task automatic test_utilization_mix();
                                (node[ports[i]].reads_done == 0) ? 0 :
                                node[ports[i]].read_cycles / node[ports[i]].reads_done));
     if (used < worst) worst = used;
+    if (used < 90.0) begin
+      kus_tb_log::error($sformatf("tray mix port %0d egress %0.1f%% under the 90%% target",
+                                  ports[i], used));
+    end
   end
-  $display("UTILIZATION_MIX egress = %0.1f%% (target 90%%, reported, not asserted)", worst);
+  $display("UTILIZATION_MIX egress = %0.1f%% (target 90%%)", worst);
   stop_traffic();
   wait_idle(80000);
   check_credits_idle();

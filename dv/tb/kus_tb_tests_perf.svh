@@ -248,8 +248,12 @@ task automatic test_perf_p2p_x4();
     $display("PERF 4x4 p2p port %0d to %0d: source sent %5.1f%% of its line rate",
              sources[i], sinks[i], perf_ingress(sources[i]));
     if (perf_used(sinks[i]) < worst) worst = perf_used(sinks[i]);
+    if (perf_used(sinks[i]) < 90.0) begin
+      kus_tb_log::error($sformatf("4x4 p2p port %0d egress %5.1f%% under the 90%% target",
+                                  sinks[i], perf_used(sinks[i])));
+    end
   end
-  $display("PERF 4x4 p2p worst egress %5.1f%% (target 90%%, reported, not asserted)", worst);
+  $display("PERF 4x4 p2p worst egress %5.1f%% (target 90%%)", worst);
   wait_idle(80000);
   check_credits_shares();
 endtask
@@ -302,8 +306,14 @@ task automatic test_perf_x8_acks();
   foreach (sources[i]) perf_busy[sources[i]] = 0;
   foreach (sinks[i]) begin
     $display("%s", $sformatf({"PERF 2x8 port %0d: beats %5.1f%% with 500 ns Acks against ",
-                              "%5.1f%% with prompt Acks (reported, not asserted)"},
+                              "%5.1f%% with prompt Acks (target 90%%)"},
                              sinks[i], used[1][i], used[0][i]));
+    for (int phase = 0; phase < 2; phase++) begin
+      if (used[phase][i] < 90.0) begin
+        kus_tb_log::error($sformatf("2x8 port %0d egress %5.1f%% with %s Acks under the 90%% target",
+                                    sinks[i], used[phase][i], (phase == 0) ? "prompt" : "500 ns"));
+      end
+    end
   end
   foreach (sinks[i]) agent[sinks[i]].dl.acknak_limit = usual;
   wait_idle(80000);
