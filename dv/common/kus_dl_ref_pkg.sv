@@ -88,6 +88,7 @@ package kus_dl_ref_pkg;
     logic [15:0] requester_id;
     logic [15:0] completer_id;
     logic [7:0] tag;
+    logic [1:0] tag_hi;  // T9 and T8 of a 10-bit tag
     logic [3:0] first_be;
     logic [3:0] last_be;
     logic [63:0] address;
@@ -113,6 +114,7 @@ package kus_dl_ref_pkg;
       requester_id = 0;
       completer_id = 0;
       tag = 0;
+      tag_hi = 0;
       first_be = 0;
       last_be = 0;
       address = 0;
@@ -184,7 +186,7 @@ package kus_dl_ref_pkg;
     function bytes_t header_bytes();
       bytes_t image;
       image.push_back({fmt, tlp_type});
-      image.push_back({1'b0, tc, 1'b0, attr[2], 1'b0, th});
+      image.push_back({tag_hi[1], tc, tag_hi[0], attr[2], 1'b0, th});
       image.push_back({td, ep, attr[1:0], at, length[9:8]});
       image.push_back(length[7:0]);
       if (is_completion()) begin

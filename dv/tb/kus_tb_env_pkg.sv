@@ -212,6 +212,7 @@ package kus_tb_env_pkg;
     logic [31:0] data;
     tlp_hdr_t cpl_hdr;
     byte unsigned received[$];
+    int parts;  // completions of a split read received so far
     longint issue_cycle;
     longint done_cycle;
     tlp_hdr_t hdr;
@@ -257,7 +258,13 @@ package kus_tb_env_pkg;
     int stall_block;
     longint read_cycles;
 
+    // Tags: 8, or 10 for 10-bit tags (T9 and T8 in byte 1)
+    int tag_bits;
+
     // Target behaviour
+    int cpl_chunk;  // bytes of each completion of a read, split at RCB multiples; 0 for one
+    int cpl_split;  // reads answered with more than one completion
+    int tags_high_done;  // reads with a tag of 256 or more completed
     bit hold_cpl;  // keep completions until released
     kus_tlp held[$];
     bit cpl_ido;  // set IDO on completions
@@ -283,6 +290,10 @@ package kus_tb_env_pkg;
       name = is_host ? "host" : $sformatf("endpoint %0d", port);
       req_id = ep_id(port);
       next_tag = 0;
+      tag_bits = 8;
+      cpl_chunk = 0;
+      cpl_split = 0;
+      tags_high_done = 0;
       requests_issued = 0;
       reads_done = 0;
       writes_issued = 0;
@@ -338,10 +349,11 @@ package kus_tb_env_pkg;
     endfunction
 
     function int alloc_tag();
-      for (int i = 0; i < 256; i++) begin
-        int tag = (next_tag + i) % 256;
+      int tags = 1 << tag_bits;
+      for (int i = 0; i < tags; i++) begin
+        int tag = (next_tag + i) % tags;
         if (!outstanding.exists(tag)) begin
-          next_tag = (tag + 1) % 256;
+          next_tag = (tag + 1) % tags;
           return tag;
         end
       end
@@ -403,6 +415,7 @@ package kus_tb_env_pkg;
       tlp.first_be = 4'hF;
       tlp.last_be = (dws == 1) ? 4'h0 : 4'hF;
       tlp.tag = 8'(tag);
+      tlp.tag_hi = 2'(tag >> 8);
       tlp.attr = {ido, ro, 1'b0};
       req.tag = tag;
       req.dest_port = dest_port;
@@ -483,6 +496,7 @@ package kus_tb_env_pkg;
       tlp.completer_id = req_id;
       tlp.requester_id = hdr_id_b45(rx.hdr);
       tlp.tag = hdr_tag(rx.hdr);
+      tlp.tag_hi = {rx.hdr[15], rx.hdr[11]};
       tlp.tc = hdr_tc(rx.hdr);
       tlp.attr = {rx.hdr[10], rx.hdr[21:20]};
       tlp.status = status;
@@ -531,6 +545,10 @@ package kus_tb_env_pkg;
         if (!owns(addr) && !accept_foreign) begin
           kus_tb_log::error($sformatf("%s: read of %h outside its windows", name, addr));
           cpl = make_cpl(rx, CPL_UR, 0, addr);
+        end else if (cpl_chunk > 0 && !cpl_ido && !hold_cpl && 4 * dws > cpl_chunk -
+                     int'(addr % cpl_chunk)) begin
+          send_split(rx, addr, dws);
+          return;
         end else begin
           cpl = make_cpl(rx, CPL_SC, dws, addr);
           for (int n = 0; n < dws; n++) begin
@@ -584,16 +602,42 @@ package kus_tb_env_pkg;
       end
     endfunction
 
+    // Answer a read with completions that end at multiples of cpl_chunk bytes, a multiple of the
+    // Read Completion Boundary, each with the bytes still to come and its lower address
+    function void send_split(kus_tb_rx rx, logic [63:0] addr, int dws);
+      int left = 4 * dws;
+      logic [63:0] at = addr;
+      cpl_split++;
+      while (left > 0) begin
+        int bytes = cpl_chunk - int'(at % cpl_chunk);
+        kus_tlp cpl;
+        if (bytes > left) bytes = left;
+        cpl = make_cpl(rx, CPL_SC, bytes / 4, at);
+        cpl.byte_count = 12'(left);
+        for (int n = 0; n < bytes / 4; n++) begin
+          logic [31:0] dw;
+          for (int k = 0; k < 4; k++) dw[8*k+:8] = mem_read(at + 4 * n + k);
+          cpl.payload.push_back(dw);
+        end
+        send(cpl);
+        left -= bytes;
+        at += bytes;
+      end
+    endfunction
+
     // Release held completions
     function void release_held();
       while (held.size() > 0) send(held.pop_front());
     endfunction
 
     function void complete(kus_tb_rx rx);
-      int tag = hdr_byte(rx.hdr, 10);
+      int tag = {rx.hdr[15], rx.hdr[11], hdr_byte(rx.hdr, 10)};
       kus_tb_request req;
       logic [2:0] status = hdr_cpl_status(rx.hdr);
       logic [15:0] rid = hdr_id_b89(rx.hdr);
+      byte unsigned payload[$];
+      int byte_count = {hdr_byte(rx.hdr, 6) & 8'h0F, hdr_byte(rx.hdr, 7)};
+      if (byte_count == 0) byte_count = 4096;
       if (rid != req_id && accept_foreign) begin
         foreign_seen++;
         return;
@@ -608,24 +652,45 @@ package kus_tb_env_pkg;
         return;
       end
       req = outstanding[tag];
+      payload = rx.payload;
+
+      // A completion of a split read carries the bytes that follow those received before
+      if (status == CPL_SC && !req.is_cfg && req.dws > 0 && !req.expect_ur && !req.expect_ca &&
+          (req.parts > 0 || (rx.payload.size() > 0 && rx.payload.size() < byte_count))) begin
+        int first = 4 * req.dws - byte_count;
+        logic [6:0] lower = 7'(hdr_byte(rx.hdr, 11));
+        if (first != req.received.size()) begin
+          kus_tb_log::error($sformatf("%s: tag %0d completion for bytes from %0d, %0d received before",
+                                      name, tag, first, req.received.size()));
+        end
+        if (lower != 7'(req.addr + 64'(first))) begin
+          kus_tb_log::error($sformatf("%s: tag %0d completion with lower address %02h for byte %0d",
+                                      name, tag, lower, first));
+        end
+        foreach (rx.payload[i]) req.received.push_back(rx.payload[i]);
+        req.parts++;
+        if (rx.payload.size() < byte_count) return;
+        payload = req.received;
+        byte_count = 4 * req.dws;
+      end
       outstanding.delete(tag);
+      if (tag >= 256) tags_high_done++;
       if (req.addr != 0 && !req.is_cfg && req.dws > 0) reads_in_block[req.addr>>9]--;
       req.done = 1;
       req.done_cycle = env.cycle;
       read_cycles += req.done_cycle - req.issue_cycle;
       req.status = status;
       req.cpl_hdr = rx.hdr;
-      req.received = rx.payload;
-      if (rx.payload.size() >= 4) req.data = {rx.payload[3], rx.payload[2], rx.payload[1],
-                                              rx.payload[0]};
+      req.received = payload;
+      if (payload.size() >= 4) req.data = {payload[3], payload[2], payload[1], payload[0]};
       reads_done++;
       if (status == CPL_UR) ur_seen++;
       if (req.is_cfg) return;
       if (req.expect_ur || req.expect_ca) begin
         logic [2:0] want = req.expect_ur ? CPL_UR : CPL_CA;
-        if (status != want || rx.payload.size() != 0) begin
+        if (status != want || payload.size() != 0) begin
           kus_tb_log::error($sformatf("%s: tag %0d completed with status %0d and %0d bytes, expected status %0d",
-                                      name, tag, status, rx.payload.size(), want));
+                                      name, tag, status, payload.size(), want));
         end
         return;
       end
@@ -636,20 +701,20 @@ package kus_tb_env_pkg;
         return;
       end
       if (req.dws == 0) return;
-      if (rx.payload.size() != req.expected.size()) begin
+      if (payload.size() != req.expected.size()) begin
         kus_tb_log::error($sformatf("%s: read of %h returned %0d bytes, expected %0d", name,
-                                    req.addr, rx.payload.size(), req.expected.size()));
+                                    req.addr, payload.size(), req.expected.size()));
         completions_bad++;
         return;
       end
-      if ({hdr_byte(rx.hdr, 6) & 8'h0F, hdr_byte(rx.hdr, 7)} != 12'(4 * req.dws)) begin
+      if (byte_count != 4 * req.dws) begin
         kus_tb_log::error($sformatf("%s: completion byte count wrong for %h", name, req.addr));
       end
       if (req.check_data) begin
         foreach (req.expected[i]) begin
-          if (rx.payload[i] != req.expected[i]) begin
+          if (payload[i] != req.expected[i]) begin
             kus_tb_log::error($sformatf("%s: read of %h from port %0d: byte %0d is %02h, expected %02h",
-                                        name, req.addr, req.dest_port, i, rx.payload[i],
+                                        name, req.addr, req.dest_port, i, payload[i],
                                         req.expected[i]));
             completions_bad++;
             break;
@@ -701,8 +766,14 @@ package kus_tb_env_pkg;
       i = burst.next;
       dest = gen_targets[burst.target];
       dws = burst.dws[i];
-      addr = env.node[dest].slice_base(port, burst.pref && dest != 0) +
-          64'(512 * ((burst.block + i) % 128)) + 64'(4 * burst.offset[i]);
+      if (scenario.split_blocks) begin
+        addr = env.node[dest].slice_base(port, burst.pref && dest != 0) +
+            64'(512 * ((burst.kind == REQ_MEM_READ ? 0 : 64) + (burst.block + i) % 64)) +
+            64'(4 * burst.offset[i]);
+      end else begin
+        addr = env.node[dest].slice_base(port, burst.pref && dest != 0) +
+            64'(512 * ((burst.block + i) % 128)) + 64'(4 * burst.offset[i]);
+      end
       if (burst.kind == REQ_MEM_READ) begin
         if (outstanding.size() >= scenario.max_reads) begin
           stall_reads++;
@@ -770,6 +841,9 @@ package kus_tb_env_pkg;
     longint credit_blocked;
     longint source_empty;
     int pm_req_acks_seen;
+    int shorten_next;  // end the next new TLP one DW before its frame length, LCRC kept good
+    longint tlp_frame_first;  // cycle of the first segment of the newest TLP frame from the switch
+    bit tlp_frame_nullified;  // that frame ended nullified
 
     // Link faults and DLLP storms toward the switch
     bit drop_rx_acks;  // the switch's Acks are lost on the link
@@ -801,6 +875,9 @@ package kus_tb_env_pkg;
       credit_blocked = 0;
       source_empty = 0;
       pm_req_acks_seen = 0;
+      shorten_next = 0;
+      tlp_frame_first = -1;
+      tlp_frame_nullified = 0;
       drop_rx_acks = 0;
       rx_acks_dropped = 0;
       corrupt_replay_pct = 0;
@@ -844,10 +921,25 @@ package kus_tb_env_pkg;
           replays_corrupted++;
         end
       end else if (!pkt.nullify) begin
+        if (shorten_next > 0) begin
+          shorten_next--;
+          shorten_frame(pkt);
+        end
         unacked_ids.push_back(pkt.tlp_id);
         pull_cycle[pkt.tlp_id] = env.cycle;
       end
       return pkt;
+    endfunction
+
+    // Drop the last DW of a frame's TLP and write the LCRC of what is left, keeping the framing DW
+    function void shorten_frame(kus_dl_pkt pkt);
+      bytes_t body;
+      logic [31:0] crc;
+      int n = pkt.data.size();
+      for (int i = 4; i < n - 8; i++) body.push_back(pkt.data[i]);
+      pkt.data = pkt.data[0:n-9];
+      crc = lcrc(pkt.frame_seq(), body);
+      for (int k = 0; k < 4; k++) pkt.data.push_back(crc[8*k+:8]);
     endfunction
 
     function void sent_acknak(seq_t seq);
@@ -936,6 +1028,8 @@ package kus_tb_env_pkg;
         return;
       end
       // The monitor sees the frame as the switch sent it, the partner as the link damaged it
+      tlp_frame_first = first_cycle;
+      tlp_frame_nullified = pkt.nullify;
       void'(mon.frame(pkt));
       if (corrupt) begin
         int last = pkt.data.size() - 1;
@@ -991,6 +1085,14 @@ package kus_tb_env_pkg;
       this.hold = hold;
       dl.link_up = up;
       dl.link_hold = hold;
+    endfunction
+
+    virtual function bit credits_out();
+      for (int c = 0; c < NUM_CLS; c++) begin
+        if (!dl.hdr_infinite(c) && dl.received[c].hdr >= dl.advertised[c].hdr) return 1;
+        if (!dl.data_infinite(c) && dl.received[c].data + 32 > dl.advertised[c].data) return 1;
+      end
+      return 0;
     endfunction
 
     virtual function bit tx_waiting();

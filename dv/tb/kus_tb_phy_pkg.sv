@@ -52,6 +52,10 @@ package kus_tb_phy_pkg;
     // the partner asked for retraining (REPLAY_NUM rollover)
     pure virtual function bit retrain_wanted();
     pure virtual function void retrain_finished();
+    // the partner offers no header or data credits of some class
+    virtual function bit credits_out();
+      return 0;
+    endfunction
   endclass
 
   typedef enum int {
@@ -95,6 +99,7 @@ package kus_tb_phy_pkg;
     int align_dws[$];  // DW of the beat at which each of the next TLPs starts
     bit align_nullified;  // align nullified TLPs only
     bit rx_paced;  // hand over each receive beat at the link rate, idle beats inside packets
+    bit rx_paced_any_dw;  // a paced PHY starts TLPs at any DW, not only at segment boundaries
 
     // State
     phy_state_e state;
@@ -121,6 +126,9 @@ package kus_tb_phy_pkg;
     longint seg_slots;
     longint segs_used;
     longint segs_tlp;
+    longint segs_idle_partial;  // idle segments of ready beats that carried something
+    longint segs_idle_empty;  // segments of ready beats that carried nothing
+    longint segs_idle_credits;  // of those, while the partner offered no credits of a class
     longint tx_bytes;
     longint rx_bytes;
     int rx_fifo_peak;  // most DWs seen in the slot's receive FIFO
@@ -162,6 +170,7 @@ package kus_tb_phy_pkg;
       idle_max = 3;
       align_nullified = 0;
       rx_paced = 0;
+      rx_paced_any_dw = 0;
       pace_budget = 0;
       pace_dllp_open = 0;
       state = PHY_DOWN;
@@ -196,6 +205,9 @@ package kus_tb_phy_pkg;
       seg_slots = 0;
       segs_used = 0;
       segs_tlp = 0;
+      segs_idle_partial = 0;
+      segs_idle_empty = 0;
+      segs_idle_credits = 0;
       tx_bytes = 0;
       rx_bytes = 0;
       rx_fifo_peak = 0;
@@ -377,7 +389,8 @@ package kus_tb_phy_pkg;
     // another on any DW, with a few idle DWs before some of them, as the PHY finds them on the
     // link. A paced PHY hands over a full beat only once the link has carried it, so below the
     // slot's rate a packet is spread over beats with whole idle beats between them. It starts each
-    // TLP at a segment boundary and never holds back the CRC DW of a DLLP split over two beats.
+    // TLP at a segment boundary, or with rx_paced_any_dw at any DW, and never holds back the CRC
+    // DW of a DLLP split over two beats.
     function void drive(longint cycle);
       rx_dw_t    beat   [RX_BEAT_DWS];
       int        width;
@@ -416,7 +429,10 @@ package kus_tb_phy_pkg;
             pkt = user.tx_pull();
             if (pkt == null) break;
             if (pkt.drop) continue;
-            if (rx_paced && !pkt.is_dllp) begin
+            if (rx_paced && rx_paced_any_dw) begin
+              // Start a TLP at a random DW of its segment, so that its idle beats split segments
+              if (!pkt.is_dllp) repeat ($urandom_range(SEG_DWS - 1)) rx_dws.push_back('0);
+            end else if (rx_paced && !pkt.is_dllp) begin
               // Start a TLP at a segment boundary, so that its idle beats fall between segments
               repeat ((SEG_DWS - used % SEG_DWS) % SEG_DWS) rx_dws.push_back('0);
             end else if (align_dws.size() > 0 && !pkt.is_dllp &&
@@ -521,6 +537,14 @@ package kus_tb_phy_pkg;
           tx_bytes += pkt.is_dllp ? 8 : pkt.data.size();
           user.rx_packet(pkt, tx_first_cycle, tx_corrupt && !pkt.is_dllp);
           if (!pkt.is_dllp) tx_corrupt = 0;
+        end
+      end
+      if (measure) begin
+        if (valid_count == 0) begin
+          segs_idle_empty += width;
+          if (user.credits_out()) segs_idle_credits += width;
+        end else begin
+          segs_idle_partial += width - valid_count;
         end
       end
       if (assembler.errors > 0) begin

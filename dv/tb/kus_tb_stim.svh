@@ -179,6 +179,7 @@ endclass
 class kus_tb_scenario;
   string name;
   int num_targets;
+  bit split_blocks;  // reads use blocks 0 to 63 of a slice and writes blocks 64 to 127
 
   // Offered load: share of cycles in which the requester tries to issue
   rand int unsigned issue_pct;
@@ -203,7 +204,7 @@ class kus_tb_scenario;
     issue_pct inside {[1 : 100]};
     read_pct <= 100;
     max_dw inside {[1 : 128]};
-    max_reads inside {[1 : 64]};
+    max_reads inside {[1 : 1024]};
     max_burst inside {[1 : 32]};
     td_pct <= 100;
     ep_pct <= 100;
@@ -260,6 +261,7 @@ class kus_tb_scenario;
   function new(string name = "random");
     this.name = name;
     num_targets = 1;
+    split_blocks = 0;
   endfunction
 
   function string describe();
@@ -284,13 +286,15 @@ class kus_tb_scenario;
   endfunction
 endclass
 
-// Tray mix of the utilization_mix test: a quarter reads, 1 to 128 DW, every link saturated
+// Tray mix of the utilization_mix test: a quarter reads, 1 to 128 DW, every link saturated, up
+// to 512 reads open as with 10-bit tags. Reads and writes use separate blocks, so that no write
+// waits for a read of its block.
 class kus_tb_scn_tray extends kus_tb_scenario;
   constraint c_load {
     issue_pct == 100;
     read_pct == 25;
     max_dw == 128;
-    max_reads == 16;
+    max_reads == 512;
     max_burst == 8;
     td_pct == 0;
     ep_pct == 0;
@@ -301,6 +305,7 @@ class kus_tb_scn_tray extends kus_tb_scenario;
 
   function new(string name = "tray");
     super.new(name);
+    split_blocks = 1;
   endfunction
 endclass
 
