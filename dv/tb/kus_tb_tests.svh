@@ -530,14 +530,24 @@ task automatic test_utilization();
   check_credits_idle();
 endtask
 
-// Egress segment utilization under the tray mix of reads, writes and completions
+// Egress segment utilization under the tray mix of reads, writes and completions. Every requester
+// keeps up to 512 reads open with 10-bit tags, the host answers reads with completions split at
+// its 64-byte Read Completion Boundary and the endpoints at 128 bytes, and the endpoints advertise
+// infinite completion credits, as endpoints must.
 task automatic test_utilization_mix();
   int ports[$];
   real worst = 100.0;
-  int bursts = 0;
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    agent[p].dl.adv_hdr[CLS_CPL] = 0;
+    agent[p].dl.adv_data[CLS_CPL] = 0;
+  end
   bring_up();
   present_ports(ports);
   ports.push_front(0);
+  foreach (ports[i]) begin
+    node[ports[i]].tag_bits = 10;
+    node[ports[i]].cpl_chunk = (ports[i] == 0) ? 64 : 128;
+  end
   foreach (ports[i]) begin
     int targets[$];
     kus_tb_scn_tray tray = new();
@@ -548,28 +558,43 @@ task automatic test_utilization_mix();
   foreach (ports[i]) begin
     phy[ports[i]].clear_measure();
     phy[ports[i]].measure = 1;
+    agent[ports[i]].credit_blocked = 0;
+    agent[ports[i]].source_empty = 0;
+    node[ports[i]].stall_reads = 0;
   end
   wait_cycles(20000);
   foreach (ports[i]) begin
     real used;
     real tlp;
     kus_tb_phy ph = phy[ports[i]];
+    real slots;
     ph.measure = 0;
-    used = (ph.seg_slots == 0) ? 0.0 : 100.0 * ph.segs_used / ph.seg_slots;
-    tlp = (ph.seg_slots == 0) ? 0.0 : 100.0 * ph.segs_tlp / ph.seg_slots;
+    slots = (ph.seg_slots == 0) ? 1.0 : real'(ph.seg_slots);
+    used = 100.0 * ph.segs_used / slots;
+    tlp = 100.0 * ph.segs_tlp / slots;
     $display("UTILIZATION_MIX port %0d = %0.1f%% (TLP-only %0.1f%%, ready in %0d of 20000 cycles)",
              ports[i], used, tlp, ph.ready_cycles);
+    $display("%s", $sformatf({"UTILIZATION_MIX port %0d lost: DLLP segments %0.1f%%, idle ",
+                              "segments of partly used beats %0.1f%%, empty ready beats %0.1f%% ",
+                              "(%0.1f%% with a class of the partner's credits under one maximum ",
+                              "TLP)"}, ports[i], used - tlp, 100.0 * ph.segs_idle_partial / slots,
+                             100.0 * ph.segs_idle_empty / slots,
+                             100.0 * ph.segs_idle_credits / slots));
     kus_tb_log::info($sformatf({"port %0d ingress: %0.1f%% of its line rate sent to the switch, ",
                                 "new TLPs held for switch credits in %0d cycles, none queued in %0d, ",
                                 "%0d requests from %0d bursts"},
                                ports[i], 100.0 * 1000.0 * ph.rx_bytes / (ph.rate_milli() * 20000.0),
                                agent[ports[i]].credit_blocked, agent[ports[i]].source_empty,
                                node[ports[i]].gen_count, node[ports[i]].bursts_drawn));
-    kus_tb_log::info($sformatf({"port %0d requester: waited for one of its 16 open reads in %0d cycles, ",
-                                "for a read of the block it writes in %0d, mean read round trip %0d cycles"},
-                               ports[i], node[ports[i]].stall_reads, node[ports[i]].stall_block,
+    kus_tb_log::info($sformatf({"port %0d requester: %0d reads open, waited for one of its 512 ",
+                                "open reads in %0d cycles, mean read round trip %0d cycles, %0d ",
+                                "reads with tags of 256 or more completed, %0d reads answered in ",
+                                "split completions"},
+                               ports[i], node[ports[i]].outstanding.size(),
+                               node[ports[i]].stall_reads,
                                (node[ports[i]].reads_done == 0) ? 0 :
-                               node[ports[i]].read_cycles / node[ports[i]].reads_done));
+                               node[ports[i]].read_cycles / node[ports[i]].reads_done,
+                               node[ports[i]].tags_high_done, node[ports[i]].cpl_split));
     if (used < worst) worst = used;
     if (used < 90.0) begin
       kus_tb_log::error($sformatf("tray mix port %0d egress %0.1f%% under the 90%% target",
@@ -579,6 +604,15 @@ task automatic test_utilization_mix();
   $display("UTILIZATION_MIX egress = %0.1f%% (target 90%%)", worst);
   stop_traffic();
   wait_idle(80000);
+  foreach (ports[i]) begin
+    if (node[ports[i]].tags_high_done == 0) begin
+      kus_tb_log::error($sformatf("port %0d: no read with a 10-bit tag of 256 or more completed",
+                                  ports[i]));
+    end
+    if (node[ports[i]].cpl_split == 0) begin
+      kus_tb_log::error($sformatf("port %0d answered no read with split completions", ports[i]));
+    end
+  end
   check_credits_idle();
 endtask
 
