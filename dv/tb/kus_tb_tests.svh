@@ -14,6 +14,7 @@
 `include "kus_tb_tests_storm.svh"
 `include "kus_tb_tests_spec.svh"
 `include "kus_tb_tests_rx.svh"
+`include "kus_tb_tests_adm.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -70,6 +71,7 @@ task automatic run_test(string name);
     "rx_ack_loss", "rx_nak_loop", "rx_null_phase", "rx_min_phase", "rx_dllp_storm", "rx_cpl_hold",
         "rx_release_guard":
     run_test_rx(name);
+    "adm_bad_next", "adm_two_sinks", "adm_down_sweep": run_test_adm(name);
     "spec_slot_gates", "spec_acs_rewrite", "spec_reset_rx", "spec_retrain_exact",
         "spec_reset_stack":
     run_test_spec(name);
