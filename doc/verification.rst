@@ -46,7 +46,9 @@ Every port has the same stack of models:
        the beat. With ``rx_paced`` set (the cut-through rows only) it hands
        over each receive beat only once the link has carried it, so that on a
        link slower than its slot a packet has whole idle beats inside it, and it
-       starts every TLP at a segment boundary.
+       starts every TLP at a segment boundary. With ``rx_paced_any_dw`` as well
+       (``+paced_any_dw``) it starts each TLP at a random DW of its segment
+       instead, as a PHY at 8 or 16 GT/s does.
    * - Link partner (``kus_tb_agent``)
      - Owns a ``kus_dl_ref`` data link layer from ``dv/common`` with its own
        sequence numbers, LCRC, Ack and Nak, replay, flow control, DL_Feature
@@ -542,16 +544,23 @@ Tests
        present port, as many requests as its partner's queue and credits
        take. A request is a memory read with probability 1/4 and a memory
        write otherwise, and its length is drawn uniformly from 1 to 128 DW
-       (4 to 512 bytes), so reads return completions of the same sizes. TD
-       is clear. Each requester keeps at most 16 reads open. Requests are
-       drawn in bursts of 1 to 8 to consecutive 512-byte blocks of one
-       target, each burst all reads or all writes. After 3,000
-       cycles of warm-up it counts segments as ``utilization`` does for
-       20,000 cycles and prints ``UTILIZATION_MIX egress = N% (target
-       90%)`` with every port. The mix is fixed here and is not changed on
-       results. The test fails on data errors, missing or unexpected TLPs
-       and credits not back at idle. The 90% target is reported and not
-       asserted until the crossbar redesign is in.
+       (4 to 512 bytes). TD is clear. Each requester keeps up to 512 reads
+       open with 10-bit tags. The host answers a read with completions that
+       end at multiples of its 64-byte Read Completion Boundary, the
+       endpoints at multiples of 128 bytes, and the endpoints' partners
+       advertise infinite completion credits. Requests are drawn in bursts
+       of 1 to 8 to consecutive 512-byte blocks of one target, each burst
+       all reads or all writes, reads in blocks 0 to 63 of the slice and
+       writes in blocks 64 to 127. After 3,000 cycles of warm-up it counts
+       segments as ``utilization`` does for 20,000 cycles and prints
+       ``UTILIZATION_MIX egress = N% (target 90%)`` with every port, and per
+       port the lost segments: DLLP segments, idle segments of partly used
+       beats, and empty ready beats, with the share of those in which the
+       partner offered less than one maximum TLP of some class. It fails
+       below 90% at any port, on data errors, missing or unexpected TLPs,
+       credits not back at idle, and when a port completed no read with a
+       tag of 256 or more or sent no split completion. The mix is fixed here
+       and is not changed on results.
      - Utilization target
    * - ``l1``
      - Enables ASPM L1 in bridge 5, lets the card on port 5 request it until
@@ -1093,8 +1102,9 @@ Throughput runs
 The throughput runs in ``dv/suites/top_perf.tsv`` measure the switch at line
 rate and print their figures next to the targets. They fail on a data error,
 a missing or unexpected TLP, a receiver overflow flagged by a partner's data
-link layer and credits not back at idle, but not on a missed target. They
-run in the simulator only, because each takes a few minutes. Each source
+link layer and credits not back at idle, and ``perf_p2p_x4`` and
+``perf_x8_acks`` also below 90% of the beats at any port they measure (in
+both phases of ``perf_x8_acks``). Each source
 keeps its partner's transmit queue full, so it sends as fast as its link and
 the switch's credits allow. Writes go to blocks 64 to 127 of the source's
 slice and reads to blocks 0 to 63. A size of 0 bytes is a zero-length
@@ -1150,15 +1160,90 @@ decision per cycle per stack.
        beyond the credits it advertised.
      - R3-2
 
+Cut-through corners
+===================
+
+``ct_corner`` (rows ``top_ct_*`` of ``dv/suites/top_ports.tsv``) sends
+512-byte writes from port 1 to the host one at a time. The source trains at
+``+speed`` and port 0 at ``+dst_speed``, by default the source's speed, and
+the source's PHY is paced (``rx_paced``). It first sends one write unloaded
+and prints when its copy starts at port 0 and when its last DW left the
+source's PHY. Each trial then drops the source's link (``+case=drop``) or
+corrupts the write's LCRC behind a stalled port 0 and frees port 0
+(``+case=badlcrc``), one cycle later than the trial before, over the whole
+write and past it, at ``CT_MARGIN`` 1 and then 0. In every trial a
+nullified copy must run to the write's frame length with an inverted LCRC
+(the partner's data link layer checks both), a write cut by its link drop
+must never arrive, a write that had arrived must arrive once, a copy that
+had started at port 0 before the drop of a write still arriving must end
+nullified, and a bad-LCRC write must arrive exactly once by its replay.
+``+expect=ct`` asks for the corner in some trial, ``+expect=ct_all`` asks
+that the unloaded copy start before the write has left the source's PHY and
+that every trial between the two reach the corner, and ``+expect=store``
+that no copy ever starts early. Rows ending in ``_anydw`` set
+``+paced_any_dw``.
+
+Admission hazards
+=================
+
+The rows of ``dv/suites/top_adm.tsv`` attack the admission with the cases of
+review rows R4-1 to R4-3 and R3-2. Their expected results come from the
+reference model, the scoreboard and the partners' data link layers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 60 22
+
+   * - Test
+     - What it does and checks
+     - Review case
+   * - ``adm_bad_next``
+     - Port 1 (x16, 2.5 GT/s, paced) writes A (64 bytes) and then B (512
+       bytes) to the host. The host's partner offers one posted header
+       credit and holds its release, and a write from port 5 takes it, so A
+       waits for credits at the head of its queue with B behind it. B ends
+       with a bad LCRC (``+case=lcrc``), one DW short of its frame length
+       with a good LCRC, so that it is malformed at its end
+       (``+case=malformed``), or is cut by a drop of port 1's link
+       (``+case=drop``). Each trial moves the release of the credit, or the
+       drop, by one cycle, from 8 cycles before B's last DW to 24 after it
+       (drops from 40 cycles before B's last DW to 8 after it). A
+       must arrive exactly once and before B, B exactly once by its replay
+       (lcrc) or never (malformed, and a drop while B was arriving), every
+       nullified copy of B must run to its frame length with an inverted
+       LCRC, and the credits must be back at idle.
+     - R4-1
+   * - ``adm_two_sinks``
+     - Port 1 keeps its queues of short writes and reads (1 to 8 DW, 20%
+       reads) toward the host and port 5 full, 2,000 requests, while the host
+       and port 5 write to each other and each one's ready changes at random
+       every 8 to 40 cycles, so that the two sinks offer grants to port 1's
+       source at changing times while one of its queues is admitted in
+       consecutive cycles. The scoreboard checks per-path order and that
+       every TLP leaves once, and the credits must be back at idle.
+     - R4-2
+   * - ``adm_down_sweep``
+     - The host sends a write and two reads to port 1, and port 1's link
+       drops t cycles after the first read started toward the switch, for t
+       from 12 to 60, which covers the reads' way through the switch to port
+       1's link. Every read must end in exactly one UR or one completion
+       within 4,096 cycles of DL_Down, unless port 1's data link layer had
+       taken it (then it counts as sent, and a UR for it is an error), and
+       the card trained next must receive nothing sent before the drop.
+     - R4-3
+   * - ``perf_one_credit`` (``top_adm_one_credit_x16``)
+     - As in the throughput runs, with port 1 at x16.
+     - R3-2
+
 Results
 =======
 
 The measured figures (latency, utilization, the throughput runs of DR-4,
 DR-5, DR-11 and R3-2, receive storms, disturbance and the reset and removal
 times) are kept in one place, the Measured results table of the README, each
-with the test or make target that measured it. The throughput runs print
-their figures against their targets and do not assert them, and a figure
-taken while its test still fails is marked so there.
+with the test or make target that measured it. ``perf_size`` prints its
+figures without asserting them, the other runs assert the 90% target, and a
+figure taken while its test still fails is marked so there.
 
 Not covered yet
 ===============
@@ -1166,15 +1251,15 @@ Not covered yet
 These parts of the specification have no passing top-level test:
 
 * The source-drop and bad-LCRC cut-through corner cases from a x16 source.
-  ``top_ct_drop_x16`` and
-  ``top_ct_badlcrc_x16`` train the source at 8 GT/s and its PHY hands over
-  beats at that rate, but the receive path passes the write to the ingress
-  close to its last beat, so no copy starts before the event. The 32 GT/s
-  rows ``top_ct_drop_x16_32g`` and ``top_ct_badlcrc_x16_32g`` check the
-  store-and-forward outcome instead: no copy starts early, and a write cut
-  by its link drop is never forwarded. From a x4 source both corners are
-  reached at ``CT_MARGIN`` 0, and ``top_ct_drop_x4`` and
-  ``top_ct_badlcrc_x4`` assert it.
+  ``top_ct_drop_x16`` and ``top_ct_badlcrc_x16`` train the source and port 0
+  at 8 GT/s, the source's PHY handing over beats at that rate, and ask that
+  the copy of an unloaded write start at port 0 before the write has left
+  the source's PHY and that every trial between the two reach the corner.
+  The copy leaves 67 cycles after the write's first beat and the write's
+  last DW at 20, so they fail. The 32 GT/s rows ``top_ct_drop_x16_32g`` and
+  ``top_ct_badlcrc_x16_32g`` check the store-and-forward outcome instead.
+  From a x4 source both corners are reached, and ``top_ct_drop_x4`` and
+  ``top_ct_badlcrc_x4`` assert it in some trial.
 * Scaled FC with more than 127 headers offered to a partner without it.
 * DR-9, DR-10 at maximum size, R2-3 and R2-6 at the top level (several have
   unit tests, see ``doc/design_review.rst``).
