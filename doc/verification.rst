@@ -1207,11 +1207,12 @@ reference model, the scoreboard and the partners' data link layers.
        (``+case=malformed``), or is cut by a drop of port 1's link
        (``+case=drop``). Each trial moves the release of the credit, or the
        drop, by one cycle, from 8 cycles before B's last DW to 24 after it
-       (drops from 40 cycles before B's last DW to 8 after it). A
-       must arrive exactly once and before B, B exactly once by its replay
-       (lcrc) or never (malformed, and a drop while B was arriving), every
-       nullified copy of B must run to its frame length with an inverted
-       LCRC, and the credits must be back at idle.
+       (drops from 40 cycles before B's last DW to 8 after it). Port 1's
+       error status must show BAD_TLP (lcrc) or MALFORMED (malformed) in
+       every trial. A must arrive exactly once and before B, B exactly once
+       by its replay (lcrc) or never (malformed, and a drop while B was
+       arriving), every nullified copy of B must run to its frame length
+       with an inverted LCRC, and the credits must be back at idle.
      - R4-1
    * - ``adm_two_sinks``
      - Port 1 keeps its queues of short writes and reads (1 to 8 DW, 20%

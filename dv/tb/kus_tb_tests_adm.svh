@@ -68,10 +68,11 @@ endtask
 // B then ends with a bad LCRC (+case=lcrc), ends one DW before its frame length (+case=malformed)
 // or is cut by a drop of port 1's link (+case=drop). Each trial moves the release of the credit
 // (or the drop) by one cycle against B's arrival, so B's end meets it in the next register and in
-// every cycle of the admission (+from and +to set the range against B's last DW). A is delivered
-// exactly once and before B, B exactly once after its replay (lcrc) or never (malformed, and drop
-// while B was still arriving), a copy of B leaves only nullified at its full length, and the
-// credits return to their initial values.
+// every cycle of the admission (+from and +to set the range against B's last DW). Port 1's error
+// status must show B's bad LCRC or malformed end in every trial. A is delivered exactly once and
+// before B, B exactly once after its replay (lcrc) or never (malformed, and drop while B was
+// still arriving), a copy of B leaves only nullified at its full length, and the credits return
+// to their initial values.
 task automatic test_adm_bad_next();
   string which;
   int first;
@@ -131,6 +132,7 @@ task automatic test_adm_bad_next();
     end
     wait_cycles(40);
     nullified_before = agent[0].dl.nullified_received;
+    apb.write(16'h0410, 32'h0000_0021);
 
     // A, then B right behind it
     id_a = adm_queue_write(1, addr_a, 16, key_a, frame_a);
@@ -172,7 +174,17 @@ task automatic test_adm_bad_next();
     end
     wait_idle(40000);
 
-    // Check what reached the host
+    // Check that port 1 saw B's fault, and what reached the host
+    if (which != "drop") begin
+      logic [31:0] status;
+      apb.read(16'h0410, status);
+      if (which == "lcrc" && !status[0]) begin
+        kus_tb_log::error($sformatf("trial %0d: PORT1_ERR_STATUS %08h without BAD_TLP", t, status));
+      end
+      if (which == "malformed" && !status[5]) begin
+        kus_tb_log::error($sformatf("trial %0d: PORT1_ERR_STATUS %08h without MALFORMED", t, status));
+      end
+    end
     index_a = adm_log_index(0, addr_a);
     index_b = adm_log_index(0, addr_b);
     if (which != "malformed") void'(check_nullified(t, nullified_before, frame_b));
