@@ -260,9 +260,33 @@ Release
 
 ``i_free_valid`` with ``i_free_hid`` frees a header entry and its cells, and
 returns the TLP's credits (one header and ceil(payload DW / 4) data credits) to
-its slot and class, unless the data link layer discarded it. Only a hid that
-is in use and whose TLP has ended may be released. ``o_empty`` is high when no
-header entry is in use and no frame is in the pipeline.
+its slot and class, unless the data link layer discarded it. Any hid that is in
+use may be released, once. ``o_empty`` is high when no header entry is in use
+and no frame is in the pipeline.
+
+A TLP can be released while it is still arriving. ``kus_voq`` drops a TLP at
+its routing decision when its egress port is down or in flush mode, and the
+decision is made from the header, so the rest of a long TLP from a slow port
+can still be on its way. Its release record and cell map are written only when
+it leaves the tracker, so the release cannot run then. The tracker compares
+every release with its entries in the cycle after ``i_free_valid``. On a match
+the release is cancelled, the entry is marked released, and when the entry
+leaves the tracker its hid is put on a held list of 8 entries instead of the
+bad list, because ``kus_voq`` no longer holds it. The held list issues one
+release in every cycle in which ``i_free_valid`` is low, through the same
+three-cycle path. A held TLP therefore returns its credits when it is
+complete, and never as a bad TLP. If ``i_free_valid`` stays high in every
+cycle, held releases wait; the held list is asserted never to overflow.
+
+``dv/formal/ing_track.sby`` checks the release path of ``kus_ing_track`` in
+``dv/formal/fv_ing_track.sv``, with 8 header entries, TLPs of up to two cells
+and releases at any time after the start of a TLP: a release goes ahead only
+once it was requested, only after its TLP has ended with every cell written,
+and with the length and cell map that this TLP wrote. It is a bounded proof of
+8 cycles (``abc bmc3``), enough for a release in the cycle after a start,
+which is where the tracker without the hold fails. Nine cycles and more did
+not finish in five minutes. The same harness runs in simulation for 40,000
+cycles (``formal_sim_track``) and counts the releases that were held.
 
 Credits
 -------

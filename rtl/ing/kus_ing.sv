@@ -134,6 +134,9 @@ module kus_ing
   hid_t free_hid_r2;
   logic free_valid_r3;
   hid_t free_hid_r3;
+  logic rel_valid;
+  hid_t rel_hid;
+  logic rel_cancel;
   ing_rel_t rel_data;
   ing_rel_t rel;
   logic track_empty;
@@ -463,6 +466,9 @@ module kus_ing
       .o_hdr_rd_data(o_hdr_rd_data),
       .i_rel_rd_en  (i_free_valid),
       .i_rel_rd_hid (i_free_hid),
+      .o_rel_valid  (rel_valid),
+      .o_rel_hid    (rel_hid),
+      .o_rel_cancel (rel_cancel),
       .o_rel_data   (rel_data),
       .o_empty      (track_empty)
   );
@@ -480,22 +486,22 @@ module kus_ing
       .i_rq_ready(i_rq_ready)
   );
 
-  // Release a TLP once its record is read
+  // Release a TLP once its record is read, unless the tracker holds it back
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_valid_r  <= 1'b0;
       free_valid_r2 <= 1'b0;
       free_valid_r3 <= 1'b0;
     end else begin
-      free_valid_r  <= i_free_valid;
-      free_valid_r2 <= free_valid_r;
+      free_valid_r  <= rel_valid;
+      free_valid_r2 <= free_valid_r && !rel_cancel;
       free_valid_r3 <= free_valid_r2;
     end
   end
 
   // Register the record as it leaves its RAM, before it frees anything
   always_ff @(posedge i_clk) begin
-    free_hid_r  <= i_free_hid;
+    free_hid_r  <= rel_hid;
     free_hid_r2 <= free_hid_r;
     free_hid_r3 <= free_hid_r2;
     rel         <= rel_data;

@@ -9,6 +9,7 @@ package kus_ing_pkg;
   localparam int CELL_QUEUE_DEPTH = 8;
   localparam int SHOW_DEPTH = 8;
   localparam int BAD_DEPTH = 8;
+  localparam int HELD_DEPTH = 8;
   localparam int DCR_W = 9;
   localparam int PFX_D_W = 11;
 

@@ -44,6 +44,9 @@ module kus_ing_track
     output hdr_entry_t                                                   o_hdr_rd_data,
     input  logic                                                         i_rel_rd_en,
     input  hid_t                                                         i_rel_rd_hid,
+    output logic                                                         o_rel_valid,
+    output hid_t                                                         o_rel_hid,
+    output logic                                                         o_rel_cancel,
     output ing_rel_t                                                     o_rel_data,
     output logic                                                         o_empty
 );
@@ -51,10 +54,12 @@ module kus_ing_track
   localparam int FREE_W = $clog2(TC_ENTRIES + 1);
   localparam int SHOW_W = $clog2(SHOW_DEPTH + 1);
   localparam int BAD_W = $clog2(BAD_DEPTH + 1);
+  localparam int HELD_W = $clog2(HELD_DEPTH + 1);
 
   // Tracker entry of one TLP until its header entry is written
   typedef struct packed {
     logic valid;
+    logic released;
     hid_t hid;
     slot_t slot;
     cls_e cls;
@@ -115,6 +120,15 @@ module kus_ing_track
   logic rel_rd_en_r;
   hid_t rel_rd_hid_r;
   logic [1:0] rel_bank_r2;
+  logic [TC_ENTRIES-1:0] rel_hit;
+  logic rel_go_r;
+  hid_t rel_go_hid_r;
+  logic [3:0] retired_released_r;
+  hid_t [HELD_DEPTH-1:0] held_r;
+  logic [HELD_W-1:0] held_count_r;
+  logic held_pop;
+  logic rel_valid;
+  hid_t rel_hid;
 
   function automatic logic cells_complete(logic [MAX_TLP_CELLS-1:0] mask, cell_cnt_t total);
     logic [MAX_TLP_CELLS-1:0] need;
@@ -265,6 +279,7 @@ module kus_ing_track
           entry_r.slot <= i_alloc_tlp[j].slot;
           entry_r.cls <= i_alloc_tlp[j].cls;
           entry_r.counted <= 1'b1;
+          entry_r.released <= 1'b0;
           entry_r.bad <= 1'b0;
           entry_r.ended <= !i_alloc_tlp[j].multi;
           entry_r.multi <= i_alloc_tlp[j].multi;
@@ -288,6 +303,9 @@ module kus_ing_track
         if (i_dig_valid[j] && i_dig_tc[j] == tc_t'(i)) begin
           entry_r.digest <= i_dig[j];
         end
+      end
+      if (rel_hit[i]) begin
+        entry_r.released <= 1'b1;
       end
       for (int b = 0; b < 4; b++) begin
         if (i_done[b].valid && i_done[b].tc == tc_t'(i)) begin
@@ -368,7 +386,7 @@ module kus_ing_track
       bypass_hit_r <= 1'b0;
     end else begin
       hdr_rd_en_r  <= i_hdr_rd_en;
-      rel_rd_en_r  <= i_rel_rd_en;
+      rel_rd_en_r  <= rel_valid;
       bypass_hit_r <= 1'b0;
       for (int i = 0; i < TC_ENTRIES; i++) begin
         if (hdr_rd_en_r && tc_r[i].valid && tc_r[i].hid == hdr_rd_hid_r) begin
@@ -380,7 +398,7 @@ module kus_ing_track
 
   always_ff @(posedge i_clk) begin
     hdr_rd_hid_r <= i_hdr_rd_hid;
-    rel_rd_hid_r <= i_rel_rd_hid;
+    rel_rd_hid_r <= rel_hid;
     hdr_bank_r2  <= hdr_rd_hid_r[1:0];
     rel_bank_r2  <= rel_rd_hid_r[1:0];
     for (int i = 0; i < TC_ENTRIES; i++) begin
@@ -397,6 +415,39 @@ module kus_ing_track
 
   assign o_hdr_rd_data = bypass_hit_r ? bypass_r : hdr_rd_data[hdr_bank_r2];
   assign o_rel_data = rel_rd_data[rel_bank_r2];
+
+  // Take releases from the queues first, and held releases in cycles without one
+  assign held_pop = (held_count_r != '0) && !i_rel_rd_en;
+  assign rel_valid = i_rel_rd_en || (held_count_r != '0);
+  assign rel_hid = i_rel_rd_en ? i_rel_rd_hid : held_r[0];
+
+  assign o_rel_valid = rel_valid;
+  assign o_rel_hid = rel_hid;
+
+  // Hold the release of a TLP still in the tracker
+  // The queues can drop a TLP at its routing decision while the rest of it still arrives, for
+  // example toward a port in flush mode. Its record is written only when it retires, so the release
+  // is cancelled here, flagged in the entry and issued again from the held list after the
+  // retirement. An entry that retires in this cycle is caught by the same compare.
+  always_comb begin
+    for (int i = 0; i < TC_ENTRIES; i++) begin
+      rel_hit[i] = rel_rd_en_r && tc_r[i].valid && tc_r[i].hid == rel_rd_hid_r;
+    end
+  end
+
+  assign o_rel_cancel = rel_hit != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_go_r <= 1'b0;
+    end else begin
+      rel_go_r <= rel_rd_en_r && !o_rel_cancel;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rel_go_hid_r <= rel_rd_hid_r;
+  end
 
   // Show the oldest TLP of each slot that spans beats. Only the flagged head of a slot's list
   // can be chosen among its TLPs that span beats, so its choice pops the list. The list moves
@@ -517,7 +568,10 @@ module kus_ing_track
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < 4; b++) begin
-      retired_bad_r[b] <= leaving_entry[b].bad;
+      logic released;
+      released = leaving_entry[b].released || ((rel_hit & retire_sel_r[b]) != '0);
+      retired_released_r[b] <= released;
+      retired_bad_r[b] <= leaving_entry[b].bad && !released;
       retired_hid_r[b] <= leaving_entry[b].hid;
       for (int a = 0; a < 4; a++) begin
         retired_unused_r[b][a] <=
@@ -567,6 +621,40 @@ module kus_ing_track
   assign o_bad_valid = bad_valid_r;
   assign o_bad_hid   = bad_hid_r;
 
+  // Queue the held releases of retired TLPs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_count_r <= '0;
+    end else begin
+      logic [HELD_W-1:0] count;
+      count = held_count_r - HELD_W'(held_pop);
+      for (int b = 0; b < 4; b++) begin
+        if (retired_r[b] && retired_released_r[b]) begin
+          count = count + 1'b1;
+        end
+      end
+      held_count_r <= count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [HELD_W-1:0] tail;
+    if (held_pop) begin
+      for (int i = 0; i < HELD_DEPTH - 1; i++) begin
+        held_r[i] <= held_r[i+1];
+      end
+    end
+    tail = held_count_r - HELD_W'(held_pop);
+    for (int b = 0; b < 4; b++) begin
+      if (retired_r[b] && retired_released_r[b]) begin
+        if (tail < HELD_W'(HELD_DEPTH)) begin
+          held_r[tail[$clog2(HELD_DEPTH)-1:0]] <= retired_hid_r[b];
+        end
+        tail = tail + 1'b1;
+      end
+    end
+  end
+
   // Give back cells claimed for payload that never arrived
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -588,7 +676,7 @@ module kus_ing_track
   assign o_unreserve = unreserve_r;
 
   always_comb begin
-    o_empty = 1'b1;
+    o_empty = (held_count_r == '0);
     for (int i = 0; i < TC_ENTRIES; i++) begin
       o_empty = o_empty && !tc_r[i].valid;
     end
@@ -605,6 +693,12 @@ module kus_ing_track
 
   a_bad_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_count_r <= BAD_W'(BAD_DEPTH));
+
+  a_held_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_count_r <= HELD_W'(HELD_DEPTH));
+
+  a_release_one_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rel_hit));
 
   for (genvar s = 0; s < STACK_SLOTS; s++) begin : g_slot_checks
     a_show_no_overflow :
@@ -637,7 +731,11 @@ module kus_ing_track
 
     a_release_after_retire :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rel_rd_en_r |-> !(tc_r[i].valid && tc_r[i].hid == rel_rd_hid_r));
+        rel_go_r |-> !(tc_r[i].valid && tc_r[i].hid == rel_go_hid_r));
+
+    a_released_entry_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tc_r[i].valid && tc_r[i].released |-> !rel_hit[i]);
   end
 
   for (genvar i = 0; i < TC_ENTRIES; i++) begin : g_age_checks

@@ -1,0 +1,81 @@
+// Top-level tests of TLPs released while they still arrive
+
+// Long writes and reads from every port of a stack, to its peers and the host, and host writes
+// toward it. The reads bring completions toward the stack while the writes are still arriving.
+task automatic race_burst(int ports[$], int round);
+  logic [63:0] offset = 64'(4096 * (round % 8));
+  foreach (ports[i]) begin
+    int port = ports[i];
+    int peer = ports[(i+1)%ports.size()];
+    kus_tb_request req;
+    for (int k = 0; k < 4 && peer != port; k++) begin
+      node[port].write_mem(node[peer].slice_base(port, 0) + offset + 64'(512 * k), 128, peer);
+    end
+    node[port].write_mem(node[0].slice_base(port, 0) + offset + 64'h800, 128, 0);
+    req = node[port].read_mem(node[0].slice_base(port, 0) + offset, 128, 0);
+    node[0].write_mem(node[port].slice_base(0, 0) + offset, 128, port);
+    node[0].write_mem(node[port].slice_base(0, 0) + offset + 64'h200, 32, port);
+  end
+endtask
+
+// Every write not yet delivered may be lost with the links of the stack
+function void race_release_writes();
+  foreach (e2e.expected_port[key]) begin
+    if (e2e.delivered[key] == 0) e2e.mark_optional(key);
+  end
+endfunction
+
+// Re-bifurcate stack 1 between 4x4 and 2x8 while writes and completions toward it, and long
+// writes from its own ports, are in flight. Each trial applies the new mode one cycle later after
+// the burst than the trial before, so that the links drop, the queues flush and the stack reset
+// land on every phase of the arrivals. +trials=N, +first=C and +step=C set the sweep.
+task automatic test_race_rebif();
+  int trials;
+  int first;
+  int step;
+  int ports[$];
+  bif_e mode;
+  if (!$value$plusargs("trials=%d", trials)) trials = 24;
+  if (!$value$plusargs("first=%d", first)) first = 0;
+  if (!$value$plusargs("step=%d", step)) step = 1;
+  bring_up_modes();
+  mode = BIF_X4;
+  for (int trial = 0; trial < trials; trial++) begin
+    int delay = first + step * trial;
+    bif_e next = (mode == BIF_X4) ? BIF_X8 : BIF_X4;
+    stack_ports(1, ports);
+    kus_tb_log::info($sformatf("trial %0d: burst on ports %p, %s applied %0d cycles later", trial,
+                               ports, next.name(), delay));
+    race_burst(ports, trial);
+    wait_cycles(delay);
+    release_expectations(ports);
+    race_release_writes();
+    apply_stack(1, next);
+    foreach (ports[i]) forget_card(ports[i]);
+    stack_ports(1, ports);
+    foreach (ports[i]) begin
+      forget_card(ports[i]);
+      program_bridge(ports[i]);
+      for (int c = 0; c < NUM_CLS; c++) begin
+        share_hdr[ports[i]][c] = init_hdr[ports[i]][c];
+        share_data[ports[i]][c] = init_data[ports[i]][c];
+      end
+    end
+    mode = next;
+    wait_idle(40000);
+  end
+
+  // Check the buffer with traffic everywhere after the last change
+  kus_tb_log::info("random traffic on every port after the sweep");
+  start_all_traffic(150, 128);
+  wait_generated(300000);
+  wait_idle(100000);
+  check_credits_shares();
+endtask
+
+task automatic run_test_race(string name);
+  case (name)
+    "race_rebif": test_race_rebif();
+    default: kus_tb_log::error({"unknown race test ", name});
+  endcase
+endtask
