@@ -3,7 +3,8 @@ Stack
 
 ``kus_stack`` holds the data link layer of one stack of 16 lanes: a
 ``kus_dll_rx``, ``kus_dll_tx`` and ``kus_dlcm`` per slot, the four replay RAM
-banks, one egress FIFO per slot and the re-bifurcation sequencer. Stack 0
+banks, one egress FIFO per slot in a buffer shared by mode and the
+re-bifurcation sequencer. Stack 0
 builds slot 0 only and always runs as x16. Stacks 1 and 2 build all four
 slots and change mode under their own reset while the rest of the switch
 keeps running. The port list is in ``doc/ports.rst`` and the file list is
@@ -17,6 +18,7 @@ File                      Contents
 ``kus_stack_slot.sv``     One slot: the three data link units, its egress
                           FIFO and the retrain request
 ``kus_stack_egress.sv``   Egress FIFO of one slot with the DL_Down drain
+``kus_stack_ebuf.sv``     Egress buffer RAMs and their partition by mode
 ``kus_stack_rxmap.sv``    Segment map between the PHY beat and the slots
 ``kus_stack_rb.sv``       Replay RAM banks and their map
 ``kus_stack_ur.sv``       UR channel shared by the slots
@@ -40,15 +42,14 @@ beats, so the map only decides which lanes are in use. A slot without a port
 in the mode in force is held in reset, reports ``o_present`` low and
 ``o_dl_up`` low, and sees no receive segments.
 
-==== ============= =============== =============== =============== ==========
-Slot Built width   x16             2x8             4x4             Egress
-                                                                   FIFO
-==== ============= =============== =============== =============== ==========
-0    4 segments    segments 0-3    segments 0-1    segment 0       64 segs
-1    1 segment     no port         no port         segment 1       34 segs
-2    2 segments    no port         segments 2-3    segment 2       34 segs
-3    1 segment     no port         no port         segment 3       34 segs
-==== ============= =============== =============== =============== ==========
+==== ============= =============== =============== ===============
+Slot Built width   x16             2x8             4x4
+==== ============= =============== =============== ===============
+0    4 segments    segments 0-3    segments 0-1    segment 0
+1    1 segment     no port         no port         segment 1
+2    2 segments    no port         segments 2-3    segment 2
+3    1 segment     no port         no port         segment 3
+==== ============= =============== =============== ===============
 
 The ``i_lanes`` input of each data link unit is the number of segments that
 its slot uses in the mode in force: 4, 2 or 1 for slot 0, 2 or 1 for slot 2,
@@ -88,17 +89,60 @@ Egress FIFOs
 ------------
 
 Each slot has a FIFO of 32-byte segments between the crossbar and its
-``kus_dll_tx``. It is built from four banks of ``kus_ram_1r1w`` that are
-interleaved by segment, so one write of up to four segments and one read of
-up to four segments never meet on a bank. The slot 0 FIFO has 16 words per
-bank. The other FIFOs have 9 words per bank, of which the crossbar uses 34
-segments.
+``kus_dll_tx``. The FIFOs of a stack share one egress buffer of 256 segments
+(``kus_stack_ebuf``), built as four quarters of four ``kus_ram_1r1w`` banks of
+``EG_QUARTER_WORDS`` (16) words each. Within a FIFO the segments are
+interleaved over the four banks of a quarter, so one write of up to four
+segments and one read of up to four segments never meet on a bank. The mode
+gives each port whole quarters, and no two ports share a bank:
+
+==== ======================= ======================= =======================
+Slot x16                     2x8                     4x4
+==== ======================= ======================= =======================
+0    quarters 0-3, 256 segs  quarters 0-1, 128 segs  quarter 0, 64 segs
+1    none                    none                    quarter 1, 64 segs
+2    none                    quarters 2-3, 128 segs  quarter 2, 64 segs
+3    none                    none                    quarter 3, 64 segs
+==== ======================= ======================= =======================
+
+Slot *k* owns the quarters from *k* upward, so word *w* of slot *k* is row
+*w* mod 16 of quarter *k* + *w* / 16. The FIFO takes its size from its lane
+count while it is in reset, and the buffer takes its map from the mode, which
+changes only under the stack reset of a re-bifurcation. An assertion checks
+that every read and write falls in the quarters of its slot.
+
+The crossbar reserves space against ``eg_fifo_segs`` in ``kus_pkg``: 120
+segments for the x16 port and each x8 port, and 64 for each x4 port. The
+crossbar counts a port's space in seven bits, so an x16 port leaves 136
+segments of its partition unused and an x8 port 8.
+
+The partition must keep its port sending while the crossbar serves other
+ports of the stack and while space returned by the FIFO travels back as data.
+A port of *w* segments per cycle (4, 2 or 1) needs room for
+
+* one TLP of up to 17 segments, because a TLP is admitted only when the whole
+  of it fits,
+* the data in flight between the reservation and the FIFO write, about 9
+  cycles at up to four segments per cycle from the sink, so 36 segments, and
+* what the port drains while the sink writes to other ports. The sink writes
+  one beat per cycle for one port. With quanta of 32 segments a burst to
+  another port takes 8 cycles and a change of source costs one more, so the
+  gap is 9 cycles for each other port: 9 at 2x8 and 27 at 4x4, plus the 9
+  cycles of the loop itself. That is 2 × 18 = 36 segments at x8 and
+  1 × 36 = 36 at x4.
+
+This gives 17 + 36 + 36 = 89 segments at x8 and at x4, against 120 and 64
+usable. A x4 port drains one segment per cycle, so the in-flight share is
+bounded by what the crossbar can admit for it in one burst (32 segments), and
+17 + 32 + 27 = 76 segments fall short of 64 only when every other port's
+burst runs a full quantum. The x16 port needs 17 + 36 + 4 × 9 = 89 segments
+when the sink changes source, against 120 usable.
 
 The crossbar writes one beat per cycle for one slot, with its valid segments
 in a prefix from segment 0. The beat is registered and written to the RAM in
 the next cycle, so a segment written in cycle *n* can reach ``kus_dll_tx`` in
 cycle *n+3* at the earliest. After reset and after every stack reset the
-crossbar owns 120 segments of slot 0 and 34 of each other slot.
+crossbar owns ``eg_fifo_segs`` of each slot.
 ``o_eg_ret[k]`` returns, one cycle after the read, the number of segments
 that were read from slot *k*'s RAM in that cycle, either toward
 ``kus_dll_tx`` or by the drain described below.

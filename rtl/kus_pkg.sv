@@ -485,6 +485,25 @@ package kus_pkg;
     logic d3hot;
   } link_ctl_t;
 
+  // Egress buffer of a stack, in quarters of four segment banks
+  localparam int EG_QUARTER_WORDS = 16;
+  localparam int EG_WORDS_MAX = 4 * EG_QUARTER_WORDS;
+  localparam int EG_CREDIT_MAX = 120;
+
+  // Segments of the egress buffer that a mode gives a slot: all four quarters to the x16 port,
+  // two to each x8 port and one to each x4 port
+  function automatic int eg_part_segs(bif_e mode, int slot);
+    if (mode == BIF_X4) return 4 * EG_QUARTER_WORDS;
+    if (mode == BIF_X8) return ((slot == 0) || (slot == 2)) ? 8 * EG_QUARTER_WORDS : 0;
+    return (slot == 0) ? 16 * EG_QUARTER_WORDS : 0;
+  endfunction
+
+  // Segments that the crossbar reserves against in a slot's partition. The crossbar counts the
+  // space of a port in seven bits, so it uses at most EG_CREDIT_MAX segments of a partition.
+  function automatic int eg_fifo_segs(bif_e mode, int slot);
+    return (eg_part_segs(mode, slot) > EG_CREDIT_MAX) ? EG_CREDIT_MAX : eg_part_segs(mode, slot);
+  endfunction
+
   // Port number of a stack slot
   function automatic port_t slot_port(stack_t stack, slot_t slot);
     if (stack == 2'd0) return port_t'(0);

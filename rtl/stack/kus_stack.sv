@@ -72,45 +72,52 @@ module kus_stack
 
   localparam int NUM_SLOTS = (STACK == 0) ? 1 : STACK_SLOTS;
   localparam int RB_ADDR_W = $clog2(RB_BANK_WORDS);
-  localparam int SLOT0_SEGS = 120;
-  localparam int SLOTN_SEGS = 34;
+  localparam int EB_WORD_W = $clog2(EG_WORDS_MAX);
 
   // Mode, resets and sequencer
-  bif_e                                                     mode;
-  logic                                                     stack_rst_n;
-  logic                                                     bif_disable;
-  logic                                                     bif_link_down;
-  logic      [STACK_SLOTS-1:0]                              slot_rst_n;
-  logic      [STACK_SLOTS-1:0]                              present;
-  logic      [STACK_SLOTS-1:0][         2:0]                lanes;
-  logic                                                     eg_idle;
-  logic      [STACK_SLOTS-1:0]                              link_disable_r;
+  bif_e                                                      mode;
+  logic                                                      stack_rst_n;
+  logic                                                      bif_disable;
+  logic                                                      bif_link_down;
+  logic      [STACK_SLOTS-1:0]                               slot_rst_n;
+  logic      [STACK_SLOTS-1:0]                               present;
+  logic      [STACK_SLOTS-1:0][          2:0]                lanes;
+  logic                                                      eg_idle;
+  logic      [STACK_SLOTS-1:0]                               link_disable_r;
 
   // Crossbar write register
-  logic                                                     eg_valid_r;
-  slot_t                                                    eg_slot_r;
-  beat_t                                                    eg_beat_r;
+  logic                                                      eg_valid_r;
+  slot_t                                                     eg_slot_r;
+  beat_t                                                     eg_beat_r;
 
   // Slot lanes, lane j of slot k in [k][j]
-  rx_beat_t  [STACK_SLOTS-1:0]                              slot_rx;
-  beat_t     [STACK_SLOTS-1:0]                              slot_tx;
-  beat_t     [STACK_SLOTS-1:0]                              slot_tlp;
-  logic      [STACK_SLOTS-1:0][RB_BANKS-1:0]                rb_en;
-  logic      [STACK_SLOTS-1:0][RB_BANKS-1:0]                rb_we;
-  logic      [STACK_SLOTS-1:0][RB_BANKS-1:0][RB_ADDR_W-1:0] rb_addr;
-  logic      [STACK_SLOTS-1:0][RB_BANKS-1:0][ SEG_BITS-1:0] rb_wdata;
-  logic      [STACK_SLOTS-1:0][RB_BANKS-1:0][ SEG_BITS-1:0] rb_rdata;
+  rx_beat_t  [STACK_SLOTS-1:0]                               slot_rx;
+  beat_t     [STACK_SLOTS-1:0]                               slot_tx;
+  beat_t     [STACK_SLOTS-1:0]                               slot_tlp;
+  logic      [STACK_SLOTS-1:0][ RB_BANKS-1:0]                rb_en;
+  logic      [STACK_SLOTS-1:0][ RB_BANKS-1:0]                rb_we;
+  logic      [STACK_SLOTS-1:0][ RB_BANKS-1:0][RB_ADDR_W-1:0] rb_addr;
+  logic      [STACK_SLOTS-1:0][ RB_BANKS-1:0][ SEG_BITS-1:0] rb_wdata;
+  logic      [STACK_SLOTS-1:0][ RB_BANKS-1:0][ SEG_BITS-1:0] rb_rdata;
 
   // Slot state before gating
-  dl_state_e [STACK_SLOTS-1:0]                              slot_dl_state;
-  logic      [STACK_SLOTS-1:0]                              slot_dl_up;
-  logic      [STACK_SLOTS-1:0]                              slot_limit_valid;
-  logic      [STACK_SLOTS-1:0][         1:0]                slot_remote_feature;
-  logic      [STACK_SLOTS-1:0]                              slot_eg_idle;
-  logic      [STACK_SLOTS-1:0]                              slot_ur_valid;
-  tlp_hdr_t  [STACK_SLOTS-1:0]                              slot_ur_hdr;
-  logic      [STACK_SLOTS-1:0]                              slot_ur_pop;
-  logic                                                     ur_idle;
+  dl_state_e [STACK_SLOTS-1:0]                               slot_dl_state;
+  logic      [STACK_SLOTS-1:0]                               slot_dl_up;
+  logic      [STACK_SLOTS-1:0]                               slot_limit_valid;
+  logic      [STACK_SLOTS-1:0][          1:0]                slot_remote_feature;
+  logic      [STACK_SLOTS-1:0]                               slot_eg_idle;
+  logic      [STACK_SLOTS-1:0]                               slot_ur_valid;
+  tlp_hdr_t  [STACK_SLOTS-1:0]                               slot_ur_hdr;
+  logic      [STACK_SLOTS-1:0]                               slot_ur_pop;
+  logic                                                      ur_idle;
+
+  // Egress buffer lanes of each slot
+  logic      [STACK_SLOTS-1:0][BEAT_SEGS-1:0]                ebuf_we;
+  logic      [STACK_SLOTS-1:0][BEAT_SEGS-1:0][EB_WORD_W-1:0] ebuf_wr_word;
+  seg_t      [STACK_SLOTS-1:0][BEAT_SEGS-1:0]                ebuf_wr_seg;
+  logic      [STACK_SLOTS-1:0][BEAT_SEGS-1:0]                ebuf_re;
+  logic      [STACK_SLOTS-1:0][BEAT_SEGS-1:0][EB_WORD_W-1:0] ebuf_rd_word;
+  seg_t      [STACK_SLOTS-1:0][BEAT_SEGS-1:0]                ebuf_rd_seg;
 
   kus_stack_bif #(
       .STACK(STACK)
@@ -186,6 +193,21 @@ module kus_stack
       .o_phy_tx_beat(o_phy_tx_beat)
   );
 
+  // Egress buffer partitioned by mode
+  kus_stack_ebuf #(
+      .STACK(STACK)
+  ) u_ebuf (
+      .i_clk    (i_clk),
+      .i_rst_n  (stack_rst_n),
+      .i_mode   (mode),
+      .i_we     (ebuf_we),
+      .i_wr_word(ebuf_wr_word),
+      .i_wr_seg (ebuf_wr_seg),
+      .i_re     (ebuf_re),
+      .i_rd_word(ebuf_rd_word),
+      .o_rd_seg (ebuf_rd_seg)
+  );
+
   kus_stack_rb #(
       .RB_BANK_WORDS(RB_BANK_WORDS)
   ) u_rb (
@@ -206,7 +228,6 @@ module kus_stack
     if (k < NUM_SLOTS) begin : g_on
       kus_stack_slot #(
           .WIDTH         (W),
-          .SEGS          ((k == 0) ? SLOT0_SEGS : SLOTN_SEGS),
           .UPSTREAM      (STACK == 0),
           .KUS_EN_ASPM_L1(KUS_EN_ASPM_L1),
           .RB_BANK_WORDS (RB_BANK_WORDS)
@@ -247,6 +268,12 @@ module kus_stack
           .o_ur_hdr        (slot_ur_hdr[k]),
           .i_ur_pop        (slot_ur_pop[k]),
           .o_eg_idle       (slot_eg_idle[k]),
+          .o_ebuf_we       (ebuf_we[k]),
+          .o_ebuf_wr_word  (ebuf_wr_word[k]),
+          .o_ebuf_wr_seg   (ebuf_wr_seg[k]),
+          .o_ebuf_re       (ebuf_re[k]),
+          .o_ebuf_rd_word  (ebuf_rd_word[k]),
+          .i_ebuf_rd_seg   (ebuf_rd_seg[k]),
           .o_rb_en         (rb_en[k][W-1:0]),
           .o_rb_we         (rb_we[k][W-1:0]),
           .o_rb_addr       (rb_addr[k][W-1:0]),
@@ -269,7 +296,8 @@ module kus_stack
       assign unused_slot = ^{i_phy_tx_ready[k], i_pl_linkup[k], i_pl_l1[k], i_pl_recovered[k],
                              i_link_ctl[k],
                              i_tx_pending[k], i_as_nak_rcvd[k], i_fc_alloc[k], i_fc_rcvd[k],
-                             i_fc_init_ok[k], slot_rx[k], rb_rdata[k], slot_ur_pop[k]};
+                             i_fc_init_ok[k], slot_rx[k], rb_rdata[k], slot_ur_pop[k],
+                             ebuf_rd_seg[k]};
 
       assign slot_tx[k] = '0;
       assign slot_tlp[k] = '0;
@@ -277,6 +305,11 @@ module kus_stack
       assign rb_we[k] = '0;
       assign rb_addr[k] = '0;
       assign rb_wdata[k] = '0;
+      assign ebuf_we[k] = '0;
+      assign ebuf_wr_word[k] = '0;
+      assign ebuf_wr_seg[k] = '0;
+      assign ebuf_re[k] = '0;
+      assign ebuf_rd_word[k] = '0;
       assign o_pl_retrain[k] = 1'b0;
       assign o_pl_l1_enter[k] = 1'b0;
       assign o_pl_l1_exit[k] = 1'b0;

@@ -3,33 +3,37 @@
 module kus_stack_egress
   import kus_pkg::*;
 #(
-    parameter int WIDTH = 4,
-    parameter int SEGS = 64,
-    localparam int BANK_WORDS = (SEGS + BEAT_SEGS - 1) / BEAT_SEGS,
-    localparam int WORD_W = (BANK_WORDS > 1) ? $clog2(BANK_WORDS) : 1,
-    localparam int COUNT_W = $clog2(BEAT_SEGS * BANK_WORDS + 1)
+    parameter  int WIDTH   = 4,
+    localparam int WORD_W  = $clog2(EG_WORDS_MAX),
+    localparam int COUNT_W = $clog2(BEAT_SEGS * EG_WORDS_MAX + 1)
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic     [      2:0] i_lanes,
-    input  logic                 i_down,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic     [          2:0]             i_lanes,
+    input  logic                                 i_down,
     // crossbar write
-    input  logic                 i_wr_valid,
-    input  beat_t                i_wr_beat,
-    output logic     [      2:0] o_ret,
+    input  logic                                 i_wr_valid,
+    input  beat_t                                i_wr_beat,
+    output logic     [          2:0]             o_ret,
     // toward kus_dll_tx
-    output seg_t     [WIDTH-1:0] o_tlp,
-    output logic                 o_tlp_valid,
-    input  logic                 i_tlp_ready,
+    output seg_t     [    WIDTH-1:0]             o_tlp,
+    output logic                                 o_tlp_valid,
+    input  logic                                 i_tlp_ready,
     // NP headers left at DL_Down
-    output logic                 o_ur_valid,
-    output tlp_hdr_t             o_ur_hdr,
-    input  logic                 i_ur_pop,
-    output logic                 o_draining,
-    output logic                 o_idle
+    output logic                                 o_ur_valid,
+    output tlp_hdr_t                             o_ur_hdr,
+    input  logic                                 i_ur_pop,
+    output logic                                 o_draining,
+    output logic                                 o_idle,
+    // partition of the stack's egress buffer
+    output logic     [BEAT_SEGS-1:0]             o_ram_we,
+    output logic     [BEAT_SEGS-1:0][WORD_W-1:0] o_ram_wr_word,
+    output seg_t     [BEAT_SEGS-1:0]             o_ram_wr_seg,
+    output logic     [BEAT_SEGS-1:0]             o_ram_re,
+    output logic     [BEAT_SEGS-1:0][WORD_W-1:0] o_ram_rd_word,
+    input  seg_t     [BEAT_SEGS-1:0]             i_ram_rd_seg
 );
 
-  localparam int SEG_W = $bits(seg_t);
   localparam int LANE_W = 2;
   localparam int NUM_W = 3;
   localparam int OPEN_W = 5;
@@ -121,14 +125,19 @@ module kus_stack_egress
   tlp_hdr_t                 cand_hdr_r;
 
 
-  // Take the lane count in reset
+  // Take the lane count and the partition in reset
   // The lane count changes only while the slot is held in reset, so it is loaded in reset and held
-  // in operation. This keeps the port off the read sizing and the space returned.
+  // in operation. This keeps the port off the read sizing and the space returned. The slot's
+  // partition holds a quarter of the buffer per lane.
   logic     [          2:0] lanes_r;
+  word_t                    last_word_r;
+  count_t                   capacity_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lanes_r <= i_lanes;
+      lanes_r     <= i_lanes;
+      last_word_r <= word_t'(EG_QUARTER_WORDS * int'(i_lanes) - 1);
+      capacity_r  <= count_t'(BEAT_SEGS * EG_QUARTER_WORDS * int'(i_lanes));
     end
   end
 
@@ -155,8 +164,8 @@ module kus_stack_egress
   end
 
   // Step the word pointers with wrap
-  assign wr_word_inc = (wr_word_r == word_t'(BANK_WORDS - 1)) ? '0 : wr_word_r + 1'b1;
-  assign rd_word_inc = (rd_word_r == word_t'(BANK_WORDS - 1)) ? '0 : rd_word_r + 1'b1;
+  assign wr_word_inc = (wr_word_r == last_word_r) ? '0 : wr_word_r + 1'b1;
+  assign rd_word_inc = (rd_word_r == last_word_r) ? '0 : rd_word_r + 1'b1;
 
   // Scan the written beat for its last frame start
   always_comb begin
@@ -314,27 +323,18 @@ module kus_stack_egress
     end
   end
 
-  assign rd_bank_sum = {1'b0, rd_bank_r} + rd_size;
+  assign rd_bank_sum   = {1'b0, rd_bank_r} + rd_size;
 
-  for (genvar b = 0; b < BEAT_SEGS; b++) begin : g_bank
-    kus_ram_1r1w #(
-        .DEPTH(BANK_WORDS),
-        .WIDTH(SEG_W)
-    ) u_ram (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_wr_en  (bank_we[b]),
-        .i_wr_addr(bank_wr_word[b]),
-        .i_wr_data(bank_wr_seg[b]),
-        .i_rd_en  (bank_re[b]),
-        .i_rd_addr(bank_rd_word[b]),
-        .o_rd_data(bank_rd_seg[b])
-    );
-  end
+  assign o_ram_we      = bank_we;
+  assign o_ram_wr_word = bank_wr_word;
+  assign o_ram_wr_seg  = bank_wr_seg;
+  assign o_ram_re      = bank_re;
+  assign o_ram_rd_word = bank_rd_word;
+  assign bank_rd_seg   = i_ram_rd_seg;
 
   // Update pointers and occupancy
-  assign count_kept = count_r + count_t'(wr_count);
-  assign count_nxt  = count_kept - count_t'(rd_count);
+  assign count_kept    = count_r + count_t'(wr_count);
+  assign count_nxt     = count_kept - count_t'(rd_count);
 
   // Count what a read may take from the count before the beat, so that the write scan only
   // selects a sum. A frame still held keeps its share back, a frame that starts held keeps back
@@ -550,7 +550,7 @@ module kus_stack_egress
   // Assertions
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (count_r + count_t'(wr_count)) <= count_t'(SEGS));
+      (count_r + count_t'(wr_count)) <= capacity_r);
 
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -626,6 +626,10 @@ module kus_stack_egress
 
   a_lanes_only_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(i_lanes));
+
+  a_partition_in_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(last_word_r) < EG_WORDS_MAX && capacity_r >= count_t'(MAX_FRAME_SEGS));
 
   a_lanes_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

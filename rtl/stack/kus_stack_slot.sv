@@ -4,11 +4,11 @@ module kus_stack_slot
   import kus_pkg::*;
 #(
     parameter int WIDTH = 4,
-    parameter int SEGS = 64,
     parameter bit UPSTREAM = 1'b0,
     parameter bit KUS_EN_ASPM_L1 = 1'b1,
     parameter int RB_BANK_WORDS = 256,
-    localparam int RB_ADDR_W = $clog2(RB_BANK_WORDS)
+    localparam int RB_ADDR_W = $clog2(RB_BANK_WORDS),
+    localparam int EB_WORD_W = $clog2(EG_WORDS_MAX)
 ) (
     input  logic                                           i_clk,
     input  logic                                           i_rst_n,
@@ -51,6 +51,12 @@ module kus_stack_slot
     output tlp_hdr_t                                       o_ur_hdr,
     input  logic                                           i_ur_pop,
     output logic                                           o_eg_idle,
+    output logic        [    BEAT_SEGS-1:0]                o_ebuf_we,
+    output logic        [    BEAT_SEGS-1:0][EB_WORD_W-1:0] o_ebuf_wr_word,
+    output seg_t        [    BEAT_SEGS-1:0]                o_ebuf_wr_seg,
+    output logic        [    BEAT_SEGS-1:0]                o_ebuf_re,
+    output logic        [    BEAT_SEGS-1:0][EB_WORD_W-1:0] o_ebuf_rd_word,
+    input  seg_t        [    BEAT_SEGS-1:0]                i_ebuf_rd_seg,
     // replay RAM lanes
     output logic        [        WIDTH-1:0]                o_rb_en,
     output logic        [        WIDTH-1:0]                o_rb_we,
@@ -263,24 +269,29 @@ module kus_stack_slot
   assign o_dl_up = dl_up && !eg_draining;
 
   kus_stack_egress #(
-      .WIDTH(WIDTH),
-      .SEGS (SEGS)
+      .WIDTH(WIDTH)
   ) u_egress (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_lanes    (i_lanes),
-      .i_down     (!dl_up || purge),
-      .i_wr_valid (i_eg_valid),
-      .i_wr_beat  (i_eg_beat),
-      .o_ret      (o_eg_ret),
-      .o_tlp      (eg_tlp),
-      .o_tlp_valid(eg_tlp_valid),
-      .i_tlp_ready(eg_tlp_ready),
-      .o_ur_valid (o_ur_valid),
-      .o_ur_hdr   (o_ur_hdr),
-      .i_ur_pop   (i_ur_pop),
-      .o_draining (eg_draining),
-      .o_idle     (o_eg_idle)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_lanes      (i_lanes),
+      .i_down       (!dl_up || purge),
+      .i_wr_valid   (i_eg_valid),
+      .i_wr_beat    (i_eg_beat),
+      .o_ret        (o_eg_ret),
+      .o_tlp        (eg_tlp),
+      .o_tlp_valid  (eg_tlp_valid),
+      .i_tlp_ready  (eg_tlp_ready),
+      .o_ur_valid   (o_ur_valid),
+      .o_ur_hdr     (o_ur_hdr),
+      .i_ur_pop     (i_ur_pop),
+      .o_draining   (eg_draining),
+      .o_idle       (o_eg_idle),
+      .o_ram_we     (o_ebuf_we),
+      .o_ram_wr_word(o_ebuf_wr_word),
+      .o_ram_wr_seg (o_ebuf_wr_seg),
+      .o_ram_re     (o_ebuf_re),
+      .o_ram_rd_word(o_ebuf_rd_word),
+      .i_ram_rd_seg (i_ebuf_rd_seg)
   );
 
   // Hold a retrain request until Recovery ends or PL_LinkUp falls and rises again
