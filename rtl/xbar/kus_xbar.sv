@@ -170,6 +170,7 @@ module kus_xbar
       .i_fc_limit      (i_fc_limit),
       .i_fc_limit_valid(i_fc_limit_valid),
       .i_sink_up       (sink_up),
+      .i_bif_mode      (i_bif_mode),
       .i_eg_ret        (i_eg_ret),
       .i_loc_ret       (i_loc_ret),
       .i_take          (take),

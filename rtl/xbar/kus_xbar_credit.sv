@@ -11,6 +11,7 @@ module kus_xbar_credit
     input  fc_lim_set_t [  NUM_PORTS-1:0]                   i_fc_limit,
     input  logic        [  NUM_PORTS-1:0]                   i_fc_limit_valid,
     input  logic        [  NUM_DESTS-1:0]                   i_sink_up,
+    input  bif_e        [            2:0]                   i_bif_mode,
     input  logic        [            2:0][        3:0][2:0] i_eg_ret,
     input  logic        [            2:0]                   i_loc_ret,
     // reservations in the admission stage: the amounts are early, the take is late
@@ -48,8 +49,7 @@ module kus_xbar_credit
 
   function automatic fifo_cr_t fifo_init(int port);
     if (port == LOCAL_PORT) return fifo_cr_t'(LOC_FIFO_SEGS);
-    if (xb_slot_of(port) == 0) return fifo_cr_t'(120);
-    return fifo_cr_t'(34);
+    return fifo_cr_t'(eg_fifo_segs(i_bif_mode[stack_of(port)], xb_slot_of(port)));
   endfunction
 
   // Header credit left after a count. Each check reads only its own fields of the limit.
@@ -179,7 +179,11 @@ module kus_xbar_credit
   // Assertions
   for (genvar p = 0; p < NUM_DESTS; p++) begin : g_fifo_checks
     a_fifo_space_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_r[p] <= fifo_init(p));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_sink_up[p] |-> fifo_r[p] <= ((p == LOCAL_PORT) ? fifo_cr_t'(LOC_FIFO_SEGS) :
+        fifo_cr_t'(eg_fifo_segs(
+        i_bif_mode[stack_of(p)], xb_slot_of(p)
+    ))));
 
     a_one_take_per_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_take[p]));

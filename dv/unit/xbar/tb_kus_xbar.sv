@@ -1074,7 +1074,7 @@ module tb_kus_xbar;
     for (int p = 0; p < NUM_DESTS; p++) begin
       fifo_fill[p]  = 0;
       in_frame[p]   = 1'b0;
-      fifo_size[p]  = (p == 9) ? 32 : ((port_slot(p) == 0) ? SLOT0_FIFO_SEGS : 34);
+      fifo_size[p]  = (p == 9) ? 32 : eg_fifo_segs(bif_mode[port_source(p)], port_slot(p));
       drain_rate[p] = (p == 0) ? 4 : ((p <= 4) ? 2 : 1);
       if (p == 9) drain_rate[p] = 4;
       port_state[p] = '0;
