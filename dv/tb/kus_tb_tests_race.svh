@@ -73,9 +73,67 @@ task automatic test_race_rebif();
   check_credits_shares();
 endtask
 
+// DR-4 in 4x4: the host and port 5 write 512-byte TLPs to the four x4 ports of stack 1, first with
+// the partners' usual Ack latency, then with each partner holding its Acks for 290 cycles, so that
+// a TLP is acknowledged up to 300 cycles (500 ns) after the switch sent it. Every port must use 90%
+// of its transmit segments in both phases.
+task automatic test_perf_x4_acks();
+  int sources[$] = '{0, 5};
+  int sinks[$] = '{1, 2, 3, 4};
+  int window = 2500;
+  int usual = agent[1].dl.acknak_limit;
+  real used[2][4];
+  bring_up_modes();
+  wait_idle();
+  foreach (sources[i]) begin
+    int src = sources[i];
+    perf_busy[src] = 1;
+    fork
+      perf_write_loop(src, sinks, 512);
+    join_none
+  end
+  for (int phase = 0; phase < 2; phase++) begin
+    int ack_limit = (phase == 0) ? usual : 290;
+    foreach (sinks[i]) agent[sinks[i]].dl.acknak_limit = ack_limit;
+    kus_tb_log::info($sformatf("partners of ports 1 to 4 acknowledge after %0d cycles", ack_limit));
+    wait_cycles(800);
+    perf_watch = 1;
+    fork
+      perf_ack_watch(sinks);
+    join_none
+    perf_start(sinks);
+    wait_cycles(window);
+    perf_stop(sinks);
+    perf_watch = 0;
+    foreach (sinks[i]) begin
+      used[phase][i] = perf_used(sinks[i]);
+      perf_egress_line($sformatf("4x4 Ack latency %3d", ack_limit), sinks[i], 3 + 128);
+      $display("%s", $sformatf({"PERF 4x4 Ack latency %3d: port %0d held up to %0d TLPs ",
+                                "(%0d bytes) unacknowledged"},
+                               ack_limit, sinks[i], perf_unacked_peak[sinks[i]],
+                               perf_unacked_peak[sinks[i]] * 532));
+    end
+  end
+  foreach (sources[i]) perf_busy[sources[i]] = 0;
+  foreach (sinks[i]) begin
+    $display("%s", $sformatf("PERF 4x4 port %0d: beats %5.1f%% with 500 ns Acks against %5.1f%% with prompt Acks",
+                             sinks[i], used[1][i], used[0][i]));
+    for (int phase = 0; phase < 2; phase++) begin
+      if (used[phase][i] < 90.0) begin
+        kus_tb_log::error($sformatf("4x4 port %0d used %4.1f%% of its transmit segments with %s Acks, target 90%%",
+                                    sinks[i], used[phase][i], (phase == 0) ? "prompt" : "500 ns"));
+      end
+    end
+  end
+  foreach (sinks[i]) agent[sinks[i]].dl.acknak_limit = usual;
+  wait_idle(80000);
+  check_credits_shares();
+endtask
+
 task automatic run_test_race(string name);
   case (name)
     "race_rebif": test_race_rebif();
+    "perf_x4_acks": test_perf_x4_acks();
     default: kus_tb_log::error({"unknown race test ", name});
   endcase
 endtask
