@@ -284,8 +284,9 @@ and releases at any time after the start of a TLP: a release goes ahead only
 once it was requested, only after its TLP has ended with every cell written,
 and with the length and cell map that this TLP wrote. It is a bounded proof of
 8 cycles (``abc bmc3``), enough for a release in the cycle after a start,
-which is where the tracker without the hold fails. Nine cycles and more did
-not finish in five minutes. The same harness runs in simulation for 40,000
+which is where the tracker without the hold fails (at step 6, on a copy with
+the cancel tied low). The ninth step alone took 387 s, so the proof stops at
+8, and the later steps of a held release are covered in simulation only. The same harness runs in simulation for 40,000
 cycles (``formal_sim_track``) and counts the releases that were held.
 
 Credits

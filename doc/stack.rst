@@ -114,29 +114,60 @@ that every read and write falls in the quarters of its slot.
 The crossbar reserves space against ``eg_fifo_segs`` in ``kus_pkg``: 120
 segments for the x16 port and each x8 port, and 64 for each x4 port. The
 crossbar counts a port's space in seven bits, so an x16 port leaves 136
-segments of its partition unused and an x8 port 8.
+segments of its partition unused and an x8 port 8. The buffer is sized for
+the x8 ports, which need the most space for their share of it.
 
 The partition must keep its port sending while the crossbar serves other
-ports of the stack and while space returned by the FIFO travels back as data.
-A port of *w* segments per cycle (4, 2 or 1) needs room for
+ports of the stack and while returned space travels back as data. For a port
+that drains *w* segments per cycle (4, 2 or 1) it must hold:
 
 * one TLP of up to 17 segments, because a TLP is admitted only when the whole
   of it fits,
-* the data in flight between the reservation and the FIFO write, about 9
-  cycles at up to four segments per cycle from the sink, so 36 segments, and
-* what the port drains while the sink writes to other ports. The sink writes
-  one beat per cycle for one port. With quanta of 32 segments a burst to
-  another port takes 8 cycles and a change of source costs one more, so the
-  gap is 9 cycles for each other port: 9 at 2x8 and 27 at 4x4, plus the 9
-  cycles of the loop itself. That is 2 × 18 = 36 segments at x8 and
-  1 × 36 = 36 at x4.
+* the data in flight from a reservation to the FIFO write, about 9 cycles of
+  admission, header and cell reads, packing and the stack's input register,
+  at up to four segments per cycle, so 36 segments, and
+* what the port drains while the sink writes to the other ports of the stack.
+  The sink writes one beat per cycle for one port. With quanta of 32
+  segments a burst takes 8 cycles and a change of source one more, so each
+  other port costs 9 cycles: *w* × 9 segments at 2x8 (one other port) and
+  *w* × 27 at 4x4 (three).
 
-This gives 17 + 36 + 36 = 89 segments at x8 and at x4, against 120 and 64
-usable. A x4 port drains one segment per cycle, so the in-flight share is
-bounded by what the crossbar can admit for it in one burst (32 segments), and
-17 + 32 + 27 = 76 segments fall short of 64 only when every other port's
-burst runs a full quantum. The x16 port needs 17 + 36 + 4 × 9 = 89 segments
-when the sink changes source, against 120 usable.
+======= ============================= ======== ========= ==============
+Mode    Sum                           Needed   Partition Crossbar uses
+======= ============================= ======== ========= ==============
+x16     17 + 36 + 4 × 9 (one change)  89 segs  256 segs  120 segs
+2x8     17 + 36 + 2 × 9               71 segs  128 segs  120 segs
+4x4     17 + 36 + 1 × 27              80 segs  64 segs   64 segs
+======= ============================= ======== ========= ==============
+
+By this count a x4 port would need 80 segments against 64. The count
+overstates it, because a port that drains one segment per cycle is refilled
+by bursts of at most 32 segments and its data in flight stays within one
+burst. The measured figures below are for saturating 512-byte writes from two
+x16 sources, in the simulator at seed 1, with the partners' usual 60-cycle
+Acks and with Acks held for 290 cycles (a 500 ns round trip).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Ports
+     - Prompt Acks
+     - 500 ns Acks
+   * - ``top_perf_x8_acks``
+     - 2x8, ports 1 and 3
+     - 99.8%, 99.8%
+     - 95.6%, 95.7%
+   * - ``top_perf_x4_acks``
+     - 4x4, ports 1 to 4
+     - 100.0%, 98.2%, 100.0%, 100.0%
+     - 88.1%, 88.2%, 88.8%, 88.4%
+
+With the earlier fixed FIFOs of 34 segments, port 3 of 2x8 reached 63.0% and
+68.0%. The 4x4 ports fall short of 90% only with 500 ns Acks, where each
+partner holds 15 TLPs (7,980 bytes) unacknowledged: the x4 port's 8 KB
+replay bank is full, and transmission waits for replay space, not for the
+egress buffer.
 
 The crossbar writes one beat per cycle for one slot, with its valid segments
 in a prefix from segment 0. The beat is registered and written to the RAM in
