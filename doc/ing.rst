@@ -325,7 +325,10 @@ The difference ``o_fc_alloc[s] - o_fc_rcvd[s]`` is always the credits that
 the partner of slot *s* may still use. ``o_fc_rcvd`` keeps counting across a
 link drop, so the data link layer takes the received count at InitFC as the
 base of the partner's counters and subtracts it from both. Reset sets
-``o_fc_rcvd`` to 0 and ``o_fc_alloc`` to the share.
+``o_fc_rcvd`` to 0 and ``o_fc_alloc`` to the share. The shares are taken
+from ``i_csr_stack`` and ``i_mode`` only while the block is in reset, so a
+split that the register block accepts at an apply takes effect at the stack
+reset of that apply, together with the mode.
 
 While ``i_slot_up[s]`` is low, credits released by the slot's buffered TLPs
 go to ``o_fc_alloc[s]`` at once, without the guard, so the difference is the

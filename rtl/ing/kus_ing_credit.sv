@@ -237,8 +237,14 @@ module kus_ing_credit
     end
   end
 
+  // Take the shares in reset
+  // The split of posted and completion credits is applied with the mode, and the register block
+  // shows the new split from the apply on, while the stack still drains. The shares are therefore
+  // loaded only while the stack is held in reset, with the counters, and held in operation.
   always_ff @(posedge i_clk) begin
-    share_r <= share;
+    if (!i_rst_n) begin
+      share_r <= share;
+    end
   end
 
   // Update the counters of each slot and class
