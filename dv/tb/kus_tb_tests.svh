@@ -74,7 +74,7 @@ task automatic run_test(string name);
     "spec_slot_gates", "spec_acs_rewrite", "spec_reset_rx", "spec_retrain_exact",
         "spec_reset_stack":
     run_test_spec(name);
-    "race_rebif", "perf_x4_acks": run_test_race(name);
+    "race_rebif", "perf_x4_acks", "perf_reads": run_test_race(name);
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask

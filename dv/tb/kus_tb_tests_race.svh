@@ -130,10 +130,51 @@ task automatic test_perf_x4_acks();
   check_credits_shares();
 endtask
 
+// DR-11 for reads: the host reads from port 1 with up to 240 reads open, while the partner of
+// port 1 advertises 256 non-posted headers, enough for its 100-cycle credit loop (UpdateFC every
+// 60 cycles, releases up to 40 cycles late). Read requests of 0 to 64 bytes must leave at port 1
+// at one per cycle, the routing rate. Reads of 128 bytes are bound by their completions, which
+// fill the host's link, so their rate is checked against the completions' line bound.
+task automatic test_perf_reads();
+  int sizes[$] = '{0, 4, 32, 64, 128};
+  int both[$] = '{0, 1};
+  int warm = 200;
+  int window = 800;
+  agent[1].dl.adv_hdr[CLS_NP] = 256;
+  bring_up();
+  wait_idle();
+  foreach (sizes[i]) begin
+    int bytes = sizes[i];
+    int dws = (bytes == 0) ? 1 : bytes / 4;
+    real target;
+    kus_tb_log::info($sformatf("reads of %0d bytes by port 0 from port 1", bytes));
+    perf_busy[0] = 1;
+    fork
+      perf_read_loop(0, 1, bytes);
+    join_none
+    wait_cycles(warm);
+    perf_start(both);
+    wait_cycles(window);
+    perf_stop(both);
+    perf_busy[0] = 0;
+    perf_egress_line($sformatf("x16 read  %3d B", bytes), 1, 3);
+    perf_egress_line($sformatf("x16 cpl   %3d B", bytes), 0, 3 + dws);
+    target = perf_link_bound(0, 3 + dws);
+    if (target > 1.0) target = 1.0;
+    if (perf_rate(1) < 0.95 * target) begin
+      kus_tb_log::error($sformatf("reads of %0d bytes: %4.2f requests per cycle at port 1, target %4.2f",
+                                  bytes, perf_rate(1), target));
+    end
+    wait_idle();
+  end
+  check_credits_idle();
+endtask
+
 task automatic run_test_race(string name);
   case (name)
     "race_rebif": test_race_rebif();
     "perf_x4_acks": test_perf_x4_acks();
+    "perf_reads": test_perf_reads();
     default: kus_tb_log::error({"unknown race test ", name});
   endcase
 endtask
