@@ -43,3 +43,12 @@ if {[llength [get_ports -quiet i_acknak_req]] > 0} {
     i_fc_urgent i_pm_req i_tlp_enable i_purge i_retrain_busy i_replay_limit*}]
   set_input_delay -max [expr {0.2 * $clock_period}] -clock core_clk $link_register_inputs
 }
+
+# Egress buffer read data
+# kus_stack_egress takes the read data of its partition from the RAM macros of kus_stack_ebuf
+# through one four-way quarter select whose select is a register. The macros give their data
+# 218 ps after the clock in the slow-corner library, so these inputs get 20% of the cycle.
+set ebuf_read_inputs [get_ports -quiet {i_ram_rd_seg*}]
+if {[llength $ebuf_read_inputs] > 0} {
+  set_input_delay -max [expr {0.2 * $clock_period}] -clock core_clk $ebuf_read_inputs
+}
