@@ -269,10 +269,12 @@ its routing decision when its egress port is down or in flush mode, and the
 decision is made from the header, so the rest of a long TLP from a slow port
 can still be on its way. Its release record and cell map are written only when
 it leaves the tracker, so the release cannot run then. The tracker compares
-every release with its entries in the cycle after ``i_free_valid``. On a match
-the release is cancelled, the entry is marked released, and when the entry
-leaves the tracker its hid is put on a held list of 8 entries instead of the
-bad list, because ``kus_voq`` no longer holds it. The held list issues one
+every release with its entries in the cycle after ``i_free_valid`` and
+registers the result. In the next cycle a match cancels the release, marks the
+entry released, or marks the retirement of the entry if it left the tracker
+in the cycle of the compare. When a marked entry leaves the tracker its hid is
+put on a held list of 8 entries instead of the bad list, because ``kus_voq``
+no longer holds it. The held list issues one
 release in every cycle in which ``i_free_valid`` is low, through the same
 three-cycle path. A held TLP therefore returns its credits when it is
 complete, and never as a bad TLP. If ``i_free_valid`` stays high in every

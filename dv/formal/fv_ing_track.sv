@@ -178,18 +178,22 @@ module fv_ing_track
       .o_empty      ()
   );
 
-  // Follow the release pipeline: issued, not cancelled, record out a cycle later
+  // Follow the release pipeline: issued, record out two cycles later unless cancelled then
+  logic go;
+
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
       go1_r <= 1'b0;
       go2_r <= 1'b0;
     end else begin
       go1_r <= rel_valid;
-      go2_r <= go1_r && !rel_cancel;
+      go2_r <= go1_r;
     end
     go1_hid_r <= HID_W'(rel_hid);
     go2_hid_r <= go1_hid_r;
   end
+
+  assign go = go2_r && !rel_cancel;
 
   // Update the shadow
   always_ff @(posedge i_clk) begin
@@ -234,7 +238,7 @@ module fv_ing_track
       if (rel_ok) begin
         asked_r[i_rel_hid] <= 1'b1;
       end
-      if (go2_r) begin
+      if (go) begin
         owned_r[go2_hid_r] <= 1'b0;
         asked_r[go2_hid_r] <= 1'b0;
       end
@@ -257,7 +261,7 @@ module fv_ing_track
   // A release goes ahead only once it was asked for, after its TLP has fully arrived, and with
   // the record that this TLP wrote
   always_ff @(posedge i_clk) begin
-    if (rst_n_r && go2_r) begin
+    if (rst_n_r && go) begin
       a_release_asked : assert (asked_r[go2_hid_r] && owned_r[go2_hid_r]);
       a_release_after_retire : assert (complete_r[go2_hid_r]);
       a_release_record_total : assert (rel_data.ncells == cell_cnt_t'(rec_total_r[go2_hid_r]));

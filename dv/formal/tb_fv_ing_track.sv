@@ -56,7 +56,7 @@ module tb_fv_ing_track;
   // Count releases that went ahead, requests made before the TLP was complete and held releases
   always @(posedge clk) begin
     if (u_dut.rst_n_r) begin
-      if (u_dut.go2_r) releases++;
+      if (u_dut.go) releases++;
       if (u_dut.rel_ok && !u_dut.complete_r[rel_hid]) early++;
       if (u_dut.rel_cancel) held++;
     end

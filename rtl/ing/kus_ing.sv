@@ -494,8 +494,8 @@ module kus_ing
       free_valid_r3 <= 1'b0;
     end else begin
       free_valid_r  <= rel_valid;
-      free_valid_r2 <= free_valid_r && !rel_cancel;
-      free_valid_r3 <= free_valid_r2;
+      free_valid_r2 <= free_valid_r;
+      free_valid_r3 <= free_valid_r2 && !rel_cancel;
     end
   end
 

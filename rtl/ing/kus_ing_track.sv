@@ -121,6 +121,11 @@ module kus_ing_track
   hid_t rel_rd_hid_r;
   logic [1:0] rel_bank_r2;
   logic [TC_ENTRIES-1:0] rel_hit;
+  logic [TC_ENTRIES-1:0] rel_hit_r;
+  logic rel_rd_en_r2;
+  hid_t rel_rd_hid_r2;
+  logic [3:0][TC_ENTRIES-1:0] retire_sel_prev_r;
+  logic [3:0] late_release;
   logic rel_go_r;
   hid_t rel_go_hid_r;
   logic [3:0] retired_released_r;
@@ -304,7 +309,7 @@ module kus_ing_track
           entry_r.digest <= i_dig[j];
         end
       end
-      if (rel_hit[i]) begin
+      if (rel_hit_r[i] && entry_r.valid) begin
         entry_r.released <= 1'b1;
       end
       for (int b = 0; b < 4; b++) begin
@@ -427,26 +432,47 @@ module kus_ing_track
   // Hold the release of a TLP still in the tracker
   // The queues can drop a TLP at its routing decision while the rest of it still arrives, for
   // example toward a port in flush mode. Its record is written only when it retires, so the release
-  // is cancelled here, flagged in the entry and issued again from the held list after the
-  // retirement. An entry that retires in this cycle is caught by the same compare.
+  // is cancelled, flagged in the entry and issued again from the held list after the retirement.
+  // The compare is registered and acts a cycle later, so it also covers an entry that retires in
+  // the cycle of the compare or in the cycle after.
   always_comb begin
     for (int i = 0; i < TC_ENTRIES; i++) begin
       rel_hit[i] = rel_rd_en_r && tc_r[i].valid && tc_r[i].hid == rel_rd_hid_r;
     end
   end
 
-  assign o_rel_cancel = rel_hit != '0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_hit_r <= '0;
+      rel_rd_en_r2 <= 1'b0;
+      retire_sel_prev_r <= '0;
+    end else begin
+      rel_hit_r <= rel_hit;
+      rel_rd_en_r2 <= rel_rd_en_r;
+      retire_sel_prev_r <= retire_sel_r;
+    end
+  end
+
+  assign o_rel_cancel = rel_hit_r != '0;
+
+  // Catch an entry that retired in the cycle of the compare, whose retirement is being queued now
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      late_release[b] = (rel_hit_r & retire_sel_prev_r[b]) != '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rel_go_r <= 1'b0;
     end else begin
-      rel_go_r <= rel_rd_en_r && !o_rel_cancel;
+      rel_go_r <= rel_rd_en_r2 && !o_rel_cancel;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rel_go_hid_r <= rel_rd_hid_r;
+    rel_rd_hid_r2 <= rel_rd_hid_r;
+    rel_go_hid_r  <= rel_rd_hid_r2;
   end
 
   // Show the oldest TLP of each slot that spans beats. Only the flagged head of a slot's list
@@ -569,7 +595,7 @@ module kus_ing_track
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < 4; b++) begin
       logic released;
-      released = leaving_entry[b].released || ((rel_hit & retire_sel_r[b]) != '0);
+      released = leaving_entry[b].released || ((rel_hit_r & retire_sel_r[b]) != '0);
       retired_released_r[b] <= released;
       retired_bad_r[b] <= leaving_entry[b].bad && !released;
       retired_hid_r[b] <= leaving_entry[b].hid;
@@ -590,7 +616,7 @@ module kus_ing_track
       logic [BAD_W-1:0] count;
       count = bad_count_r - BAD_W'(bad_count_r != '0);
       for (int b = 0; b < 4; b++) begin
-        if (retired_r[b] && retired_bad_r[b]) begin
+        if (retired_r[b] && retired_bad_r[b] && !late_release[b]) begin
           count = count + 1'b1;
         end
       end
@@ -609,7 +635,7 @@ module kus_ing_track
     end
     tail = bad_count_r - BAD_W'(bad_count_r != '0);
     for (int b = 0; b < 4; b++) begin
-      if (retired_r[b] && retired_bad_r[b]) begin
+      if (retired_r[b] && retired_bad_r[b] && !late_release[b]) begin
         if (tail < BAD_W'(BAD_DEPTH)) begin
           bad_r[tail[$clog2(BAD_DEPTH)-1:0]] <= retired_hid_r[b];
         end
@@ -629,7 +655,7 @@ module kus_ing_track
       logic [HELD_W-1:0] count;
       count = held_count_r - HELD_W'(held_pop);
       for (int b = 0; b < 4; b++) begin
-        if (retired_r[b] && retired_released_r[b]) begin
+        if (retired_r[b] && (retired_released_r[b] || late_release[b])) begin
           count = count + 1'b1;
         end
       end
@@ -646,7 +672,7 @@ module kus_ing_track
     end
     tail = held_count_r - HELD_W'(held_pop);
     for (int b = 0; b < 4; b++) begin
-      if (retired_r[b] && retired_released_r[b]) begin
+      if (retired_r[b] && (retired_released_r[b] || late_release[b])) begin
         if (tail < HELD_W'(HELD_DEPTH)) begin
           held_r[tail[$clog2(HELD_DEPTH)-1:0]] <= retired_hid_r[b];
         end
