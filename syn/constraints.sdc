@@ -56,3 +56,12 @@ if {[llength [get_ports -quiet {o_xfer_start* i_xfer_start*}]] > 0} {
     set_input_delay -max [expr {0.1 * $clock_period}] -clock core_clk $shared_state_inputs
   }
 }
+
+# Egress buffer read data
+# kus_stack_egress takes the read data of its partition from the RAM macros of kus_stack_ebuf
+# through one four-way quarter select whose select is a register. The macros give their data
+# 218 ps after the clock in the slow-corner library, so these inputs get 20% of the cycle.
+set ebuf_read_inputs [get_ports -quiet {i_ram_rd_seg*}]
+if {[llength $ebuf_read_inputs] > 0} {
+  set_input_delay -max [expr {0.2 * $clock_period}] -clock core_clk $ebuf_read_inputs
+}

@@ -20,6 +20,7 @@
 `include "kus_tb_tests_cov_traffic.svh"
 `include "kus_tb_tests_cov_hp.svh"
 `include "kus_tb_tests_adm.svh"
+`include "kus_tb_tests_race.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -86,6 +87,7 @@ task automatic run_test(string name);
     "acs_untranslated": test_acs_untranslated();
     "cfg1_link_down": test_cfg1_link_down();
     "cov_regs", "cov_route", "cov_hp", "cov_traffic": run_test_cov(name);
+    "race_rebif", "perf_x4_acks", "perf_reads": run_test_race(name);
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask
