@@ -451,7 +451,8 @@ makes the case happen, and checks the expected result. The tests are in
        512-byte writes to port 1. Then port 1's partner holds its releases
        and the host spends every posted credit it advertises, which fails if
        any reservation was kept. The ports show no retry, so the test cannot
-       tell how many writes were retried
+       tell how many writes were retried. It passes in the simulator, where
+       319 writes spent every posted credit after the burst
    * - Unsent TLP keeps its FIFO space (5 steps)
      - Route a cut-through posted write from source 0 to port 1. It is
        requested, bound and admitted in three cycles, and it ends bad before
@@ -463,7 +464,9 @@ makes the case happen, and checks the expected result. The tests are in
        with 30% of port 5's writes given a bad LCRC, then 192 good ones, and
        then the host spends every posted credit of port 1's partner. Kept
        FIFO space adds up until port 1's egress stalls, which the test sees
-       as writes that never arrive
+       as writes that never arrive. It passes in the simulator, where 56 of
+       port 5's writes were answered with a Nak and replayed. The ports do
+       not show whether a bad write had been admitted before its end
    * - Head presented again after its admission (2 steps)
      - Route a posted write from source 0 to port 1. It is admitted, and in
        the next cycle its queue presents the same head again.
@@ -472,7 +475,8 @@ makes the case happen, and checks the expected result. The tests are in
        With the fault the admission takes the same entry a second time.
      - ``top_model_head_once``: the host sends 400 back-to-back writes of 1
        to 8 DW to port 1 while port 1's partner returns credits slowly. Each
-       write must arrive exactly once and in order
+       write must arrive exactly once and in order. It passes in the
+       simulator
    * - Duplicate without an Ack (54 steps, liveness)
      - Deliver three TLPs, lose every Ack for them, and let REPLAY_TIMER
        expire.
