@@ -346,7 +346,7 @@ The harness and ``ing_banks.sby`` are unchanged, and the proof stays
 undecided and listed.
 
 ``dll_replay`` and ``dll_replay_counts``
----------------------------------------
+----------------------------------------
 
 The harness ``fv_dll_replay`` drives the whole transmitter ``kus_dll_tx`` at
 one lane (``WIDTH`` 1, ``RB_BANK_WORDS`` 32) and plays the replay RAM and the
