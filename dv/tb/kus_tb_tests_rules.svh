@@ -112,7 +112,7 @@ task automatic test_acs_untranslated();
     node[a].write_mem(addr, 1 + i, 0);
     reads.push_back(node[a].read_mem(addr, 1 + i, 0));
   end
-  wait_idle();
+  wait_idle(8000);
   foreach (reads[i]) begin
     if (!reads[i].done || reads[i].status != CPL_SC) begin
       kus_tb_log::error($sformatf("untranslated read %0d under Translation Blocking: done %0d, status %0d",
@@ -124,14 +124,14 @@ task automatic test_acs_untranslated();
 
     // A translated read is still answered with Completer Abort
     blocked = read_at(a, node[0].slice_base(a, 0) + 64'h800, 0, 2'b10);
-    wait_idle();
+    wait_idle(8000);
     if (!blocked.done || blocked.status != CPL_CA) begin
       kus_tb_log::error("translated read under Translation Blocking not answered with CA");
     end
     expect_acs_violation(a, 1, "translated read under Translation Blocking");
     acs_control(a, 16'h0);
   end
-  wait_idle();
+  wait_idle(8000);
 endtask
 
 // Type 1 requests to the bus below a bridge whose link is disabled get UR, and the bridges and
