@@ -15,26 +15,27 @@ while the RTL is edited. The line number at draw time is kept for reference only
 =========== ===========================================================================
 Column      Meaning
 =========== ===========================================================================
-id          ``m01`` and up, never reused
+id          ``m01`` and up, never given to another fault
 unit        RTL unit folder (``dll``, ``stack``, ``ing`` and so on)
 file        RTL file the line is in
-line        Line number at draw time
+line        Line number at draw time, or where the line stood when its row came back
 class       ``control`` (state machines, handshakes, counters, pointers, arbitration,
             conditions) or ``data``
 operator    Fault operator, from the list below
 old text    The line as drawn, without its indentation
 new text    The mutated line
-test        Catching test: a row name of ``dv/suites/*.tsv`` or ``dv/mutants/tests.tsv``
-seed        Seed of the catching test
+test        Catching test, a row name of ``dv/suites/*.tsv``, or ``eqy`` for a row
+            that is decided by its equivalence job ``dv/mutants/eqy/<id>.eqy``
+seed        Seed of the catching test (``-`` for ``eqy``)
 status      Result of the last recorded run
 waiver      Reason for a waiver, or ``-``
 =========== ===========================================================================
 
-The table is meant to be committed before any run. For this draw that order was not kept: the
-first run started about eight minutes before the table was committed. The committed rows are the
-rows of that draw unchanged, and later commits change only the status, waiver and, for m08, m16
-and m28, the test columns. A row leaves the table only if its mutant does not build or its line is
-gone, and a later draw only adds rows.
+The table is meant to be committed before any run. For the first draw that order was not kept:
+the first run started about eight minutes before the table was committed. A row leaves the table
+only if its mutant does not build or its line is gone, and a later draw only adds rows. When a
+line that a row names is rewritten, the same fault is put on the line that now does that job, in
+the commit that changes the line, and the row keeps its id.
 
 The draw
 --------
@@ -70,124 +71,192 @@ drop_negation        A ``!`` or ``~`` is removed
 Run ``bash dv/mutants/draw.sh`` to append rows. Set ``PER_CLASS`` to draw more than 15 of each
 class.
 
+Rows removed, drawn again and brought back
+------------------------------------------
+
+The rewrites of the crossbar, the queues and the hot-plug reset removed the lines of m05, m06,
+m17, m19 and m25, so those rows left the table, and ``draw.sh`` drew m31 to m35 from the
+rewritten files in their place. m05, m06 and m25 had been killed. m17 (waived) and m19 had
+survived, and a survivor may not leave the table while the logic it faults is still in the
+design, so both rows are back with their ids and their original faults, on the lines that now do
+their jobs:
+
+==== ===================================== ===================================== ===========================
+Id   Drawn on                              Now on                                Fault
+==== ===================================== ===================================== ===========================
+m17  ``rtl/xbar/kus_xbar.sv:410``           ``rtl/xbar/kus_xbar_sched.sv:306``    ``src_advance = '0`` to
+                                                                                   ``'1``, the default of the
+                                                                                   source arbiters' advance
+m19  ``rtl/hpc/kus_hpc.sv:79``              ``rtl/hpc/kus_hpc.sv:82``             ``reset_count_nxt = '0`` to
+                                                                                   ``'1``, the start of the
+                                                                                   switch reset count
+==== ===================================== ===================================== ===========================
+
+No fault has been redrawn or rewritten. The catching test of a row changes when another test is
+found that kills its mutant: m08, m16 and m28 after their first runs, m31 after its first run, m02
+and m23 when existing tests were found that kill them, and m19 on its return. m04, m07, m09 and
+m15 name the tests of ``dv/tb/kus_tb_tests_rules.svh`` that were written for them, which m15
+survives. m20, m22, m27 and m30 are decided by equivalence jobs.
+
 Running the mutants
 -------------------
 
-``make mutants`` runs ``dv/mutants/run_mutants.sh`` with the units whose own suites pass. The
-script first runs every catching test once on an unmutated copy. It then copies ``rtl/``, ``dv/``
-and ``tools/`` into ``build/mutants/<id>/``, replaces the row's old text by its new text (the old
-text must stand alone on exactly one line), and runs the catching test there with the simulator, so
-that the test's file lists resolve to the copy. Each run is capped at the suite's own timeout or at
-``MUTANT_TIMEOUT`` seconds (300 by default), whichever is shorter.
+``make mutants`` runs ``dv/mutants/run_mutants.sh`` over every row of the table, four at a time
+(``MUTANT_JOBS``). ``MUTANT_UNITS`` limits the run to some units, for example ``make mutants
+MUTANT_UNITS="stack route"``. The script copies ``rtl/``, ``dv/``, ``tools/`` and ``include/``
+once into a snapshot, so that every run sees the same files while the tree is edited, and first
+runs every catching test once on an unmutated copy. It then copies the snapshot into
+``build/mutants/<id>/``, replaces the row's old text by its new text (the old text must stand
+alone on exactly one line), and runs the catching test there with the simulator, so that the
+test's file lists resolve to the copy. Each run is capped at the suite's own timeout or at
+``MUTANT_TIMEOUT`` seconds (900 by default), whichever is shorter.
+
+A row whose test is ``eqy`` runs its equivalence job instead (see below), capped at
+``MUTANT_EQY_TIMEOUT`` seconds (1,200 by default).
 
 =============== ===========================================================================
 Result          Meaning
 =============== ===========================================================================
 killed          The test failed, by its own check, an assertion or its cycle watchdog
 survived        The test passed
+proved          The equivalence job proved the mutated unit equal to the original
+not proved      The equivalence job failed, found a difference or ended without a proof
 no-build        The mutant does not compile. This is not a kill, and the row leaves the table.
 line gone       The old text is no longer on exactly one line. The row leaves the table.
 timeout         The wall-clock limit ran out. This is not a kill.
 baseline fails  The catching test fails without the mutant, so the row is not decided
 =============== ===========================================================================
 
-The script exits non-zero if any selected mutant survived without a waiver, or if any row could
-not be decided. ``--record`` writes the results into the status column. ``--test NAME/SEED`` runs
+The script ends with a line of counts, ``mutants: N run, K killed, S survived, P proved
+equivalent, W waived, U undecided``, where a survivor with a waiver in the table counts as waived
+and every result other than killed, proved and survived counts as undecided. It exits non-zero if
+any selected mutant survived without a waiver or any row is undecided. ``--record`` writes the
+results into the status column. ``--ids m02,m23`` runs only those rows. ``--test NAME/SEED`` runs
 another suite row instead of each row's catching test, to look for a test that kills a survivor,
 and never records.
+
+Equivalence jobs
+----------------
+
+A survivor whose fault cannot change what the unit does is proved equivalent by eqy, never by an
+argument in this document. ``dv/mutants/eqy/<id>.eqy`` is the job of row ``<id>``. The runner
+fills its ``@GOLD_FILES@`` with the files of ``rtl/kus.f`` in the unmutated snapshot and its
+``@GATE_FILES@`` with those of the mutated copy, runs eqy in ``build/mutants/<id>/eqy`` and counts
+the row as proved only when eqy exits 0 and writes its ``PASS`` file. Each job reads both trees
+with slang (assertions left out), keeps the units that the fault cannot reach as black boxes, and
+proves every partition with eqy's ``sat`` strategy, a temporal induction from an undefined start
+state. The bits of each net are collected into one partition (``group * \1``), which cuts a
+``kus_top`` job from about 5,300 partitions to a few dozen.
+
+Note that eqy loses a difference when one partition holds both a net and the register that samples
+it. Run by hand outside the tree, a job that collected all nets into one partition (``group *``),
+or merged all partitions, proved a two-line module with a flipped constant equal, and so did a job
+that left a net unmatched whose only reader was a black box. The jobs therefore group each net on
+its own, and a net is left unmatched only where matched registers or nets of the unit read it.
+
+==== =================================== =====================================================
+Id   Unit compared                       Why the fault changes nothing
+==== =================================== =====================================================
+m20  ``kus_top``, units as black boxes   The defaults of ``port_present``, ``port_dl_up`` and
+m22                                      ``o_pl_link_disable`` are overwritten for every one of
+m27                                      the nine ports, because every port has a stack slot.
+m30  ``kus_stack`` of stack 0, with its  Stack 0 builds slot 0 only. The UR header of an unbuilt
+     UR channel and arbiter flattened    slot is read only when its slot is granted, and an
+                                         unbuilt slot never requests.
+==== =================================== =====================================================
+
+A job must fail on a real difference, so each kind of job was also run on a copy with a fault
+that does change behaviour. The ``kus_top`` job, on a copy whose default of
+``slot_link_disable`` is 0 for the stack slots that no port uses, found the partition of
+``slot_link_disable`` not equivalent. The ``kus_stack`` job, on a copy whose unbuilt slots request
+a UR, found the UR channel's valid, port and arbiter registers not equivalent. Both ended with eqy's
+FAIL.
 
 Results
 -------
 
-The table below was measured by ``bash dv/mutants/run_mutants.sh -j 4 --record`` over all 30
-rows, which is the command behind ``make mutants`` without its unit filter. The rows named in the
-notes were then rerun with ``--ids`` and ``--record``, and each survivor was also run against other
-top-level tests with ``--test``.
+The results below are those of the last run of each row, by ``run_mutants.sh`` with ``--ids``
+on this tree. Rows whose note reads "first run of the table" or "earlier run" were not run
+again on this tree, so their results are those of an older tree. Where a note names tests that a
+row survived, those are the tests that it was run against before its present test.
 
-==== ====== ======= ================ ================= ========= =====================================
-Id   Unit   Class   Operator         Test              Result    Note
-==== ====== ======= ================ ================= ========= =====================================
-m01  dll    control replace_constant dll_faults_w4/1   killed
-m02  stack  control stuck_enable     top_x16_basic/1   survived  top_enum, reset_mid, multi_port
-m03  ing    control replace_constant ing_unit/1        killed
-m04  route  control swap_land_lor    top_x16_basic/1   survived  top_enum, reset_mid, multi_port
-m05  voq    control replace_constant voq_unit/1        killed
-m06  xbar   control swap_land_lor    xbar_unit/1       killed
-m07  cfg    control replace_constant top_enum/1        survived  reset_mid, multi_port
-m08  hpc    control replace_constant mut_hpc_reset/1   killed    survived top_link_errors/1
-m09  csr    data    swap_add_sub     top_reset_apb/1   survived  top_enum, reset_mid, multi_port
-m10  top    control stuck_enable     top_x16_basic/1   killed
-m11  lib    data    replace_constant lib_fifo/1        killed
-m12  dll    data    stuck_enable     dll_faults_w4/1   killed
-m13  stack  control swap_lt_le       top_x16_basic/1   killed    timeout at 300 s, killed with 900 s
-m14  ing    control swap_add_sub     ing_unit/1        killed    timeout at 300 s, killed with 900 s
-m15  route  control replace_constant top_x16_basic/1   survived  top_enum, reset_mid, multi_port
-m16  voq    control replace_constant mut_voq_reset/1   killed    survived voq_unit/1
-m17  xbar   data    replace_constant xbar_unit/1       survived  xbar_unit seeds 2 and 3
-m18  cfg    control replace_constant top_enum/1        killed
-m19  hpc    control replace_constant top_link_errors/1 survived  top_enum, reset_mid, multi_port
-m20  top    data    replace_constant top_x16_basic/1   survived  top_enum, reset_mid, multi_port
-m21  hpc    data    replace_constant top_link_errors/1 killed
-m22  top    data    replace_constant top_x16_basic/1   survived  top_enum, reset_mid, multi_port
-m23  stack  data    replace_constant top_x16_basic/1   survived  top_enum, reset_mid, multi_port
-m24  ing    data    swap_add_sub     ing_unit/1        killed
-m25  xbar   data    replace_constant xbar_unit/1       killed
-m26  cfg    data    replace_constant top_enum/1        killed
-m27  top    data    replace_constant top_x16_basic/1   survived  top_enum, reset_mid, multi_port
-m28  route  data    swap_and_or      top_enum/1        killed    survived top_x16_basic/1
-m29  cfg    data    replace_constant top_enum/1        survived  reset_mid, multi_port
-m30  stack  data    replace_constant top_x16_basic/1   survived  top_enum, reset_mid, multi_port
-==== ====== ======= ================ ================= ========= =====================================
+==== ====== ======= ================ ====================== ========= =====================================
+Id   Unit   Class   Operator         Test                   Result    Note
+==== ====== ======= ================ ====================== ========= =====================================
+m01  dll    control replace_constant dll_faults_w4/1        killed    first run of the table
+m02  stack  control stuck_enable     top_bif_timeout_ur/1   killed    survived top_x16_basic, top_enum,
+                                                                      reset_mid, multi_port
+m03  ing    control replace_constant ing_unit/1             killed    first run of the table
+m04  route  control swap_land_lor    top_acs_untranslated/1 killed    survived top_x16_basic, top_enum,
+                                                                      reset_mid, multi_port
+m07  cfg    control replace_constant top_msi_capability/1   killed    survived top_enum, reset_mid, multi_port
+m08  hpc    control replace_constant mut_hpc_reset/1        killed    earlier run; survived top_link_errors/1
+m09  csr    data    swap_add_sub     top_split_refused/1    killed    survived top_reset_apb, top_enum
+m10  top    control stuck_enable     top_x16_basic/1        killed    first run of the table
+m11  lib    data    replace_constant lib_fifo/1             killed    first run of the table
+m12  dll    data    stuck_enable     dll_faults_w4/1        killed    first run of the table
+m13  stack  control swap_lt_le       top_x16_basic/1        killed    earlier run, with a 900 s limit
+m14  ing    control swap_add_sub     ing_unit/1             killed    earlier run, with a 900 s limit
+m15  route  control replace_constant top_cfg1_link_down/1   survived  no killing test yet
+m16  voq    control replace_constant mut_voq_reset/1        killed    earlier run; survived voq_unit/1
+m17  xbar   data    replace_constant xbar_unit/1            survived  back in the table; no killing test yet
+m18  cfg    control replace_constant top_enum/1             killed    first run of the table
+m19  hpc    control replace_constant top_upstream_down/1    killed    back in the table; by the
+                                                                      assertion that the switch reset
+                                                                      lasts SWITCH_RESET_CYCLES
+m20  top    data    replace_constant eqy                    proved    survived the top-level tests
+m21  hpc    data    replace_constant top_link_errors/1      killed    first run of the table
+m22  top    data    replace_constant eqy                    proved    survived the top-level tests
+m23  stack  data    replace_constant top_bif_2x8/1          killed    by an assertion on the lanes; survived
+                                                                      top_x16_basic, top_enum, reset_mid,
+                                                                      multi_port
+m24  ing    data    swap_add_sub     ing_unit/1             killed    first run of the table
+m26  cfg    data    replace_constant top_enum/1             killed    first run of the table
+m27  top    data    replace_constant eqy                    proved    survived the top-level tests
+m28  route  data    swap_and_or      top_enum/1             killed    earlier run; survived top_x16_basic/1
+m29  cfg    data    replace_constant top_enum/1             survived  waived; first run of the table
+m30  stack  data    replace_constant eqy                    proved    survived the top-level tests
+m31  dll    control replace_constant top_x16_basic/1        killed    survived dll_faults_w4/1
+m32  stack  control swap_lt_le       top_x16_basic/1        survived  survived top_bif_timeout_ur/1 too
+m33  ing    control swap_add_sub     ing_unit/1             killed    first run of m31 to m35
+m34  route  data    swap_lt_le       top_x16_basic/1        survived  waived
+m35  xbar   data    swap_add_sub     xbar_unit/1            killed    first run of m31 to m35
+==== ====== ======= ================ ====================== ========= =====================================
 
-Of the 30 mutants, 17 are killed and 13 survive. m13 and m14 first ran out of a 300-second limit
-on a loaded machine and were killed by an assertion when rerun with the suite's own limit, which is
-why ``MUTANT_TIMEOUT`` now defaults to 900 seconds. Where a row's first catching test let a mutant
-through and another test killed it, the table names the test that kills it.
+Of the 32 rows, 23 are killed, 4 are proved equivalent, 2 are waived and 3 survive (m15, m17 and
+m32). ``make mutants`` prints these counts on its last lines.
 
-The tests in ``dv/mutants/tests/`` check what the first cycle after reset must show, from the
-port descriptions alone. ``mut_voq_reset`` reads ``o_dest_empty`` with nothing queued, and
-``mut_hpc_reset`` reads the DL-up bit of every port while every link is down. Their rows are in
-``dv/mutants/tests.tsv``, in the suite format, and pass in both simulators on seeds 1 to 3.
+Waivers
+-------
 
-In the Note column, a list of test names gives the other tests (seed 1) that each survivor also
-passed.
+Two rows are waived, the most that the table allows. Neither fault can be shown by a test, and
+neither can be proved by an equivalence job of its unit alone, because the unit's inputs allow
+the difference and only its neighbours rule it out.
 
-Rows removed and drawn again
-----------------------------
-
-The rewrites of the crossbar, the queues and the hot-plug reset removed the
-lines of m05, m06, m17, m19 and m25, so those rows left the table. ``draw.sh``
-then drew m31 to m35 in their place from the rewritten files, and the table
-was committed before any run of them. m31 survived its drawn test,
-``dll_faults_w4``, which links two copies of the same data link layer, so a
-changed InitFC1 type code is seen alike on both sides. ``top_x16_basic``,
-whose link partner decodes DLLPs on its own, kills it, and the table names
-that test. The results above predate these changes, and the survivor notes
-below for m17 and m19 describe rows that have left the table.
+- m29 sets the reset value of ``out_err_r`` in ``kus_cfg_msg``. The register is read only through
+  ``take_err = i_gen_take && out_err_r``, ``i_gen_take`` may be high only while ``o_gen_valid``
+  is (the assertion on ``i_gen_take`` in the same module), and the load that sets ``o_gen_valid``
+  writes ``out_err_r`` in the same cycle, so its reset value is never read.
+- m34 changes ``addr_lo <= pref_limit[31:0]`` to ``<`` in ``kus_route``. The address of a request
+  always has bits 1:0 clear (``hdr_addr``), and the prefetchable limit that the bridges give the
+  router ends in twenty 1 bits (``kus_cfg_bridge``), so the two can be equal only in the first
+  cycle after reset, before the routing snapshot is loaded and while no link is up.
 
 Survivors
 ---------
 
-None of the survivors has been shown equivalent. m17 is waived, with its reason in the table, so
-that the share of the units whose own suites pass (dll, ing, voq, xbar, lib) runs in CI through
-``make mutants``, where every other mutant of those units is killed. ``make mutants
-MUTANT_UNITS=...`` over the other units fails until each survivor below gets a test.
+Three rows survive without a waiver, so ``make mutants`` fails until each gets a test.
 
-- m17 advances every source arbiter of the crossbar in every cycle. ``xbar_unit`` checks what is
-  delivered, not the order in which sinks are served, so it passes on seeds 1, 2 and 3. A fairness
-  check on the grant order is needed.
-- m20, m22 and m27 set the default of a port vector in ``kus_top`` that only ports with no slot in
-  the current bifurcation keep. The x16 tests never read those ports.
-- m02 ties the UR load of ``kus_stack_egress`` low, m23 changes the lane count of one bifurcation
-  mode and m30 the UR header default. No top-level test produces a stack-generated UR or uses that
-  mode.
-- m04 routes TLPs with a zero AT field as if it were non-zero, and m15 sets the Type 1 to Type 0
-  conversion flag by default. No test sends a translated address or checks the conversion of a
-  request that does not need it.
-- m09 breaks the sum check of a requested buffer split in ``kus_csr``. No test requests a split
-  whose sum exceeds the limit.
-- m07 clears the 64-bit address bit of MSI Message Control, which ``top_enum`` does not read. m29
-  sets the reset value of the error flag of ``kus_cfg_msg``, which only the first cycle after reset
-  shows, and no test reads it then.
-- m19 starts the switch reset counter at all ones, which lengthens the switch reset pulse by one
-  cycle. The pulse length is not in the port descriptions, so no test can check it from them.
+- m15 sets ``t0_convert`` on a forwarded Type 1 request that routing then turns into UR because its
+  port cannot take it. ``top_cfg1_link_down`` sends such requests below a disabled link and gets
+  UR for each, with the bridges' registers unchanged, so the flag is not seen there. The request
+  goes to the local port with its disposition UR, and no test has shown where the flag could
+  matter. Its equivalence would need the router, the queues, the crossbar and the configuration
+  unit together, which no job here covers.
+- m17 advances every source arbiter of the crossbar in every cycle, which changes only the order in
+  which a source takes the offers of the egress stacks. ``xbar_unit`` checks what is delivered, not
+  that order, so it passes. A unit test of the acceptance order is needed.
+- m32 lets the UR scan of ``kus_stack_egress`` see the segment just past the head's valid lanes.
+  That can matter only when a port goes down with a partial head in its egress FIFO whose next,
+  stale segment holds an end of packet. ``top_x16_basic`` and ``top_bif_timeout_ur``, which
+  answers 48 reads queued toward a stalled port with UR, both pass.
