@@ -80,8 +80,11 @@ if [[ -n "${MODEL_CACHE:-}" ]]; then
   fi
 fi
 
-# Build the model and keep the executable alone
+# Build the model and keep the executable alone. The start is marked so that a source edited while
+# the build runs keeps the model out of the cache, because the model may not hold the edit.
 mkdir -p "$dir"
+start_marker=$(mktemp)
+trap 'rm -f "$start_marker"' EXIT
 timeout "${MODEL_BUILD_TIMEOUT:-7200}" verilator "${options[@]}" -f "$list" --top-module "$top" \
   -Mdir "$dir" -o sim
 status=$?
@@ -93,7 +96,12 @@ inputs=$( (build_inputs "$dir" && file_lists "$list") | sort -u)
 find "$dir" -type f ! -name sim -delete
 
 # Store the model, replacing the entry in one step so that another build never reads half of it
-if [[ -n "$entry" ]]; then
+changed=$(while read -r input; do
+  [[ -n "$input" && "$input" -nt "$start_marker" ]] && echo "$input"
+done <<<"$inputs")
+if [[ -n "$entry" && -n "$changed" ]]; then
+  echo "model: not stored in the cache, because these inputs changed during the build:" $changed
+elif [[ -n "$entry" ]]; then
   mkdir -p "$MODEL_CACHE"
   staging=$(mktemp -d "$MODEL_CACHE/.new.XXXXXX")
   cp "$dir/sim" "$staging/sim"
