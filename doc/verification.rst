@@ -353,7 +353,9 @@ The Verilator models are kept in ``build/models`` (``MODEL_CACHE``) between
 runs. ``dv/build_model.sh`` reuses a model only when its options, its file
 lists and every source that its last build read (as listed in Verilator's
 dependency file) hash to the same stamp, so you can run the target again
-after a change to the summary or the suites without the top-level build.
+after a change to the summary or the suites without the top-level build. A
+model one of whose inputs changed while it was built is not stored, because
+it may not hold the change.
 
 The summary has two parts:
 
