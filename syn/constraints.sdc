@@ -52,3 +52,11 @@ set ebuf_read_inputs [get_ports -quiet {i_ram_rd_seg*}]
 if {[llength $ebuf_read_inputs] > 0} {
   set_input_delay -max [expr {0.2 * $clock_period}] -clock core_clk $ebuf_read_inputs
 }
+
+# Egress FIFO write inputs
+# kus_stack_egress takes the crossbar's beat from the write register of kus_stack, behind the
+# compare of its two-bit slot number, so these inputs get 20% of the cycle.
+set egress_write_inputs [get_ports -quiet {i_wr_valid i_wr_beat*}]
+if {[llength $egress_write_inputs] > 0} {
+  set_input_delay -max [expr {0.2 * $clock_period}] -clock core_clk $egress_write_inputs
+}
