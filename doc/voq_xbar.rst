@@ -1007,22 +1007,29 @@ tried for timing, gave 78.2% in an earlier run and was removed.
 limit.
 
 Both units miss 600 MHz at the ASAP7 slow corner in ``make synth``, each
-synthesized alone. The inputs ``i_xfer_slot``, ``i_xfer_dest``,
-``i_xfer_end`` and ``i_xfer_result`` of ``kus_voq`` are timed as register
-outputs of the crossbar (10% of the cycle) in ``syn/constraints.sdc``, and
-every other port at 40% of the cycle. ``kus_voq`` has a worst setup slack of
--293.2 ps (``make synth``, unit ``kus_voq``), with more than 20,000 failing
-endpoints, and the slack that synthesis estimates for the placed unit, with
-the buffers that layout adds, is +35 ps. The read address of a node RAM port no
-longer limits the unit, because each bank has its own gated address net (port
-A meets, port B misses by 152 ps on the unlink read of a bad entry). Before the
-banks, one net from each address bit to 18 macro pins took about 640 ps and
-the unit had -681.9 ps. The worst paths now run from the start's class
-(``i_xfer_cls``, timed at 40% of the cycle) into the loaded flags, counts and
-node registers of the popped queue (-293 ps), from ``i_bad_hid`` into the bad
-report members (-286 ps), and from the bad report's queue number
-(``fix_q_r`` of ``kus_voq_bad``) through the unlink into the queue registers
-(-268 ps).
+synthesized alone. The start, class, slot, port, end and result of a
+transfer at ``kus_voq`` are timed as outputs of the crossbar's registers (10%
+of the cycle) in ``syn/constraints.sdc``, and so is the port state, the output
+of ``port_state_r`` in ``kus_top``. Every other port is timed at 40% of the
+cycle. ``kus_voq`` has a worst setup slack of -267.4 ps (``make synth``, unit
+``kus_voq``, with the staged admission), with 10,115 failing endpoints, and
+the slack that synthesis estimates for the placed unit, with the buffers that
+layout adds, is +8.0 ps. The worst paths run from the write pointer of the open
+transfers (``wr_r`` of ``kus_voq_open``) through the entry pushed back by a
+rollback into the head registers (-267 ps), from ``i_xfer_dest`` through the
+started head node into the queued flags of ``kus_voq_member`` (-255 ps), from
+the decision stage (``dec_r`` of ``kus_voq_dec``) into the ID table of the
+ordering (-231 ps), from ``i_xfer_end`` into the same table (-171 ps) and
+from the bad report's state into the clear prefixes and the port B read
+addresses (-158 ps). Before the staged admission the unit had -293.2 ps, led
+by the start's class (then timed at 40% of the cycle) into the popped queue,
+``i_bad_hid`` into the bad report members (-286 ps, now registered on entry)
+and the unlink through the bad report's queue number (-268 ps, now prepared
+a cycle ahead). A first run of the staged design gave -520.6 ps from the port
+state, timed at 40% of the cycle, through the broadcast copies into the ID
+table, and from ``i_xfer_slot`` into the popped queue (-422 ps); the
+broadcast now reads only the flush mode, the crossbar's pop is decoded
+one-hot, and the queue's count compares are prepared on its register.
 ``kus_xbar`` has -1,009.9 ps (-870 ps by the layout estimate, 13,451 failing
 endpoints), with its worst path from ``i_rx_hid`` through the cut-through rule,
 now judged by the link's speed and width, into the registered requests of
