@@ -156,14 +156,20 @@ module kus_xbar_sched
   // Show the next entry of the queue whose head the start register pops in this cycle, so that
   // one queue can be admitted in consecutive cycles. Both selects come from registers.
   always_comb begin
-    view_valid = i_head_valid;
-    view       = i_head;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (start_r[s]) begin
-        view_valid[s][start_slot_r[s]][start_dest_r[s]][start_cls_r[s]] =
-            i_next_valid[s][start_slot_r[s]][start_dest_r[s]][start_cls_r[s]];
-        view[s][start_slot_r[s]][start_dest_r[s]][start_cls_r[s]] =
-            i_next[s][start_slot_r[s]][start_dest_r[s]][start_cls_r[s]];
+      for (int k = 0; k < STACK_SLOTS; k++) begin
+        for (int p = 0; p < NUM_DESTS; p++) begin
+          for (int c = 0; c < NUM_CLS; c++) begin
+            if (start_r[s] && (start_slot_r[s] == slot_t'(k)) && (start_dest_r[s] == port_t'(p)) &&
+                (start_cls_r[s] == cls_e'(c))) begin
+              view_valid[s][k][p][c] = i_next_valid[s][k][p][c];
+              view[s][k][p][c]       = i_next[s][k][p][c];
+            end else begin
+              view_valid[s][k][p][c] = i_head_valid[s][k][p][c];
+              view[s][k][p][c]       = i_head[s][k][p][c];
+            end
+          end
+        end
       end
     end
   end
