@@ -1030,25 +1030,50 @@ state, timed at 40% of the cycle, through the broadcast copies into the ID
 table, and from ``i_xfer_slot`` into the popped queue (-422 ps); the
 broadcast now reads only the flush mode, the crossbar's pop is decoded
 one-hot, and the queue's count compares are prepared on its register.
-``kus_xbar`` has -1,009.9 ps (-870 ps by the layout estimate, 13,451 failing
-endpoints), with its worst path from ``i_rx_hid`` through the cut-through rule,
-now judged by the link's speed and width, into the registered requests of
-``kus_xbar_req`` in 39 logic levels. Before that rule and the doubled quanta of
-x16 ports it had -1,017.9 ps (-941 ps by the layout estimate, 13,892 failing
-endpoints), and its worst path runs from the stack resets (``i_stack_rst_n``, an
-input timed at 40% of the cycle) through the port check of the admission into
-the deficit of the port's arbiter in 37 logic levels, and the cut-through
-enable of ``i_csr_dl`` reaches the same endpoints at -974.9 ps. The admission
-is known about 1,000 ps into the cycle. The next paths run from a source's
-pointer to its oldest open TLP (``bp_r``) through the packing decision into
-the table pointers (-964.4 ps) and from ``i_rx_hid`` through the cut-through
-rule into the registered requests (-957.0 ps). The same flow gave -1,097.5 ps
-before four changes, with the worst paths from ``i_rx_hid`` and ``i_head``
-through the admission, from ``bp_r`` through the marker pop into the sink
-order queue (-832 ps) and from the arriving header entry (``i_hdr_rd_data``)
-into the staging buffer (-919 ps). The order queue now registers the pop, the
-admission compares the heads with registered views of the slots, each
-arbiter prepares its charge for every class, and a source counts a TLP's
-payload cells from its data credits before its header entry arrives. An
-earlier run had given -1,283 ps. The clock is out of reach in every run, so
-synthesis relaxes every path and the worst figure shifts between runs.
+``kus_xbar`` misses the clock in every run. Runs of ``make synth`` (unit
+``kus_xbar``) measured the staged admission as it landed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Design
+     - Worst slack (ps)
+     - Failing endpoints
+     - Worst paths
+   * - Single-cycle admission, cut-through rule with a multiply (the
+       previous figure of this guide)
+     - -1,009.9
+     - 13,451
+     - ``i_rx_hid`` through the cut-through rule into the requests (39
+       logic levels)
+   * - Threshold table, link inputs not yet registered
+     - -1,090.9
+     - 13,013
+     - ``bp_r`` of a source through the packing decision into its table
+       (42 logic levels); ``i_weight`` into the deficits (-974 ps)
+   * - Registered link inputs, shared registers of ``kus_top`` timed as
+       register outputs
+     - -1,088.5
+     - 10,623
+     - ``bp_r`` through the packing decision (49 levels); ``i_head``
+       through the admission into the deficits (-920 ps)
+   * - Start register and next entries
+     - -1,311.7
+     - 9,746
+     - the start register (``start_slot_r``) through the next-entry
+       selection and the admission into the deficits; ``bp_r`` through the
+       packing decision (-1,088 ps)
+
+The layout estimates of the last three runs are -879, -850 and -938 ps. The last
+run read the next entry of the start register's queue through a multiplexer
+over every queue of the source, which the next commit replaced by a compare
+per queue. That change has not been synthesized. Two structures keep the
+unit far from the clock. The admission selects a class, checks it against
+the remainders, reserves and charges the deficit in one cycle, from heads
+that reach the unit 40% into the cycle. It needs a select stage and a
+reservation stage with a refusal path back to the queues. The packing
+decision of a source reads its two oldest TLPs through a 16-entry table
+pointer and decides the beat in the same cycle, and it needs the two oldest
+TLPs held in registers. The clock is out of reach in every run, so synthesis
+relaxes every path and the worst figure shifts between runs.
