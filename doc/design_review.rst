@@ -397,7 +397,8 @@ crossbar, and M-1 from the protocol models.
        every start toward the port (admitted before the register showed it
        down) has popped its entry before the walk. Flush mode also waits for
        a cycle without a start toward the port (``i_dest_inflight``), and an
-       assertion checks that the walk never pops while one is in flight.
+       assertion checks that the flush walk never pops while one is in
+       flight.
      - ``voq_unit``: a port with three writes and two reads queued goes
        down 0 to 6 cycles after the first admission; every entry is started
        or flushed, never both, and the port empties. ``xbar_unit`` flushes a
