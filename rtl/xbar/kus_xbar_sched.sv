@@ -497,7 +497,7 @@ module kus_xbar_sched
       start_r      <= '0;
       start_slot_r <= '0;
       start_dest_r <= '0;
-      start_cls_r  <= cls_e'(0);
+      start_cls_r  <= '{default: CLS_P};
     end else begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         start_r[s]      <= admit[s] && !i_src_retry_now[s];
