@@ -419,9 +419,9 @@ counters:
 
 Of these rows, ``top_cov_regs`` and ``top_cov_route`` have been run in the
 simulator, each before its last correction, and ``top_cov_regs`` is listed in
-``dv/known_failures.txt``. The other rows have passed Verilator lint in both
-builds but have not been run yet, so their verdicts and the coverage they add
-are not known.
+``dv/known_failures.txt``. ``top_cov_x_x16_basic`` passes in the simulator
+from X. The other rows have passed Verilator lint in both builds but have not
+been run yet, so their verdicts and the coverage they add are not known.
 
 No line, branch or bin is excluded. The ARI Forwarding case of a Type 1
 request to a Device Number other than 0 is not tested, because the card model
