@@ -21,6 +21,7 @@
 `include "kus_tb_tests_cov_hp.svh"
 `include "kus_tb_tests_adm.svh"
 `include "kus_tb_tests_race.svh"
+`include "kus_tb_tests_accept.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -74,6 +75,7 @@ task automatic run_test(string name);
     "sbr_mid": test_sbr_mid();
     "perf_size", "perf_p2p_x4", "perf_x8_acks", "perf_one_credit": run_test_perf(name);
     "rx_storm": test_rx_storm();
+    "accept_two_sinks": test_accept_two_sinks();
     "rx_fifo_lost": test_rx_fifo_lost();
     "rx_ack_loss", "rx_nak_loop", "rx_null_phase", "rx_min_phase", "rx_dllp_storm", "rx_cpl_hold",
         "rx_release_guard":
