@@ -14,8 +14,10 @@ test is 'eqy' runs the equivalence job dv/mutants/eqy/ID.eqy instead, which comp
 copy with the unmutated tree. Results: killed, survived, proved (equivalent), not proved, no-build,
 line gone, timeout, baseline fails. --record writes each result into the table's status column.
 --test runs another suite row instead of each row's own catching test, to look for a test that
-kills a survivor, and never records. The run fails if a mutant survived without a waiver in the
-table, or if any row could not be decided.
+kills a survivor, and never records. A survivor listed in dv/mutants/known_survivors.txt (id, a
+tab, the reason) is reported as a known survivor with its reason and does not fail the run. The run
+fails if a mutant survived without a waiver in the table or a line in that list, or if any row
+could not be decided.
 
 Environment: MUTANT_BUILD is the build folder (build/mutants), MUTANT_TIMEOUT caps each run's
 wall-clock time in seconds (900), MUTANT_EQY_TIMEOUT that of each equivalence job (1200).
@@ -25,6 +27,7 @@ END
 cd "$(dirname "$0")/../.." || exit 1
 root=$PWD
 table=dv/mutants/mutants.tsv
+survivor_list=dv/mutants/known_survivors.txt
 
 jobs_max=4
 record=0
@@ -73,8 +76,10 @@ mkdir -p "$build"
 # Read the selected rows
 ids=()
 declare -A row_unit row_file row_old row_new row_test row_seed row_waiver row_class row_op
+declare -A table_ids
 while IFS=$'\t' read -r id unit file line class op old new test seed status waiver; do
   [[ -z "$id" || "$id" == \#* ]] && continue
+  table_ids[$id]=${waiver:--}
   if ((${#units[@]} > 0)) && [[ " ${units[*]} " != *" $unit "* ]]; then
     continue
   fi
@@ -98,6 +103,34 @@ if ((${#ids[@]} == 0)); then
   echo "ERROR: no mutant selected"
   exit 1
 fi
+
+# Read the known survivors. A line that cannot be read, or that names a row that is not in the
+# table or is waived there, stops the run, because the list would otherwise hide a survivor.
+declare -A known_survivor
+list_errors=0
+if [[ -f "$survivor_list" ]]; then
+  while IFS= read -r list_line; do
+    [[ -z "$list_line" || "$list_line" == \#* ]] && continue
+    list_id=${list_line%%$'\t'*}
+    list_reason=${list_line#*$'\t'}
+    if [[ "$list_line" != *$'\t'* || -z "$list_id" || -z "${list_reason// /}" ]]; then
+      echo "ERROR: $survivor_list: not an id, a tab and a reason: $list_line"
+      list_errors=$((list_errors + 1))
+    elif [[ -z "${table_ids[$list_id]+set}" ]]; then
+      echo "ERROR: $survivor_list: $list_id is not a row of $table"
+      list_errors=$((list_errors + 1))
+    elif [[ "${table_ids[$list_id]}" != - ]]; then
+      echo "ERROR: $survivor_list: $list_id has a waiver in $table and cannot be listed too"
+      list_errors=$((list_errors + 1))
+    else
+      known_survivor[$list_id]=$list_reason
+    fi
+  done <"$survivor_list"
+fi
+if ((list_errors > 0)); then
+  exit 1
+fi
+
 echo "Running ${#ids[@]} mutants with up to $jobs_max jobs"
 
 # Take one snapshot of the tree that a test reads, so that the baselines and every mutant see the
@@ -235,13 +268,15 @@ for id in "${ids[@]}"; do
 done
 wait
 
-# Summarize: a survivor with a waiver counts as waived, and every result other than killed,
-# proved, survived or waived as undecided
+# Summarize: a survivor with a waiver counts as waived, a listed survivor as known, and every
+# result other than killed, proved or survived as undecided
 killed=0
 survived=0
 proved=0
 waived=0
+known_count=0
 undecided=0
+stale=()
 echo
 printf '%-4s %-6s %-8s %-17s %-22s %s\n' id unit class operator test result
 for id in "${ids[@]}"; do
@@ -251,7 +286,10 @@ for id in "${ids[@]}"; do
     killed) killed=$((killed + 1)) ;;
     proved) proved=$((proved + 1)) ;;
     survived)
-      if [[ "${row_waiver[$id]}" == - ]]; then
+      if [[ -n "${known_survivor[$id]+set}" ]]; then
+        known_count=$((known_count + 1))
+        note=" (known survivor: ${known_survivor[$id]})"
+      elif [[ "${row_waiver[$id]}" == - ]]; then
         survived=$((survived + 1))
         note=' (no waiver)'
       else
@@ -261,12 +299,22 @@ for id in "${ids[@]}"; do
       ;;
     *) undecided=$((undecided + 1)) ;;
   esac
+  if [[ -n "${known_survivor[$id]+set}" ]]; then
+    case "$result" in
+      killed | proved) stale+=("$id ($result)") ;;
+      survived) ;;
+      *) note=" (listed as a known survivor, but not decided)" ;;
+    esac
+  fi
   printf '%-4s %-6s %-8s %-17s %-22s %s\n' "$id" "${row_unit[$id]}" "${row_class[$id]}" \
     "${row_op[$id]}" "${row_test[$id]}/${row_seed[$id]}" "$result$note"
 done
 echo
 echo "mutants: ${#ids[@]} run, $killed killed, $survived survived, $proved proved equivalent," \
-  "$waived waived, $undecided undecided"
+  "$waived waived, $known_count known survivors, $undecided undecided"
+for entry in "${stale[@]}"; do
+  echo "known survivor no longer survives: $entry; remove it from $survivor_list"
+done
 unresolved=$((survived + undecided))
 
 # Record the results in the status column
@@ -283,7 +331,12 @@ elif ((record)); then
 fi
 
 if ((unresolved > 0)); then
-  echo "$unresolved mutant(s) survived without a waiver or could not be decided"
+  echo "$unresolved mutant(s) survived without a waiver or a known-survivor line, or could not" \
+    "be decided"
   exit 1
 fi
-echo "every selected mutant was killed or is waived"
+if ((known_count > 0)); then
+  echo "every selected mutant was killed, proved, waived or is a known survivor"
+else
+  echo "every selected mutant was killed, proved or waived"
+fi
