@@ -244,7 +244,9 @@ m29  cfg    data    replace_constant top_enum/1             survived  waived; fi
 m30  stack  data    replace_constant eqy                    proved    survived the top-level tests
 m31  dll    control replace_constant top_x16_basic/1        killed    survived dll_faults_w4/1
 m32  stack  control swap_lt_le       top_x16_basic/1        survived  known survivor; survived
-                                                                      top_bif_timeout_ur/1 too
+                                                                      top_bif_timeout_ur/1,
+                                                                      top_surprise_down/1 and
+                                                                      top_adm_down_sweep/1 too
 m33  ing    control swap_add_sub     ing_unit/1             killed    first run of m31 to m35
 m34  route  data    swap_lt_le       top_x16_basic/1        survived  waived
 m35  xbar   data    swap_add_sub     xbar_unit/1            killed    first run of m31 to m35
@@ -295,4 +297,9 @@ kills it or a job proves it.
 - m32 lets the UR scan of ``kus_stack_egress`` see the segment just past the head's valid lanes.
   That can matter only when a port goes down with a partial head in its egress FIFO whose next,
   stale segment holds an end of packet. ``top_x16_basic`` and ``top_bif_timeout_ur``, which
-  answers 48 reads queued toward a stalled port with UR, both pass.
+  answers 48 reads queued toward a stalled port with UR, both pass, and so do
+  ``top_surprise_down`` and ``top_adm_down_sweep`` (49 drops of port 1 over a read's way through
+  the switch), run against it with ``--test``. By reading the egress unit, the extra end turns into
+  a UR only while a non-posted request that spans segments has its start drained and its end not
+  yet in the FIFO, and otherwise it costs one drain cycle. A test needs a port drop in the middle
+  of the copy of such a request (an AtomicOp with two segments, for example).
