@@ -58,7 +58,14 @@ packets packed by DW and takes transmitted ones in 32-byte segments.
   PCIe ordering rules with RO and IDO, flush with UR on DL_Down, broadcast.
 - Crossbar with several TLPs in flight per source, TLPs packed back to back
   by segment, cell reads staged ahead per payload bank, credits and FIFO space
-  reserved at admission, deficit round robin and cut-through.
+  reserved at admission, deficit round robin and cut-through. Queue heads are
+  shown two deep (head and next entry), so one queue is admitted in
+  consecutive cycles from a registered start, and the port state, stack
+  resets and arbitration controls are registered once for the crossbar and
+  every queue instance.
+- One egress buffer of 256 segments per stack, partitioned by the
+  bifurcation mode (whole for x16, halves for 2x8, quarters for 4x4) and
+  repartitioned only under the stack reset of a re-bifurcation.
 - Hot-plug slot control, surprise-down handling and a containment subset of
   DPC, a routing hold at link-up until the port's queues leave flush mode, and
   a re-bifurcation drain timeout. APB register block (`include/kus_regs.h`).
@@ -82,16 +89,19 @@ The test command is `make test`.
 | `make regress` | every row at every seed |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `dv/formal/proofs.txt`; an undecided proof fails |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` in the units whose tests pass |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` (the deliberate test bugs, each against its catching test) and the eqy jobs of the rows proved equivalent; prints the counts, and reports the rows of `dv/mutants/known_survivors.txt` without failing |
 | `make model` | the Murphi models of `dv/model/` and their planted faults (outside CI) |
-| `make coverage` | Verilator line, branch and covergroup coverage of the top-level rows that run in Verilator and of the unit suites, per unit against the 90% target and per covergroup bin (outside CI) |
+| `make coverage` | Verilator line, branch and covergroup coverage per unit against the 90% target and per covergroup bin, with the known gaps of `dv/coverage/known_gaps.txt`; in CI it summarizes the coverage files of the test stage |
 | `make synth` | synthesis of the top and every unit for ASAP7 at 600 MHz, slow corner (outside CI) |
 | `make pnr` | the reduced build for layout, and the layout of its units up to global route (outside CI) |
 
-`bash .ci/run` runs the tests with lint, elab, formal and mutants beside
-them, and ends with the wall time of each stage and of each Verilator model
-build. Tests named in `dv/known_failures.txt` run and are reported, and do not
-fail the run. The tools, their versions and which one runs each step are in
+`bash .ci/run` runs the tests with coverage-instrumented Verilator models,
+with lint, elab, formal and the whole mutant table beside them, then
+summarizes the coverage of the test stage. It ends with the wall time of each
+stage and of each Verilator model build, the coverage figures and the mutant
+counts. Tests named in `dv/known_failures.txt` run and are reported, and do
+not fail the run; units under the coverage target that are listed in
+`dv/coverage/known_gaps.txt` are reported the same way. The tools, their versions and which one runs each step are in
 `tools/README.rst`.
 
 ## Measured results
@@ -123,10 +133,10 @@ run one unit at a time (see Known issues for what that leaves out).
 | Posted writes while 24 completions toward port 5 are held for 20,000 cycles | every write delivered | every write delivered within 64 cycles of the sources stopping | `top_rx_cpl_hold`, `top_min_rx_cpl_hold` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 35 cycles | `top_linkup_first_tlps` |
 | UR for requests left in a stack at the re-bifurcation drain timeout | within 4,096 cycles | 48 of 48 reads answered, the last 74 cycles after the links went down | `top_bif_timeout_ur` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709.0, `kus_stack_bif` +655, `kus_stack_slot` +700.9, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_egress` +58.7, `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dll_rx_filter` +77.7; missed: `kus_xbar` -1,009.9 (-870 by the layout estimate; -1,097.5 on the same flow before its last restructuring), `kus_dll_tx` -502.7 (-688.6 before its input buffer and Ack register), `kus_voq` -293.2 (-681.9 before the node RAM banks; +35 by the layout estimate), `kus_ing` -183.8, `kus_dll_rx_fifo` -162.7 (+37.0 by the layout estimate; -2,821 for the FIFO it replaced), `kus_dll_rx` -98.1 (+16.0), `kus_dlcm` -20.0 (-1.2 before the credit-release guard, on a path through the UpdateFC's CRC that the guard does not lengthen). `kus_xbar` and `kus_stack` were measured on this tree; the other figures were taken on the branch of the last change to each unit, and `kus_hpc`, `kus_stack_bif`, `kus_route`, `kus_cfg` and `kus_csr` were not measured again after their last changes | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709.0, `kus_stack_bif` +655, `kus_stack_slot` +700.9, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_ebuf` +0.6 (+4.0 by the layout estimate), `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dll_rx_filter` +77.7, `kus_dlcm` +7.5 (+68.0; -20.0 before the UpdateFC base was taken off the room limit as it is registered); missed: `kus_xbar` -1,311.7 (-938 by the layout estimate, 9,746 failing endpoints, from the start register through the next-entry selection and the admission into the deficits; -1,088.5 with the threshold table and the registered shared inputs but before the start register, -1,009.9 before the staged admission; the per-queue next-entry select that followed has not been synthesized), `kus_voq` -267.4 (+8.0; -293.2 before the staged admission), `kus_ing` -359.5 (-18.0; from the tracker's free-entry offer, 45 logic levels; -183.8 before the release hold), `kus_dll_rx_fifo` -203.9 (+35.0; -162.7 for the tree before the idle-beat change, on the same drain paths), `kus_dll_tx` -158.6 (+63.0; -502.7 before its DLLP offer registers, head markers, stage-B placement and registered replay RAM pins), `kus_dll_rx` -98.1 (+16.0), `kus_stack_egress` -3.3 (-68.8 with its write inputs timed as outputs of the stack's crossbar write register, 0.0 by the layout estimate; +58.7 before the partitioned buffer). Each figure was taken on the branch of the last change to its unit, one unit at a time, before the branches were merged; `kus_hpc`, `kus_stack_bif`, `kus_route`, `kus_cfg`, `kus_csr` and `kus_dll_rx` were not measured again after their last changes | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
-| Proofs | decided | `ing_place` proved by induction; `dll_replay_counts` (replay buffer sequence numbers and Acks, 8 entries) proved without a bound (abc pdr); bounded with abc bmc3: `ing_credit` to depth 8, `dll_replay` (replay order and content, 8 entries) to depth 21, `voq_order` (ordering queues at 8 entries, one path) to depth 9; `ing_banks` undecided | `make formal` |
+| Proofs | decided | `ing_place` proved by induction; `dll_replay_counts` (replay buffer sequence numbers and Acks, 8 entries) proved without a bound (abc pdr); bounded with abc bmc3: `ing_credit` to depth 8 (a return advertised while the slot is up needs depth 13), `dll_replay` (replay order and content, 8 entries) to depth 21, `voq_order` (ordering queues at 8 entries, decisions to port 0 and the local port, route wait cut to one decision in the proof's copy) to depth 9 (8 queued entries need depth 10 or more), `ing_track` (a release of a TLP goes ahead only after it retired, with its own length and cell map; 8 header entries) to depth 8; `ing_banks` undecided | `make formal` |
 | Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 45 s; commit pipeline with burst binding 134,319 states in 39 s; 11 of 11 planted faults caught; 378 s in all with the model builds (one verifier reused), at load 8 to 15 | `make model` |
 | Line and branch coverage of the RTL, 34 top-level rows that run in Verilator and 66 unit rows, first seed | 90% of lines and of branches, every exclusion with a reason | lines 96.7% (4,310 of 4,459), branches 92.5% (2,089 of 2,258), no exclusions; met by `dll`, `ing`, `stack`, `top`, `voq` and `xbar`; missed by `cfg` (branches 88.2%), `csr` (branches 55.8%), `hpc` (lines 72.5%), `lib` (lines 80.4%) and `route` (branches 72.2%) | `make coverage` |
 | Cover points of `dv/tb/kus_tb_cov.svh`, same runs | every bin | 201 of 342 bins; 12 of 28 coverpoints and crosses complete, 16 with bins missed (Known issues) | `make coverage` |
@@ -234,11 +244,23 @@ Receive path and data link layer
   forcing the overflow pulse (`top_rx_fifo_lost`, simulator only), because
   the partner model cannot send beyond its credits. A filter rewind drops TLPs inside the filter (the unit test rewinds
   only when idle).
-- `top_rx_release_guard_x16` fails in Verilator (listed): at x16 the receive
-  FIFO drains faster than routing takes TLPs, so it seldom holds data when an
-  UpdateFC returns posted credits, and in Verilator (seed 1) no credit came
-  back while it held data (24 in the simulator). The test fails on that
-  precondition; its FIFO peak of 3,816 bytes is within the bound in both.
+- `top_rx_release_guard_x16` fails on its precondition (listed): at x16 the
+  receive FIFO drains faster than routing takes TLPs, so it seldom holds data
+  when an UpdateFC returns posted credits. In Verilator (seed 1) no credit came
+  back while it held data, and since the transmitter's DLLP offer registers
+  none did in the simulator either (0 of 2,536 writes, 24 before); which part
+  of that change moved it was not traced. Its FIFO peak stays within the bound.
+- Each DLLP reaches the PHY one cycle later than before the transmitter's
+  offer registers, and one DLLP kind is sent at most every two cycles.
+- The receive FIFO takes TLPs that start at any DW and pause for whole idle
+  beats, as a PHY hands a link slower than its slot over a beat at a time
+  (`dll_front_paced_slow_*`, four states, both simulators), and
+  `kus_dll_rx_filter` asserts the receive rules that remain. The cut-through
+  rows with such a PHY (`top_ct_*_anydw`) were listed as failing before that
+  change was merged; see Verification and CI for their result on this tree.
+- The replay proofs (`dll_replay`, `dll_replay_counts`) were not run on their
+  own after the transmitter gained a cycle of replay read and of DLLP offer;
+  they run in `make formal`.
 - The credit-release guard costs rate where small TLPs arrive faster than the
   receive FIFO drains them: with the egress always ready, a stream of 36-byte
   writes into port 1 delivered 481 and 237 writes in 600 cycles at x8 and x4,
@@ -271,13 +293,19 @@ Receive path and data link layer
   model the ingress at a relink.
 
 Crossbar, queues, ingress and cut-through
-- Egress utilization of the tray mix is 55.4% on the worst port
-  (`top_utilization_mix`, seed 1), where the sources wait for their open
-  reads.
-- `top_perf_p2p_x4` delivers every write in order, but its worst port reaches
-  89.1% on seed 3 (port 7) against the 90% it reports. On seeds 1, 2 and 4
-  port 5 is the worst at 90.8% to 91.2% while the other ports reach 99% or
-  more. Not analysed.
+- Egress utilization of the tray mix (`top_utilization_mix`, listed, seed 1,
+  simulator, on its branch before the merge) is 77.4% on the worst port
+  (ports 0, 1 and 5: 83.1%, 79.6%, 77.4%), with 10-bit tags and up to 512
+  reads open, completions split at the Read Completion Boundary and endpoints
+  that advertise infinite completion credits; it was 55.5% with 16 open reads.
+  Seen at the ports: DLLPs take 1.7 to 2.0% of the segments, idle segments in
+  partly used beats 7.3 to 10.8% (short completions ending mid-beat), and
+  empty ready beats 9.5 to 12.2% while ports 1 and 5 offered port 0 about 91%
+  of a line; the host's partner was held for the upstream stack's credits in
+  5,209 of the 20,000 cycles. No internal probe was made, and the causes were
+  not fixed.
+- `top_perf_p2p_x4` asserts 90% at every port. On seed 3 its worst port
+  reached 89.1% on an earlier tree; the rows run seed 1 in CI.
 - The cut-through start rule judges a TLP's arrival by the slower of its
   slot and its link's negotiated speed and width, in whole beats of the slot,
   so a copy from a link slower than its slot no longer runs out of cells. The
@@ -291,8 +319,14 @@ Crossbar, queues, ingress and cut-through
   unchanged in kind, see Timing), but the slack of its own path was not
   extracted.
 - The x16 cut-through corner cases are still not reached at the top level
-  (`top_ct_drop_x16`, `top_ct_badlcrc_x16`, listed). The rows train the
-  source at 8 GT/s, the slowest x16 speed at which the start rule lets a
+  (`top_ct_drop_x16`, `top_ct_badlcrc_x16`, listed). The rows now train port
+  0 at the source's speed (`+dst_speed`) and sweep the drop and the bad LCRC
+  over the whole write, and with `+expect=ct_all` every trial between the
+  copy's start and the write's last DW must reach the corner. At 8 GT/s on
+  both links the unloaded copy still leaves port 0 67 cycles after the
+  write's first beat, while its last DW left the source's PHY at cycle 20, as
+  with port 0 at 32 GT/s, because the start rule depends only on the source
+  link. Before that change the rows trained the source at 8 GT/s, the slowest x16 speed at which the start rule lets a
   512-byte write start with a beat still to come (at `CT_MARGIN` 0). The
   receive path hands such a write to the ingress about 21 cycles after its
   first beat on the PHY, with its last nine cells within 4 cycles, so its
@@ -314,14 +348,6 @@ Crossbar, queues, ingress and cut-through
   Every nullified copy had the write's full frame length and an inverted
   LCRC, no cut write was delivered, and each bad-LCRC write was delivered
   once by its replay.
-- Only the cut-through rows drive a PHY that hands a link slower than its slot
-  over a beat at a time with idle beats inside a TLP. Such a PHY must start
-  every TLP at a segment boundary (`doc/ports.rst`), because the receive FIFO
-  closes a partial row at an idle beat and its drain cannot rejoin a segment
-  split that way. With the cut-through rows' PHY starting TLPs at any DW, the
-  FIFO's `a_lane_start` and `a_level_empty` assertions fire and port 0 sends
-  an idle beat inside a frame (`top_ct_badlcrc_x4`, `top_ct_drop_x4`, run on a
-  copy of the testbench). No input assertion flags a PHY that breaks the rule.
 - The crossbar admits a TLP only on a registered view of its slot, so a
   queue head must not be shown before its slot has shown its TLP, which
   routing guarantees and `a_arrival_seen_before` checks. `xbar_unit` presents
@@ -339,21 +365,48 @@ Crossbar, queues, ingress and cut-through
   top-level test `top_model_stamp_wrap` passes 1,100 writes, below the wrap
   point. An unlink behind the head shortens the prefix by one entry, which can
   hold a clear entry longer than needed.
-- In 2x8 the second x8 port (port 3) uses 63.0% of its transmit segments
-  against 99.8% at port 1 under the same offered load with prompt Acks
-  (`top_perf_x8_acks`, seed 1, simulator). Its egress FIFO (slot 2) holds 34 segments
-  against 120 at slot 0, and quanta of 64 segments at every port lowered it
-  to 59.8%, which is why only x16 ports have doubled quanta. On a copy with
-  slot 2 at 120 segments, port 3 reached 99.8% and 95.7% (prompt and 500 ns
-  Acks) and port 1 with 500 ns Acks 95.6%, and 64 segments gave 88.1%. That
-  change is not in the tree: with it, `top_bif_rebif` (seed 1) fired ingress
-  assertions of stack 1 at its re-bifurcation, `a_release_after_retire` of
-  `kus_ing_track` and then `a_cell_not_freed_twice` and
-  `a_free_not_already_free`, a payload cell freed twice. Seeds 2 and 3
-  passed with it, and this tree passes seeds 1 to 4. The ingress release
-  race behind it is latent in this tree and was not analysed.
-- Read requests on x16 reach 0.58 to 0.60 TLPs per cycle against one
-  (`top_perf_size`, seed 1).
+- The ingress release race is fixed: `kus_voq` frees a TLP at its routing
+  decision when its egress port is down or in flush mode, while the rest of a
+  long TLP from a slow port may still be arriving, and `kus_ing` read that
+  TLP's release record before the tracker had written it, so it freed the
+  cells of the header entry's previous TLP. A release of a TLP still in the
+  tracker is now held on a list of 8 entries and issued after it retires
+  (`top_race_rebif`, which fails on the old ingress at seed 1; proof
+  `ing_track`). The held list drains only in cycles without a release from
+  the queues, and no bound on it is proved, only asserted.
+- In 4x4 with 500 ns Acks the x4 ports use 88.1% to 88.8% of their transmit
+  segments (`top_perf_x4_acks`, listed): each partner then holds 15 TLPs
+  (7,980 bytes) unacknowledged, the whole 8 KB replay bank of a x4 port, so
+  the transmitter waits for replay space. With prompt Acks the same run is at
+  line rate, so the partitioned egress buffer is not the limit. The replay
+  buffer is the requirements' 32 KB per x16.
+- Read requests: `top_perf_size` is held at 0.58 to 0.60 read requests per
+  cycle by its egress partner, which advertises 64 non-posted headers and
+  returns them by UpdateFC about every 100 cycles. With a partner that
+  advertises 256, `top_perf_reads` measures 1.00, 0.95, 1.00 and 1.00 for
+  reads of 0, 4, 32 and 64 bytes and 0.83 for 128 bytes, which is bound by
+  their completions on the host link; the 4-byte case passes exactly at its
+  0.95 threshold.
+- A down port's egress FIFO drains and discards its writes until the port is
+  up and empty, answering non-posted requests with UR, so their space comes
+  back at the drain rate rather than at once.
+- The staged admission is not complete. Queue heads are shown two deep and
+  the start toward the queues is registered, but request, grant and
+  admission are still one registered stage, a retried or dropped TLP's
+  deficit charge is not refunded (the lower bound is asserted,
+  `a_deficit_lower_bound`), and a read admitted in the cycle before its port
+  goes down can be dropped by the down port's FIFO and get a completion
+  timeout instead of UR (R5-1 in `doc/design_review.rst`, no fix). Directed
+  crossbar unit tests of R4-2, R5-2 and R5-3 were not written; the top-level
+  rows of `dv/suites/top_adm.tsv` cover R4-1 to R4-3 at the ports.
+- `kus_voq` shows its next entry straight from the node RAM read in the cycle
+  after a pop, and its head and next valid flags are a few gates after
+  registers, which departs from the interface page's registered outputs. A
+  non-posted request or completion landing as the next entry is shown only
+  while its path has no posted entry outstanding, so such a queue admits
+  about two of every three cycles.
+- The flush walk of `kus_voq` pops one queue at most every four cycles, so its
+  bound is 3,008 cycles per instance against the 4,096-cycle limit.
 - The ingress tracker offers its free entries from a register a cycle ahead,
   so it needs 8 free entries of 32 where 4 were enough. No bound on its
   occupancy is proved; only its assertions check it.
@@ -376,52 +429,30 @@ Configuration, hot-plug and containment
 
 Timing, synthesis and layout
 - Missed at 600 MHz after two attempts each (`make synth`, one unit at a
-  time): `kus_xbar` (-1,009.9 ps on this tree, 13,451 failing endpoints,
-  from `i_rx_hid` through the speed-aware cut-through rule into the
-  registered requests in 39 logic levels; -1,017.9 ps on its own branch
-  before the cut-through rule and the doubled quanta were merged, listed for
-  good after a third attempt, from the stack resets and the cut-through enable,
-  inputs at their 40% delay, through the port check of the admission into
-  the deficit of the port's arbiter in 37 logic levels, then from a source's
-  oldest open TLP through the packing decision into its table pointers,
-  -964.4 ps, and from `i_rx_hid` through the cut-through rule into the
-  registered requests, -957.0 ps. Registering the sink order queue's marker
-  pop, judging arriving TLPs from last cycle's view of their slot, preparing
-  the arbiters' charge per class and counting payload cells from the data
-  credits took the former worst paths (into the order queue, from `i_rx_hid`
-  and `i_head` through the admission, and from the arriving header entry
-  into the staging buffer) out of the lead. The admission cannot leave the
-  queue head inputs without losing back-to-back starts of one queue;
-  synthesis relaxes the whole clock at this miss, so the figures move
-  between runs), `kus_dll_tx` (-502.7 ps, from -688.6 ps: the
-  source beat now comes from an input buffer, the received Ack from a register
-  and the purge no longer enters the arbitration, but the beat arbiter itself
-  is 33 logic levels deep from the DLLP requests to the beat registers, and
-  the replay reader's frame sizing misses by 151 ps and the replay RAM address
-  output by 125 ps; the DLLP requests, purge, TLP enable, retrain hold and
-  replay limit are timed at 20% of the cycle as register outputs of the
-  receiver and control units, which gained about 20 ps), `kus_voq` (-293.2 ps, from the start's class
-  `i_xfer_cls` into the loaded flags and node registers of the popped queue,
-  from `i_bad_hid` into the bad report members, and from the bad report's
-  queue number through the unlink into the queue registers; the node RAM read
-  addresses, at -681.9 ps when one net per address bit reached 18 macro pins,
-  now have a net per bank and miss by at most 152 ps on port B; the estimate
-  with the buffers layout adds is +35 ps), `kus_ing` (-183.8 ps,
-  from the registered start through the cell bank queues, header lists and
-  age matrix, which accept a start and push its cells in one cycle; the
-  retire choice is now registered and meets), `kus_dll_rx_fifo` (-162.7 ps,
-  776 failing endpoints, the drain's loop of 37 logic levels from the head
-  of the held rows through the window and the ranks of the segment starts
-  back to the head, the held count and the pointer) and
-  `kus_dll_rx`
-  (-98.1 ps, from the segment valids through the nullify chain to the
-  speculative NEXT_RCV_SEQ).
-- The deeper egress FIFO of slot 0 (120 segments) has not been synthesized;
-  its banks use the same macro shape as before by the RAM wrapper's choice.
-- The whole switch in one flat run (`make synth-top`, about 9 GB and 40
-  minutes) misses by 1,558 ps, led by paths from `kus_ing` into `kus_voq` and
-  inside `kus_voq`. It was measured before the queue, crossbar, ingress and
-  receive path changes were merged, and cannot resume after being stopped.
+  time, figures in Measured results): `kus_xbar` (-1,311.7 ps with the start
+  register and next entries, best -1,088.5 ps before them; the admission
+  still selects a queue, reserves credits and FIFO space and charges the
+  deficit in one cycle from heads timed at 40% of the cycle, and the packing
+  decision reads a source's two oldest TLPs through its 16-entry table
+  pointer in 42 to 49 logic levels; the cut-through rule no longer
+  multiplies in the arrival cycle, it compares against a per-slot threshold
+  table refilled one entry a cycle after a change of pace or margin, and is
+  store-and-forward while it refills; synthesis relaxes the whole clock at
+  this miss, so the figures move between runs), `kus_voq` (-267.4 ps, from
+  the rollback push out of the open-transfer FIFO into the head registers,
+  from `i_xfer_dest` through the started head into the members' queued
+  flags, and from the decision stage and `i_xfer_end` into the ordering ID
+  table), `kus_ing` (-359.5 ps, from the tracker's free-entry offer back
+  into itself in 45 logic levels; the start and the push of its cells were
+  not split), `kus_dll_rx_fifo` (-203.9 ps, the drain's loop from the head of
+  the held rows through the window and the ranks of the segment starts back
+  to the pointer, which was not pipelined), `kus_dll_tx` (-158.6 ps, the
+  beat arbiter is still 35 logic levels from the input buffer's offset to
+  the open-frame state and the numbering of stage B), `kus_dll_rx` (-98.1 ps,
+  from the segment valids through the nullify chain to the speculative
+  NEXT_RCV_SEQ, not attempted) and `kus_stack_egress` (-3.3 ps, from
+  `i_down` into the sweep register).
+- The whole switch in one flat run: see Measured results (`make synth-top`).
 - `make pnr` stops at its cell check for `kus_voq` (244,736 cells at
   `HDR_ENTRIES=184`), `kus_xbar` (its reduced synthesis ran out of memory on
   this machine) and `kus_ing` (sized by the `kus_ing_pkg` constants, which the
@@ -434,32 +465,54 @@ Timing, synthesis and layout
 Formal, models and mutants
 - `make formal`: the cell-bank proof `ing_banks` is undecided
   (`formal_ing_banks`). An explicit search of the harness's reachable states
-  finds the property holding at 5, 6 and 7 cells a bank; no inductive
-  invariant has been found at 6 and abc pdr does not converge. The credit
-  proofs are bounded at depth 8, in which the guard decides only once, so
-  they never see returned credits advertised while the slot is up; only
-  simulation covers that. The exact credit proof (`ing_credit_exact`, about
-  40 minutes) is run by hand. The replay order proof (`dll_replay`) is
-  bounded at depth 21: it reaches a second replay and a replay of three
-  frames after an Ack, but never a wrap of the sequence numbers, which only
-  the unbounded `dll_replay_counts` and the simulation rows cover. The
-  ordering queue proof (`voq_order`) is bounded at depth 9, reads the package
-  cut to two ports, and sends every decision to the local port, because a
-  remote port stays in flush mode for 32 cycles after reset; the simulation
-  row runs both paths with ten ports. When `voq_order` fails, abc's trace
-  cannot be converted (an AssertionError in the witness conversion), so the
-  run ends in ERROR rather than FAIL; `make formal` fails either way.
+  finds the property holding at 5, 6 and 7 cells a bank, with a least margin
+  of the least free bank over the outstanding credits of 20, 16 and 14 cells
+  where 2 would do; no inductive invariant has been found (induction with
+  those margins fails from an unreachable state), abc pdr does not converge
+  and a BDD reachability run at 8 cells did not finish its second frame in
+  380 s. The credit proof `ing_credit` is bounded at depth 8, in which the
+  guard decides only once, so it never sees returned credits advertised while
+  the slot is up (depth 13 would be needed); k-induction with four helper
+  invariants was undecided after 15 minutes. The exact credit proof
+  (`ing_credit_exact`, about 40 minutes) is run by hand. The replay order
+  proof (`dll_replay`) is bounded at depth 21: it reaches a second replay and
+  a replay of three frames after an Ack, but never a wrap of the sequence
+  numbers, which only the unbounded `dll_replay_counts` and the simulation
+  rows cover. The ordering queue proof (`voq_order`) now checks decisions to
+  port 0 and the local port, with the package cut to two ports and the route
+  wait of flush mode cut to one decision in the proof's copy, but at depth 9
+  it reaches neither 8 queued entries nor the reuse of an entry, which its
+  simulation row reaches; its harness still drives the start of the old
+  single-cycle admission and leaves `i_dest_inflight` of the staged
+  admission open. When `voq_order` fails, abc's witness cannot be converted,
+  so the run ends in ERROR rather than FAIL; `make formal` fails either way.
+  The release proof `ing_track` is bounded at depth 8 (depth 9 took 387 s),
+  so the later steps of a held release are covered only in simulation.
 - The commit model cuts the crossbar's scheduling down: a burst ends in the
   first cycle in which it admits nothing, the sink's order queue of bursts and
-  the beats are not modelled, and a retry rolls back at once. A probe of it
-  found that the crossbar's specification does not say what a transfer
-  toward a port that went down and is already back up does, and the model
-  takes it as skipped (`doc/model.rst`, case of a frame admitted before
-  DL_Down). Its flush-early case and that case have no top-level test,
-  because a link cannot come back within the 32-cycle route wait or the life
-  of one transfer. The counterexamples of its three new planted faults are
-  not yet in `doc/model_tests.rst` and have no top-level test.
-- `doc/mutants.rst` still lists earlier results for some rows.
+  the beats are not modelled, and a retry rolls back at once, and it was not
+  brought up to the staged admission. A transfer still open when its port is
+  up again after DL_Down writes nothing to the new link (`doc/interface.rst`);
+  no test covers that sentence, because no link can come back within one
+  transfer. The counterexamples of its three newest planted faults are in
+  `doc/model_tests.rst` with `top_model_retry_release`,
+  `top_model_unsent_fifo` and `top_model_head_once`; the ports do not show
+  whether a retry or an early drop took place, so those tests check what the
+  faults would break.
+- Mutants (`make mutants`, deliberate test bugs): m15, m17 and m32 survive
+  and are listed in `dv/mutants/known_survivors.txt`, so the run reports them
+  without failing. m15 (routing sets the Type 0 conversion flag on a Type 1
+  request that it turns into UR) survives `top_cfg1_link_down`, and no
+  behaviour the specification states was found to depend on it; an
+  equivalence job would need the router, queues, crossbar and configuration
+  unit together. m17 (the crossbar's source arbiters advance every cycle)
+  survives `xbar_unit` and `top_accept_two_sinks`: the accept order changes
+  only when offers skipped during a burst meet a new offer as the source
+  becomes free, which no test produces. m32 (the egress drain's UR scan sees
+  one segment past the head) survives `top_x16_basic`, `top_bif_timeout_ur`,
+  `top_surprise_down` and `top_adm_down_sweep`; it needs a port drop partway
+  through a multi-segment non-posted request. m29 and m34 are the two
+  waivers, each with its reason in the table.
 
 Verification and CI
 - `.ci/run` misses the 10-minute aim. The runner compiles one simulator
