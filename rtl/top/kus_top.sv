@@ -97,6 +97,7 @@ module kus_top
   port_state_t [NUM_DESTS-1:0] route_port_state;
   port_state_t [NUM_DESTS-1:0] port_state_r;
   logic [NUM_STACKS-1:0] stack_up_r;
+  bif_e [NUM_STACKS-1:0] xbar_bif_mode_r;
   csr_dl_t xbar_csr_dl_r;
   logic [NUM_DESTS-1:0][7:0] weight_r;
 
@@ -521,7 +522,7 @@ module kus_top
       .i_port_state    (port_state_r),
       .i_weight        (weight_r),
       .i_csr_dl        (xbar_csr_dl_r),
-      .i_bif_mode      (bif_mode),
+      .i_bif_mode      (xbar_bif_mode_r),
       .i_pl_speed      (i_pl_speed),
       .i_pl_width      (i_pl_width),
       .o_stack_idle    (xbar_stack_idle)
@@ -615,18 +616,21 @@ module kus_top
   // Register the port state, the stack resets, the cut-through controls and the arbitration
   // weights once. The crossbar's admission and the queues' flush walk read the same registers, so
   // that a port going down is seen by both in the same cycle and a TLP is never both admitted and
-  // flushed.
+  // flushed. The crossbar takes the bifurcation mode from a register too, because the mode changes
+  // in the first cycle of a stack reset, which the crossbar sees a cycle late.
   always_ff @(posedge i_clk) begin
     if (!core_rst_n) begin
-      port_state_r  <= '0;
-      stack_up_r    <= '0;
-      xbar_csr_dl_r <= '0;
-      weight_r      <= '0;
+      port_state_r    <= '0;
+      stack_up_r      <= '0;
+      xbar_bif_mode_r <= '{default: BIF_X16};
+      xbar_csr_dl_r   <= '0;
+      weight_r        <= '0;
     end else begin
-      port_state_r  <= port_state;
-      stack_up_r    <= stack_rst_n;
-      xbar_csr_dl_r <= csr_dl;
-      weight_r      <= weight;
+      port_state_r    <= port_state;
+      stack_up_r      <= stack_rst_n;
+      xbar_bif_mode_r <= bif_mode;
+      xbar_csr_dl_r   <= csr_dl;
+      weight_r        <= weight;
     end
   end
 
