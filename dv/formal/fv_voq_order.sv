@@ -90,6 +90,26 @@ module fv_voq_order
   end
 
   assign start_port   = port_of(i_start_dest);
+
+  // Queues that may start: shown as head in this cycle and the one before and not started then,
+  // as the crossbar's start register presents a head a cycle after it was shown
+  voq_head_valid_t head_prev_r = '0;
+  voq_head_valid_t start_ok;
+  logic            start_prev_r = 1'b0;
+  port_t           start_prev_port_r = '0;
+  cls_e            start_prev_cls_r = CLS_P;
+
+  always_ff @(posedge i_clk) begin
+    head_prev_r       <= head_valid;
+    start_prev_r      <= i_start;
+    start_prev_port_r <= start_port;
+    start_prev_cls_r  <= i_start_cls;
+  end
+
+  always_comb begin
+    start_ok = head_valid & head_prev_r;
+    if (start_prev_r) start_ok[0][start_prev_port_r][start_prev_cls_r] = 1'b0;
+  end
   assign dec_remote   = REMOTE && i_dec_dest;
   assign start_remote = REMOTE && i_start_dest;
 
@@ -111,12 +131,15 @@ module fv_voq_order
       .o_dest_flush (dest_flush),
       .o_head_valid (head_valid),
       .o_head       (head),
+      .o_next_valid (),
+      .o_next       (),
       .i_xfer_start (i_start),
       .i_xfer_slot  ('0),
       .i_xfer_dest  (start_port),
       .i_xfer_cls   (i_start_cls),
       .i_xfer_end   (i_end),
-      .i_xfer_result(i_result)
+      .i_xfer_result(i_result),
+      .i_dest_inflight(i_start ? (NUM_DESTS'(1) << start_port) : '0)
   );
 
   // Reference model: state, arrival stamp and fields of every header entry, and the open FIFO
@@ -223,7 +246,7 @@ module fv_voq_order
 
   m_start_presented :
   assume property (@(posedge i_clk) !i_start || (rst_n_r && i_start_cls != cls_e'(2'd3)
-                                                 && head_valid[0][start_port][i_start_cls]
+                                                 && start_ok[0][start_port][i_start_cls]
                                                  && open_count_r < OPEN_W'(XFER_OPEN_MAX)
                                                  && !retry));
 

@@ -87,7 +87,7 @@ module tb_fv_voq_order;
       for (int attempt = 0; attempt < TRIES && !start; attempt++) begin
         start_dest = 1'($urandom_range(1));
         start_cls = cls_e'($urandom_range(2));
-        start = u_dut.head_valid[0][(start_dest?port_t'(0) : port_t'(LOCAL_PORT))][start_cls];
+        start = u_dut.start_ok[0][(start_dest?port_t'(0) : port_t'(LOCAL_PORT))][start_cls];
       end
     end
   endtask
