@@ -46,12 +46,15 @@ module tb_kus_voq_reset;
       .o_dest_flush (dest_flush),
       .o_head_valid (head_valid),
       .o_head       (head),
+      .o_next_valid (),
+      .o_next       (),
       .i_xfer_start (1'b0),
       .i_xfer_slot  ('0),
       .i_xfer_dest  ('0),
       .i_xfer_cls   (CLS_P),
       .i_xfer_end   (1'b0),
-      .i_xfer_result(xfer_end_e'(0))
+      .i_xfer_result(xfer_end_e'(0)),
+      .i_dest_inflight('0)
   );
 
   // Check one idle cycle: nothing is queued, so every port reads empty and nothing is freed
