@@ -115,16 +115,19 @@ run one unit at a time (see Known issues for what that leaves out).
 |---|---|---|---|
 | Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 48 cycles, default and minimum build: met | `top_latency`, `top_min_latency` |
 | Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 94.0% in the simulator (ports 0, 1 and 5: 94.7%, 94.0%, 94.8%; TLP beats alone 92.5% at port 1) and 94.1% in Verilator (95.4%, 94.1%, 94.3%) on this tree, in its local `.ci/run`: met. On the branch that doubled the quanta of x16 ports, before the transmitter and queue changes were merged, 94.8% and 93.9%; before the quanta were doubled, 88.5% and 87.9%. Seed 2, run by hand in the simulator on that branch: 94.5%, and 89.8% before | `top_utilization` |
-| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes), worst port | at least 90% | 55.5% on this tree (55.4% on the branch that doubled the quanta of x16 ports, 54.2% before): missed (reported by the test, not asserted); the sources wait for their open reads, not for credits | `top_utilization_mix` |
-| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% | 628 of 628 writes delivered in order on seeds 1 to 4; on this tree 91.7% in the simulator and 93.0% in Verilator on seed 1; on the branch that doubled the quanta of x16 ports 91.1%, 90.8%, 89.1% and 91.2% on seeds 1 to 4 (seed 3 missed, reported and not asserted) | `top_perf_p2p_x4` |
-| Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, no loss from the Ack delay | on this tree, prompt and 500 ns Acks as the test prints them: port 1 99.8% and 85.1% in the simulator, 99.8% and 93.6% in Verilator; port 3 63.0% and 68.0% in the simulator, 67.7% and 67.5% in Verilator; no replay; under 90% (port 3 see Known issues) | `top_perf_x8_acks` |
-| TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; read requests of 0 to 128 bytes 0.58 to 0.60; writes of 128 to 512 bytes at the line bound | `top_perf_size` |
+| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes, 10-bit tags with up to 512 reads open, completions split at the Read Completion Boundary), worst port | at least 90% | 77.4% (ports 0, 1 and 5: 83.1%, 79.6%, 77.4%), seed 1, simulator, on its test branch before the merge: missed, asserted and listed; 55.5% with 16 open reads | `top_utilization_mix` |
+| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90%, asserted at every port | 91.7% in the simulator and 93.0% in Verilator (seed 1), every write delivered in order, on its test branch before the merge | `top_perf_p2p_x4` |
+| Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, asserted at both ports | with the partitioned egress buffer, prompt and 500 ns Acks: port 1 99.8% and 95.6%, port 3 99.8% and 95.7% (simulator, seed 1, on the ingress and stack branch before the merge), no replay; port 3 was 63.0% and 68.0% with its 34-segment FIFO | `top_perf_x8_acks` |
+| Egress beats in 4x4 with Acks at a 500 ns round trip (DR-4) | at least 90%, asserted at every port | prompt Acks 100.0%, 98.2%, 100.0%, 100.0%; 500 ns Acks 88.1%, 88.2%, 88.8%, 88.4% (simulator and Verilator, seed 1, before the merge): missed, held by the 8 KB replay bank of a x4 port (Known issues) | `top_perf_x4_acks` |
+| TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; read requests 0.58 to 0.60 where the egress partner offers 64 non-posted headers (`top_perf_size`), and with 256: 1.00, 0.95, 1.00 and 1.00 for 0, 4, 32 and 64 bytes and 0.83 for 128 bytes, bound by their completions on the host link (`top_perf_reads`, asserted at 95% of the bound, seed 1, simulator, before the merge); writes of 128 to 512 bytes at the line bound | `top_perf_size`, `top_perf_reads` |
 | TLPs sent beyond the partner's credits, one maximum TLP of credit, two sources | none | none | `top_perf_one_credit`, `top_model_r3_2` |
 | Posted writes sent while completions are held, ingress unit, seeds 1 to 50 | 1,000 of 1,000 | 1,000 on every seed | `ing_unit` |
 | UR for queued non-posted requests after a card is pulled | within 4,096 cycles of DL_Down | 46 to 180 cycles for the last UR; requests the data link layer had taken count as sent and get none | `top_surprise_*`, `top_contain`, `top_min_contain` |
 | Throughput kept by the other paths during retrain, link drop, card pull, containment and re-bifurcation, sources at line rate | at least 90% | every `top_disturb_*` row passes its 90% check; retrain with host traffic 100.7% and 98.6%, card pull with host traffic 192.7% and 159.9%, card pull 101.0% and 158.5% | `top_disturb_*` |
 | Relink with TLPs still buffered (DR-6) | whole share back at idle | InitFC 112 of 1,636 posted data credits, 320 of 320 headers and 2,048 of 2,048 at idle | `top_dr6` |
 | Re-bifurcation with an egress stalled past `BIF_DRAIN_LIMIT` | no hang | stack back 3,128 cycles after a 3,072-cycle limit | `top_bif_timeout` |
+| Re-bifurcation while completions and writes toward the stack are in the crossbar, swept over the cycle of the stack reset | no cell freed twice, credits back at idle | 24 trials per seed pass at seeds 1 and 2 in the simulator (seed 1 in Verilator before the tracker's release compare was registered); the ingress before its fix fails seed 1 in trial 8 | `top_race_rebif` |
+| Admission hazards at the ports: bad LCRC, malformed end and link drop of a TLP queued behind a head waiting for credits; two sinks granting one source; a surprise down swept over a read's way to the egress | each TLP delivered the expected number of times and in order, every read answered once | 33, 33 and 49 trials; 5,581 TLPs with no ordering error; 79 URs, the last 56 cycles after DL_Down, on the single-cycle admission before the merge (both simulators) | `top_adm_*` |
 | Receive storms at line rate, 20/24/36/52-byte TLPs spending every header credit against a stalled egress, FIFO peak at x16/x8/x4 | no loss, within the bound of `doc/dll.rst` (8,098/4,049/2,025 bytes) | no loss, credits restored; 36-byte peaks 3,816/2,016/1,144 bytes | `top_rx_storm_x16`, `_x8`, `_x4` |
 | Receive FIFO peak, 36-byte storm against an egress stalled and then released in steps, credits spent as soon as they return, x16/x8/x4 | within one beat plus 11.32 bytes per posted header credit and the PHY model's 256 banked bytes, and within the bound of `doc/dll.rst`; no loss, credits restored | 3,816/2,016/1,144 bytes with the credit-release guard, against 4,320/3,276/1,692 on a copy with the guard input tied low | `top_rx_release_guard_x16`, `_x8`, `_x4` |
 | Receive front end alone, 36-byte storm and 16 DLLPs and 7 TLP starts per x16 beat at every DW phase | within the bound | 8,064/4,032/2,016 bytes | `dll_front_*` |
@@ -134,10 +137,11 @@ run one unit at a time (see Known issues for what that leaves out).
 | Routing open for a downstream port after DL_Up | within 36 cycles | 35 cycles | `top_linkup_first_tlps` |
 | UR for requests left in a stack at the re-bifurcation drain timeout | within 4,096 cycles | 48 of 48 reads answered, the last 74 cycles after the links went down | `top_bif_timeout_ur` |
 | Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_stack_rb` +683, `kus_hpc` +207, `kus_stack` +709.0, `kus_stack_bif` +655, `kus_stack_slot` +700.9, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_ebuf` +0.6 (+4.0 by the layout estimate), `kus_dll_rx_dllp` +85.8, `kus_cfg` +125.3, `kus_dll_rx_filter` +77.7, `kus_dlcm` +7.5 (+68.0; -20.0 before the UpdateFC base was taken off the room limit as it is registered); missed: `kus_xbar` -1,311.7 (-938 by the layout estimate, 9,746 failing endpoints, from the start register through the next-entry selection and the admission into the deficits; -1,088.5 with the threshold table and the registered shared inputs but before the start register, -1,009.9 before the staged admission; the per-queue next-entry select that followed has not been synthesized), `kus_voq` -267.4 (+8.0; -293.2 before the staged admission), `kus_ing` -359.5 (-18.0; from the tracker's free-entry offer, 45 logic levels; -183.8 before the release hold), `kus_dll_rx_fifo` -203.9 (+35.0; -162.7 for the tree before the idle-beat change, on the same drain paths), `kus_dll_tx` -158.6 (+63.0; -502.7 before its DLLP offer registers, head markers, stage-B placement and registered replay RAM pins), `kus_dll_rx` -98.1 (+16.0), `kus_stack_egress` -3.3 (-68.8 with its write inputs timed as outputs of the stack's crossbar write register, 0.0 by the layout estimate; +58.7 before the partitioned buffer). Each figure was taken on the branch of the last change to its unit, one unit at a time, before the branches were merged; `kus_hpc`, `kus_stack_bif`, `kus_route`, `kus_cfg`, `kus_csr` and `kus_dll_rx` were not measured again after their last changes | `make synth` |
-| Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,557.9 ps, 3.11 M cells, measured before this tree's queue, crossbar, ingress and receive changes were merged | `make synth-top` |
+| Worst setup slack of the whole default build in one flat run | at least 0 ps | -715.9 ps (-468.0 by the layout estimate), over 20,000 failing endpoints, 3.92 M cells and 1,046 RAM macros, 23 minutes and 10.3 GB on this machine, measured on the merged tree before the crossbar took its bifurcation mode from a register. The worst path runs from the egress read word register of the upstream stack's slot 0 (`rd_word_r`) to the read address pins of its egress buffer macros in 6 logic levels, a fan-out to the macros of a quarter; synthesis relaxes the whole clock at a miss this size, so the paths between units behind it were not listed, and the input delays of `syn/constraints.sdc` were not checked against their drivers in this run | `make synth-top` |
 | Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
 | Proofs | decided | `ing_place` proved by induction; `dll_replay_counts` (replay buffer sequence numbers and Acks, 8 entries) proved without a bound (abc pdr); bounded with abc bmc3: `ing_credit` to depth 8 (a return advertised while the slot is up needs depth 13), `dll_replay` (replay order and content, 8 entries) to depth 21, `voq_order` (ordering queues at 8 entries, decisions to port 0 and the local port, route wait cut to one decision in the proof's copy) to depth 9 (8 queued entries need depth 10 or more), `ing_track` (a release of a TLP goes ahead only after it retired, with its own length and cell map; 8 header entries) to depth 8; `ing_banks` undecided | `make formal` |
 | Murphi models | each under 5 minutes, every planted fault caught | Ack/Nak 2,287,528 states in 45 s; commit pipeline with burst binding 134,319 states in 39 s; 11 of 11 planted faults caught; 378 s in all with the model builds (one verifier reused), at load 8 to 15 | `make model` |
+| Mutants (deliberate test bugs), 32 rows: 30 drawn and m17 and m19 brought back | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent by eqy (m20, m22, m27, m30), 2 waived (m29, m34), 3 known survivors (m15, m17, m32); 15 of the killed rows last run on earlier trees | `make mutants` |
 | Line and branch coverage of the RTL, 34 top-level rows that run in Verilator and 66 unit rows, first seed | 90% of lines and of branches, every exclusion with a reason | lines 96.7% (4,310 of 4,459), branches 92.5% (2,089 of 2,258), no exclusions; met by `dll`, `ing`, `stack`, `top`, `voq` and `xbar`; missed by `cfg` (branches 88.2%), `csr` (branches 55.8%), `hpc` (lines 72.5%), `lib` (lines 80.4%) and `route` (branches 72.2%) | `make coverage` |
 | Cover points of `dv/tb/kus_tb_cov.svh`, same runs | every bin | 201 of 342 bins; 12 of 28 coverpoints and crosses complete, 16 with bins missed (Known issues) | `make coverage` |
 | CI time on 8 cores | about 10 minutes | missed: 2,081 s for a local `.ci/run` of this tree before its last proof harness fix, on this machine shared with other runs (load about 15 to 20): tests 2,077 s of wall time (8,013 s summed over the runs, top-level Verilator build 633 s), with lint (737 s), elab (28 s), formal (636 s) and mutants (740 s, 10 of 10 killed) beside them; 343 runs passed and 5 failed there, namely the two listed x16 cut-through rows, `top_rx_release_guard_x16` in Verilator (listed since), and the two replay harness rows whose harness was then brought up to the transmitter's input buffer (they pass since, with `make formal`). The last CI run before these changes took 3,595 s. Peak build folder 3,510 MB | `.ci/run` |
@@ -482,9 +486,10 @@ Formal, models and mutants
   port 0 and the local port, with the package cut to two ports and the route
   wait of flush mode cut to one decision in the proof's copy, but at depth 9
   it reaches neither 8 queued entries nor the reuse of an entry, which its
-  simulation row reaches; its harness still drives the start of the old
-  single-cycle admission and leaves `i_dest_inflight` of the staged
-  admission open. When `voq_order` fails, abc's witness cannot be converted,
+  simulation row reaches. Its harness starts a queue only on a head shown
+  in the cycle before and not started then, as the crossbar's start register
+  does, so back-to-back starts of one queue through its next entry are
+  checked in simulation only (`voq_unit`). When `voq_order` fails, abc's witness cannot be converted,
   so the run ends in ERROR rather than FAIL; `make formal` fails either way.
   The release proof `ing_track` is bounded at depth 8 (depth 9 took 387 s),
   so the later steps of a held release are covered only in simulation.
@@ -542,31 +547,45 @@ Verification and CI
   not found. `top_dr14` holds the host's posted credit through a release delay
   drawn at random, so a short draw (about 0.5% of seeds) would let the write
   and the completion through legally and the test would flag it.
-- `make coverage` misses its target (2,031 s with the top-level model
-  already built, 100 of 100 runs collected, on a tree on which
-  `top_utilization` still failed). Units under 90%: `cfg` branches 88.2%, `csr` branches 55.8%,
-  `hpc` lines 72.5%, `lib` lines 80.4% and `route` branches 72.2%. The 77
-  rows that CI runs in the simulator only were not run with coverage
-  (`COVERAGE_ARGS=--all`), and no run was made to find which of their lines
-  they would add. Toggle coverage is not collected.
-- Cover points missed in the same run: `cg_tlp.cp_kind` (io),
+- `make coverage` was not measured on this tree: the top-level coverage
+  model did not finish building on the loaded machine before the branches
+  were merged. CI now builds the test stage's Verilator models with coverage
+  and summarizes their files (`make coverage COVERAGE_ARGS="--from
+  build/test"`); units under 90% are reported from
+  `dv/coverage/known_gaps.txt`, whose figures are those of the last full run,
+  on an earlier tree (2,031 s with the top-level model already built, 100 of
+  100 runs collected): `cfg` branches 88.2%, `csr` branches 55.8%, `hpc`
+  lines 72.5%, `lib` lines 80.4% and `route` branches 72.2%. The library
+  suite alone now reaches `lib` lines 82.8% and branches 95.7%; its missed
+  lines are RAM wrapper tiling shapes that only the top-level rows build. The
+  register, routing, traffic and hot-plug tests of `dv/suites/top_cov.tsv`
+  were written for the units under 90%, but their effect on the figures was
+  not measured. Toggle coverage is not collected.
+- Cover points missed in that earlier run: `cg_tlp.cp_kind` (io),
   `cg_order.cp_case` (ido_passes_p, ro_cpl_passes_p), `cg_order.cp_port`
   (ports 2, 3, 4, 6, 7 and 8), `cg_replay.cp_cause` (nak),
   `cg_replay.cp_port` (every port but 1), `cg_hotplug.cp_event`
   (power_fault, power_off), `cg_contain.cp_reason` (software,
-  surprise_down, uncorrectable) and `cg_reset.cp_kind` (upstream_hot). Of
-  the crosses, `cg_tlp.x_port_kind` hit 28 of 72 bins (no I/O anywhere, and
-  ports 2, 3, 4, 6, 7 and 8 carry only memory writes and messages with
-  data), `x_port_size` 30 of 54 (those ports carry only 1-DW and 128-DW
-  payloads), `x_mode_kind` 15 of 24, `x_mode_size` 14 of 18 (no 17 to 127
-  DW payload at x4 or x8), `x_dir_kind` 11 of 16, `cg_credit.x_credit` 16 of
-  24 (no completion credit of the switch exhausted or refilled, and no
-  non-posted data credit of either side), `cg_reset.x_reset_traffic` 4 of 8
-  (stack resets only when idle, no upstream hot reset) and
-  `cg_dlcmsm.x_transition` 6 of 25. That last cross counts every pair of
-  states, self-transitions and transitions that the DLCMSM cannot make
-  included, and Verilator ignores `binsof`, so ignore bins cannot remove
-  them and the cross cannot reach 100% as written.
+  surprise_down, uncorrectable) and `cg_reset.cp_kind` (upstream_hot), and
+  most crosses of ports, modes, kinds and sizes. The new tests aim at each of
+  these, except IDO and RO passing, for which no directed stimulus was
+  added. The DLCMSM transitions are now nine explicit bins of the legal
+  transitions (`cp_transition`), because Verilator ignores `binsof`.
+- `top_cov_traffic_4x4` and `top_cov_traffic_2x8` fail (listed): the
+  replay-by-Nak step cannot make a retrain cut a TLP from the switch on any
+  port, and the host read four 512-byte blocks of port 7 back with bytes
+  other than the testbench's own record of the writes, while the reference
+  model's scoreboard found no unexpected, missing or misordered TLP. Neither
+  was analysed, so a data fault of the switch is not ruled out.
+- `top_cov_regs` compared `PORTp_REPLAY_COUNT.REPLAYS` (2) with the partner
+  monitor's replay starts (4) on ports 0, 1 and 5 in its first version; the
+  test now compares each phase apart, and whether the switch undercounts was
+  not settled.
+- ARI Forwarding with a Device Number other than 0 is not tested, because
+  the card model reports such a configuration request as a fault.
+- Two top-level rows run `kus_top` in four states from X
+  (`top_cov_x_x16_basic`, `top_cov_x_rx_min_phase`); every other top-level
+  row starts it in two states from random values.
 - `dv/mutants/mutants.tsv` keeps the line numbers of each row at its draw;
   splits of `kus_xbar_src` and `kus_route` have moved several of them, and the
   rows are found by their text.
