@@ -383,9 +383,10 @@ crossbar, and M-1 from the protocol models.
        in retry; the writes return in order, the queue is shown from the
        first, the read stays hidden until the writes have ended again.
        ``xbar_unit`` retries a stalled arrival with the TLPs behind it and
-       delivers them in order, and ``a_no_start_with_retry`` holds in it. The
-       case of two sinks granting one source while one queue has consecutive
-       admissions in flight is not written as a directed test.
+       delivers them in order, and ``a_no_start_with_retry`` holds in it.
+       ``top_adm_two_sinks`` has two sinks grant one source while one queue
+       has consecutive admissions in flight, with per-path order checked by
+       the scoreboard; a directed crossbar unit case of it is not written.
    * - R4-3
      - The admission reads a port state registered a cycle earlier than the
        flush walk does. B is admitted and also discarded by the walk, freed
@@ -403,8 +404,10 @@ crossbar, and M-1 from the protocol models.
        down 0 to 6 cycles after the first admission; every entry is started
        or flushed, never both, and the port empties. ``xbar_unit`` flushes a
        port during a burst and resets an egress and an ingress stack
-       mid-burst with a start in the start register. The top-level sweep of
-       a surprise down over every cycle of an admission is not written.
+       mid-burst with a start in the start register. ``top_adm_down_sweep``
+       sweeps a surprise down over a read's way from the host's link to
+       port 1's link and checks that every read gets exactly one UR or one
+       completion, unless port 1's data link layer had taken it.
    * - R4-4
      - The deficit was charged a cycle after the accept, so admissions in
        flight all saw the old deficit. Three 4-segment admissions and then a
@@ -428,7 +431,8 @@ crossbar, and M-1 from the protocol models.
      - Open. The fix is to end a transfer toward a port shown down before
        its frame was written in full in retry, so that it comes back into a
        queue in flush mode and a read is completed with UR.
-     - None yet.
+     - None yet. ``top_adm_down_sweep`` passes on the merged tree in
+       Verilator; whether its sweep reaches this case was not checked.
    * - R5-2
      - A source decides a retry while its end queue still holds commits. It
        leaves its hold once its table is empty, admits the head of another
