@@ -114,10 +114,10 @@ run one unit at a time (see Known issues for what that leaves out).
 | Figure | Target | Measured | Make target or test |
 |---|---|---|---|
 | Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 48 cycles, default and minimum build: met | `top_latency`, `top_min_latency` |
-| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 93.7% in Verilator on the merged tree before its last fixes, in the local `.ci/run` (port 1 93.7%, port 5 94.4%; the fixes touch only stack mode changes); 94.0% in the simulator and 94.1% in Verilator on the tree before the staged admission and the partitioned egress buffer | `top_utilization` |
+| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 94.1% in the simulator on the landed tree (ports 0, 1 and 5: 94.7%, 94.1%, 94.6%), and 93.7% in Verilator on the merged tree before its last fixes, in the local `.ci/run` (the fixes touch only stack mode changes) | `top_utilization` |
 | Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes, 10-bit tags with up to 512 reads open, completions split at the Read Completion Boundary), worst port | at least 90% | 77.4% (ports 0, 1 and 5: 83.1%, 79.6%, 77.4%), seed 1, simulator, on its test branch before the merge: missed, asserted and listed; 55.5% with 16 open reads | `top_utilization_mix` |
-| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90%, asserted at every port | 91.7% in the simulator and 93.0% in Verilator (seed 1), every write delivered in order, on its test branch before the merge | `top_perf_p2p_x4` |
-| Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, asserted at both ports | with the partitioned egress buffer, prompt and 500 ns Acks: port 1 99.8% and 95.5%, port 3 99.8% and 95.7% in Verilator on the merged tree before its last fixes (local `.ci/run`), and 99.8%/95.6% and 99.8%/95.7% in the simulator on the ingress and stack branch; no replay; port 3 was 63.0% and 68.0% with its 34-segment FIFO | `top_perf_x8_acks` |
+| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90%, asserted at every port | 98.4% in the simulator on the landed tree (seed 1), with the partitioned egress buffer; 91.7% in the simulator and 93.0% in Verilator before it | `top_perf_p2p_x4` |
+| Egress beats in 2x8 with Acks at a 500 ns round trip against 60-cycle Acks (DR-4) | at least 90%, asserted at both ports | with the partitioned egress buffer, prompt and 500 ns Acks: port 1 99.8% and 95.5%, port 3 99.8% and 95.7%, in the simulator on the landed tree and in Verilator on the merged tree before its last fixes; no replay; port 3 was 63.0% and 68.0% with its 34-segment FIFO | `top_perf_x8_acks` |
 | Egress beats in 4x4 with Acks at a 500 ns round trip (DR-4) | at least 90%, asserted at every port | prompt Acks 100.0%, 98.2%, 100.0%, 100.0%; 500 ns Acks 88.1%, 88.2%, 88.8%, 88.4% (simulator and Verilator, seed 1, before the merge): missed, held by the 8 KB replay bank of a x4 port (Known issues) | `top_perf_x4_acks` |
 | TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; read requests 0.58 to 0.60 where the egress partner offers 64 non-posted headers (`top_perf_size`), and with 256: 1.00, 0.95, 1.00 and 1.00 for 0, 4, 32 and 64 bytes and 0.83 for 128 bytes, bound by their completions on the host link (`top_perf_reads`, asserted at 95% of the bound, seed 1, simulator, before the merge); writes of 128 to 512 bytes at the line bound | `top_perf_size`, `top_perf_reads` |
 | TLPs sent beyond the partner's credits, one maximum TLP of credit, two sources | none | none | `top_perf_one_credit`, `top_model_r3_2` |
