@@ -260,8 +260,12 @@ Receive path and data link layer
   beats, as a PHY hands a link slower than its slot over a beat at a time
   (`dll_front_paced_slow_*`, four states, both simulators), and
   `kus_dll_rx_filter` asserts the receive rules that remain. The cut-through
-  rows with such a PHY (`top_ct_*_anydw`) were listed as failing before that
-  change was merged; see Verification and CI for their result on this tree.
+  rows with such a PHY (`top_ct_*_anydw`, listed) now run without receive
+  FIFO assertions but reach no corner: at x16 as `top_ct_drop_x16` below,
+  and from x4 no trial cut a write whose copy had started. In
+  `top_ct_drop_x4_anydw` (seed 1) a write whose last DW left the PHY 16
+  cycles before its link dropped was not forwarded; whether it was still in
+  the receive path, and so rightly purged at DL_Down, was not analysed.
 - The replay proofs (`dll_replay`, `dll_replay_counts`) were not run on their
   own after the transmitter gained a cycle of replay read and of DLLP offer;
   they run in `make formal`.
