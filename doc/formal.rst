@@ -449,8 +449,13 @@ rows ``formal_sim_replay`` (the proof's sizes) and ``formal_sim_replay_full``
 The harness ``fv_voq_order`` drives ``kus_voq`` built with one slot and 8
 header entries (``HDR_ENTRIES``), every port up. It takes the crossbar's
 place: it starts only a head that is presented while fewer than
-``XFER_OPEN_MAX`` transfers are open, and ends the oldest open transfer with
-commit, drop or retry, never starting in the cycle of a retry. Decisions carry
+``XFER_OPEN_MAX`` transfers are open and that was already shown in the cycle
+before without a start of its queue then, as the crossbar's start register
+presents it, and it ends the oldest open transfer with commit, drop or
+retry, never starting in the cycle of a retry. It drives
+``i_dest_inflight`` from its start and leaves the next entries open, so
+back-to-back starts of one queue through its next entry are checked only in
+simulation (``voq_unit``). Decisions carry
 any class, RO, IDO and one of two ordering IDs, and name a header entry that
 the model holds free. Bad reports and broadcasts are tied off.
 
