@@ -266,9 +266,15 @@ Receive path and data link layer
   `top_ct_drop_x4_anydw` (seed 1) a write whose last DW left the PHY 16
   cycles before its link dropped was not forwarded; whether it was still in
   the receive path, and so rightly purged at DL_Down, was not analysed.
-- The replay proofs (`dll_replay`, `dll_replay_counts`) were not run on their
-  own after the transmitter gained a cycle of replay read and of DLLP offer;
-  they run in `make formal`.
+- The replay proofs (`dll_replay` to depth 21, `dll_replay_counts`
+  unbounded) pass on this tree, but their harness run in simulation
+  (`formal_sim_replay`, `formal_sim_replay_full`, listed) fires
+  `a_frame_has_segments` of the replay reader and then `a_no_idle_in_packet`
+  of the transmitter with frames of one segment, since the transmitter
+  stores each frame's size in its framing DW in the replay RAM. The data link
+  suites pass; whether the harness's stimulus or the replay of one-segment
+  frames is at fault was not analysed, so a transmit fault on replay is not
+  ruled out.
 - The credit-release guard costs rate where small TLPs arrive faster than the
   receive FIFO drains them: with the egress always ready, a stream of 36-byte
   writes into port 1 delivered 481 and 237 writes in 600 cycles at x8 and x4,
