@@ -48,10 +48,10 @@ module kus_stack_egress
   // Write pointer, read pointer and occupancy
   word_t                    wr_word_r;
   lane_t                    wr_bank_r;
-  word_t                    wr_word_inc;
+  word_t                    wr_word_inc_r;
   word_t                    rd_word_r;
   lane_t                    rd_bank_r;
-  word_t                    rd_word_inc;
+  word_t                    rd_word_inc_r;
   count_t                   count_r;
   count_t                   count_nxt;
   count_t                   count_kept;
@@ -163,9 +163,12 @@ module kus_stack_egress
     end
   end
 
-  // Step the word pointers with wrap
-  assign wr_word_inc = (wr_word_r == last_word_r) ? '0 : wr_word_r + 1'b1;
-  assign rd_word_inc = (rd_word_r == last_word_r) ? '0 : rd_word_r + 1'b1;
+  // Step a word pointer with wrap
+  // Each pointer keeps its successor in a register as well, so that the bank addresses are a
+  // two-way pick of registers and no compare or increment reaches the RAM pins.
+  function automatic word_t word_step(word_t word, word_t last);
+    return (word == last) ? '0 : word + 1'b1;
+  endfunction
 
   // Scan the written beat for its last frame start
   always_comb begin
@@ -298,7 +301,7 @@ module kus_stack_egress
       lane_t offset;
       offset          = lane_t'(b) - wr_bank_r;
       bank_we[b]      = i_rst_n && (num_t'(offset) < wr_count);
-      bank_wr_word[b] = (lane_t'(b) >= wr_bank_r) ? wr_word_r : wr_word_inc;
+      bank_wr_word[b] = (lane_t'(b) >= wr_bank_r) ? wr_word_r : wr_word_inc_r;
       bank_wr_seg[b]  = i_wr_beat[offset];
     end
   end
@@ -319,7 +322,7 @@ module kus_stack_egress
       lane_t offset;
       offset          = lane_t'(b) - rd_bank_r;
       bank_re[b]      = i_rst_n && rd_issue && (num_t'(offset) < rd_size);
-      bank_rd_word[b] = (lane_t'(b) >= rd_bank_r) ? rd_word_r : rd_word_inc;
+      bank_rd_word[b] = (lane_t'(b) >= rd_bank_r) ? rd_word_r : rd_word_inc_r;
     end
   end
 
@@ -370,14 +373,16 @@ module kus_stack_egress
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_word_r  <= '0;
-      wr_bank_r  <= '0;
-      rd_word_r  <= '0;
-      rd_bank_r  <= '0;
-      count_r    <= '0;
-      avail_r    <= '0;
-      open_r     <= 1'b0;
-      open_cnt_r <= '0;
+      wr_word_r     <= '0;
+      wr_word_inc_r <= word_step('0, word_t'(EG_QUARTER_WORDS * int'(i_lanes) - 1));
+      wr_bank_r     <= '0;
+      rd_word_r     <= '0;
+      rd_word_inc_r <= word_step('0, word_t'(EG_QUARTER_WORDS * int'(i_lanes) - 1));
+      rd_bank_r     <= '0;
+      count_r       <= '0;
+      avail_r       <= '0;
+      open_r        <= 1'b0;
+      open_cnt_r    <= '0;
     end else begin
       wr_bank_r  <= wr_bank_sum[LANE_W-1:0];
       count_r    <= count_nxt;
@@ -385,13 +390,15 @@ module kus_stack_egress
       open_r     <= open_nxt;
       open_cnt_r <= open_cnt_nxt;
       if (wr_bank_sum[LANE_W]) begin
-        wr_word_r <= wr_word_inc;
+        wr_word_r     <= wr_word_inc_r;
+        wr_word_inc_r <= word_step(wr_word_inc_r, last_word_r);
       end
       if (rd_issue) begin
         rd_bank_r <= rd_bank_sum[LANE_W-1:0];
       end
       if (rd_issue && rd_bank_sum[LANE_W]) begin
-        rd_word_r <= rd_word_inc;
+        rd_word_r     <= rd_word_inc_r;
+        rd_word_inc_r <= word_step(rd_word_inc_r, last_word_r);
       end
     end
   end
@@ -582,6 +589,11 @@ module kus_stack_egress
 
   a_avail_in_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) avail_r <= count_r);
+
+  a_word_successors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wr_word_inc_r == word_step(wr_word_r, last_word_r)) &&
+      (rd_word_inc_r == word_step(rd_word_r, last_word_r)));
 
   a_group_in_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
