@@ -636,8 +636,8 @@ release for a port that is absent in its stack's mode in force is ignored.
      - RW
      - 0
      - Trigger containment on an uncorrectable error at the port: surprise
-       down, malformed TLP, receiver overflow or data link protocol error.
-       Bit 16+p belongs to port p.
+       down, malformed TLP, receiver overflow or data link protocol error
+       (an out-of-range Ack or Nak among them). Bit 16+p belongs to port p.
 
 Containment holds a port down until software releases it, so both triggers
 reset to off until the management software that releases ports enables them.

@@ -273,6 +273,12 @@ task automatic contain_once(int port, int peer, string trigger, int reason);
       tlp.id = -1;
       agent[port].dl.tx_queue.push_back(tlp);
     end
+    "acknak_range": begin
+      // An Ack half the sequence space past the partner's last received TLP is out of range
+      seq_t acked = agent[port].dl.next_rcv_seq - 1;
+      agent[port].dl.inject_acknak(0, seq_t'(acked + 2048));
+      link_error(port, "acknak_range");
+    end
     default: kus_tb_log::error({"unknown containment trigger ", trigger});
   endcase
   sb.port_event(port, "contained");
@@ -327,6 +333,7 @@ task automatic test_contain();
   contain_once(port, peer, "surprise_down", 1);
   contain_once(port, peer, "presence", 2);
   contain_once(port, peer, "uncorrectable", 3);
+  contain_once(port, peer, "acknak_range", 3);
   check_credits_shares();
 endtask
 

@@ -128,7 +128,7 @@ module kus_hpc
         .i_dl_up(i_dl_up[slot+1]),
         .i_dl_down_ev(i_dl_ev[slot+1].dl_down),
         .i_uncor_ev       (i_tl_ev[slot+1].malformed || i_tl_ev[slot+1].rx_overflow ||
-                           i_dl_ev[slot+1].dl_protocol),
+                           i_dl_ev[slot+1].dl_protocol || i_dl_ev[slot+1].oor_acknak),
         .i_dpc_trigger(i_dpc_trigger[slot]),
         .i_dpc_release(i_dpc_release[slot]),
         .i_dpc_presence_en(i_dpc_presence_en[slot]),
