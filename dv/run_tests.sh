@@ -14,7 +14,9 @@ runs the test itself), file list, top, seeds (comma-separated, from 1), plusargs
 for none), timeout in seconds, and optionally the modules (comma-separated) that the simulator
 starts from random values. Verilator starts every variable from a random value. A run passes when it
 exits with status 0 and its last TEST PASSED or TEST FAILED line reads TEST PASSED. Tests named in
-dv/known_failures.txt still run, and do not fail the whole run.
+dv/known_failures.txt still run, and do not fail the whole run. The summary at the end gives the
+wall time, the ten longest runs, their run time summed, and the processor time (user and system)
+of the runs and of the Verilator model builds.
 
 --seeds first runs each row with its first seed only (the CI set), and --seeds all (the default)
 with every seed. --coverage builds the Verilator models with line, branch and covergroup coverage,
@@ -89,7 +91,7 @@ fi
 build=${TEST_BUILD:-build/test}
 logs=$build/logs
 rm -rf "$build"
-mkdir -p "$logs" "$build/results" "$build/times"
+mkdir -p "$logs" "$build/results" "$build/times" "$build/cpu"
 
 # Split the generated functions at 2,000 statements, which halves the largest function of the top
 # level, and compile the files in 48 groups. Every compile loads the model's precompiled header
@@ -110,11 +112,15 @@ fi
 
 suite_errors=0
 
-# Read the known failures
+# Read the known failures. A test listed twice keeps its last line, and is named so that the list
+# can be cleaned.
 declare -A known
 if [[ -f dv/known_failures.txt ]]; then
   while IFS=$'\t' read -r known_name known_reason; do
     [[ -z "$known_name" || "$known_name" == \#* ]] && continue
+    if [[ -n "${known[$known_name]+set}" ]]; then
+      echo "warning: dv/known_failures.txt lists $known_name more than once; its last line counts"
+    fi
     known[$known_name]=${known_reason:-no reason given}
   done <dv/known_failures.txt
 fi
@@ -208,8 +214,8 @@ total=${#run_name[@]}
 echo "Running $total test runs from ${#suites[@]} suite(s) with up to $jobs_max jobs ($seed_mode seeds)"
 
 # Write a make rule that builds one Verilator model. The builds share one make job server, so a
-# large model's files compile on every free core while small models finish beside it; each
-# Verilator call joins that job server because it is given no job count of its own.
+# large model's files compile on every core of the builder while small models finish beside it;
+# each Verilator call joins that job server because it is given no job count of its own.
 verilator_rule() {
   local key=$1 dir=$build/verilator/$1 log=$logs/build-$1.log waivers=''
   [[ -f rtl/lint_waivers.vlt ]] && waivers=rtl/lint_waivers.vlt
@@ -372,8 +378,17 @@ mapfile -t task_order < <(for ((t = 0; t < ${#task_kind[@]}; t++)); do
   echo "${task_cost[$t]} $t"
 done | sort -k1,1nr -k2,2n | cut -d' ' -f2)
 
-# Build the Verilator models in the background, largest first (by runs). With TEST_SERIAL_BUILDS
-# set, each build waits for the one before, so that only one large model compiles at a time.
+# Run one task and record the processor time, user and system, of the task and its children, so
+# that the summary can give the processor budget of the stage as well as its wall time
+timed_task() {
+  local t=$1 TIMEFORMAT='%U %S'
+  shift
+  { time "$@" 2>&3; } 3>&2 2>"$build/cpu/task-$t"
+}
+
+# Build the Verilator models in the background on half of the jobs, largest first (by runs), so
+# that the simulator batches run on the other half. With TEST_SERIAL_BUILDS set, each build waits
+# for the one before, so that only one large model compiles at a time.
 verilator_keys=()
 declare -A build_runs
 for ((i = 0; i < total; i++)); do
@@ -400,14 +415,14 @@ if ((${#verilator_keys[@]} > 0)); then
       previous=$key
     done
   } >"$build/verilator/builds.mk"
-  echo "Building ${#verilator_keys[@]} Verilator model(s) with up to $jobs_max compile jobs"
-  make -s -k -j "$jobs_max" -f "$build/verilator/builds.mk" </dev/null &
-  builder=$!
   builder_width=$(((jobs_max + 1) / 2))
+  echo "Building ${#verilator_keys[@]} Verilator model(s) with up to $builder_width compile jobs"
+  timed_task builds make -s -k -j "$builder_width" -f "$build/verilator/builds.mk" </dev/null &
+  builder=$!
 fi
 
-# Start tasks while jobs are free, longest first. The builder counts as half of the jobs while it
-# runs, and a Verilator run waits for its model.
+# Start tasks while jobs are free, longest first. The builder takes half of the jobs while it runs,
+# and a Verilator run waits for its model.
 declare -A running_width=()
 used=$builder_width
 waiting=("${task_order[@]}")
@@ -440,9 +455,9 @@ while ((${#waiting[@]} > 0 || ${#running_width[@]} > 0)); do
     fi
     if ((ready && (used + width <= jobs_max || used == 0))); then
       if [[ "${task_kind[$t]}" == batch ]]; then
-        run_batch "${task_id[$t]}" &
+        timed_task "$t" run_batch "${task_id[$t]}" &
       else
-        run_test "${task_id[$t]}" &
+        timed_task "$t" run_test "${task_id[$t]}" &
       fi
       running_width[$!]=$width
       used=$((used + width))
@@ -460,6 +475,12 @@ echo "Wall time ${SECONDS} s; the ten longest runs (s):"
 cat "$build"/times/* 2>/dev/null | sort -k1,1nr | head -n 10 | sed 's/^/  /'
 awk '{ total += $1 } END { printf "Run time summed over all runs: %d s\n", total }' \
   "$build"/times/* 2>/dev/null
+awk '/^[0-9.]+ [0-9.]+$/ { total += $1 + $2 }
+  END { printf "Processor time of the runs: %d s\n", total }' "$build"/cpu/task-[0-9]* 2>/dev/null
+if [[ -f "$build/cpu/task-builds" ]]; then
+  awk '/^[0-9.]+ [0-9.]+$/ { total += $1 + $2 }
+    END { printf "Processor time of the Verilator model builds: %d s\n", total }' "$build/cpu/task-builds"
+fi
 
 # Summarize the verdicts
 passed=0
