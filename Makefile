@@ -90,12 +90,14 @@ elab:
 model:
 	bash dv/model/run_models.sh
 
-# Every row of the mutant table runs unless MUTANT_UNITS names some units
+# Every row of the mutant table runs unless MUTANT_UNITS names some units. MUTANT_ARGS passes other
+# options, as CI does with --baselines build/test and a jobs file.
 MUTANT_UNITS ?=
 MUTANT_JOBS ?= 4
+MUTANT_ARGS ?=
 
 mutants:
-	bash dv/mutants/run_mutants.sh -j $(MUTANT_JOBS) $(MUTANT_UNITS)
+	bash dv/mutants/run_mutants.sh -j $(MUTANT_JOBS) $(MUTANT_ARGS) $(MUTANT_UNITS)
 
 # Synthesize the default build at the top and each unit on its own, then check the macros and
 # summarize the reports

@@ -103,13 +103,23 @@ Running the mutants
 
 ``make mutants`` runs ``dv/mutants/run_mutants.sh`` over every row of the table, four at a time
 (``MUTANT_JOBS``). ``MUTANT_UNITS`` limits the run to some units, for example ``make mutants
-MUTANT_UNITS="stack route"``. The script copies ``rtl/``, ``dv/``, ``tools/`` and ``include/``
-once into a snapshot, so that every run sees the same files while the tree is edited, and first
-runs every catching test once on an unmutated copy. It then copies the snapshot into
-``build/mutants/<id>/``, replaces the row's old text by its new text (the old text must stand
-alone on exactly one line), and runs the catching test there with the simulator, so that the
-test's file lists resolve to the copy. Each run is capped at the suite's own timeout or at
-``MUTANT_TIMEOUT`` seconds (900 by default), whichever is shorter.
+MUTANT_UNITS="stack route"``, and ``MUTANT_ARGS`` passes other options. The script copies
+``rtl/``, ``dv/``, ``tools/`` and ``include/`` once into a snapshot, so that every run sees the
+same files while the tree is edited, and first runs every catching test once on an unmutated copy,
+capped at the suite's own timeout or at ``MUTANT_TIMEOUT`` seconds (900 by default), whichever is
+shorter. With ``--baselines build/test`` a catching test that the test runner's build folder holds
+as a simulator run at the same seed is not run again, and its verdict and time there serve as the
+baseline. CI passes its test stage this way, so no catching test runs twice.
+
+The script then copies the snapshot into ``build/mutants/<id>/``, replaces the row's old text by
+its new text (the old text must stand alone on exactly one line), and runs the catching test there
+with the simulator, so that the test's file lists resolve to the copy. The simulator compiles each
+copy once, which takes about 12 s of processor time for the top level. The wall-clock limit of a
+mutant is ``MUTANT_MARGIN`` (5) times its baseline's time, and at least ``MUTANT_MIN_CAP`` seconds
+(300), replacing the suite's own timeout. A mutant that hangs its test runs until the testbench's
+cycle watchdog fails the test, which counts as a kill, and the limit leaves room for that. The
+mutants start longest baseline first. ``--jobs-file FILE`` makes the script read its job count
+from ``FILE`` before each start, so that CI can hand it the cores of stages that end.
 
 A row whose test is ``eqy`` runs its equivalence job instead (see below), capped at
 ``MUTANT_EQY_TIMEOUT`` seconds (1,200 by default).

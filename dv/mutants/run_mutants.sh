@@ -5,11 +5,19 @@ set -u -o pipefail
 
 usage() {
   cat <<'END'
-usage: dv/mutants/run_mutants.sh [-j JOBS] [--record] [--ids ID,ID...] [--test NAME/SEED] [UNIT ...]
+usage: dv/mutants/run_mutants.sh [-j JOBS] [--jobs-file FILE] [--baselines TEST_BUILD] [--record]
+                                 [--ids ID,ID...] [--test NAME/SEED] [UNIT ...]
 
 Applies each row of dv/mutants/mutants.tsv (or the rows of the units named) to its own copy of the
 tree in build/mutants/ID, and runs the row's catching test there with the simulator. Every catching
-test first runs once on an unmutated copy; its mutants count only if that run passes. A row whose
+test first runs once on an unmutated copy; its mutants count only if that run passes. With
+--baselines, a catching test that the runner's build folder TEST_BUILD holds as a simulator run of
+the same seed (the CI test stage) is not run again: its verdict and time there are its baseline.
+Each mutant's wall-clock limit is MUTANT_MARGIN (5) times its baseline's time, and at least
+MUTANT_MIN_CAP seconds (300), so that a mutant that slows the test stays within the limit while one
+that hangs is ended by the testbench's cycle watchdog, which kills it. The mutants start longest
+baseline first. --jobs-file names a file whose number, read again before each start, replaces -j,
+so that a caller can give the runner more cores as other work ends. A row whose
 test is 'eqy' runs the equivalence job dv/mutants/eqy/ID.eqy instead, which compares the mutated
 copy with the unmutated tree. Results: killed, survived, proved (equivalent), not proved, no-build,
 line gone, timeout, baseline fails. --record writes each result into the table's status column.
@@ -19,8 +27,9 @@ tab, the reason) is reported as a known survivor with its reason and does not fa
 fails if a mutant survived without a waiver in the table or a line in that list, or if any row
 could not be decided.
 
-Environment: MUTANT_BUILD is the build folder (build/mutants), MUTANT_TIMEOUT caps each run's
-wall-clock time in seconds (900), MUTANT_EQY_TIMEOUT that of each equivalence job (1200).
+Environment: MUTANT_BUILD is the build folder (build/mutants), MUTANT_TIMEOUT caps the wall-clock
+time of each baseline run here in seconds (900), MUTANT_EQY_TIMEOUT that of each equivalence job
+(1200).
 END
 }
 
@@ -30,6 +39,8 @@ table=dv/mutants/mutants.tsv
 survivor_list=dv/mutants/known_survivors.txt
 
 jobs_max=4
+jobs_file=''
+baseline_from=''
 record=0
 id_filter=''
 test_override=''
@@ -38,6 +49,14 @@ while (($# > 0)); do
   case "$1" in
     -j)
       jobs_max=$2
+      shift 2
+      ;;
+    --jobs-file)
+      jobs_file=$2
+      shift 2
+      ;;
+    --baselines)
+      baseline_from=$2
       shift 2
       ;;
     --record)
@@ -69,7 +88,9 @@ done
 
 build=${MUTANT_BUILD:-build/mutants}
 [[ "$build" == /* ]] || build=$root/$build
-cap=${MUTANT_TIMEOUT:-900}
+baseline_cap=${MUTANT_TIMEOUT:-900}
+margin=${MUTANT_MARGIN:-5}
+min_cap=${MUTANT_MIN_CAP:-300}
 eqy_cap=${MUTANT_EQY_TIMEOUT:-1200}
 mkdir -p "$build"
 
@@ -149,11 +170,11 @@ make_copy() {
   cp -r "$snapshot"/. "$dir"/
 }
 
-# Write a one-row suite for one test and seed, with the simulator and a capped timeout
+# Write a one-row suite for one test and seed, with the simulator and the timeout given
 write_suite() {
-  local test=$1 seed=$2 out=$3
+  local test=$1 seed=$2 out=$3 cap=$4
   awk -F'\t' -v OFS='\t' -v name="$test" -v seed="$seed" -v cap="$cap" \
-    '$1 == name { $2 = "sim"; $5 = seed; if ($7 > cap) $7 = cap; print; found = 1; exit }
+    '$1 == name { $2 = "sim"; $5 = seed; $7 = cap; print; found = 1; exit }
      END { exit !found }' dv/suites/*.tsv >"$out" 2>/dev/null
 }
 
@@ -177,18 +198,51 @@ run_copy() {
   fi
 }
 
+# Take the baseline of one catching test from the runner's build folder, if it ran there in the
+# simulator at this seed, and write its verdict and time
+take_baseline() {
+  local test=$1 seed=$2 dir=$build/baseline-$1-s$2 index seconds label verdict
+  [[ -n "$baseline_from" && -d "$baseline_from/times" ]] || return 1
+  for index in $(ls "$baseline_from/times"); do
+    read -r seconds label <"$baseline_from/times/$index"
+    [[ "$label" == "$test [sim seed $seed]" ]] || continue
+    verdict=$(cat "$baseline_from/results/$index" 2>/dev/null || echo "no verdict written")
+    mkdir -p "$dir"
+    if [[ "$verdict" == PASS ]]; then
+      echo pass >"$dir/verdict"
+    else
+      echo "fail ($verdict)" >"$dir/verdict"
+    fi
+    echo "$seconds" >"$dir/seconds"
+    echo "baseline $test seed $seed: $(cat "$dir/verdict") in $seconds s, from $baseline_from"
+    return 0
+  done
+  return 1
+}
+
 # Run one catching test on an unmutated copy
 run_baseline() {
   local test=$1 seed=$2 dir=$build/baseline-$1-s$2 result
   make_copy "$dir"
-  if ! write_suite "$test" "$seed" "$dir/suite.tsv"; then
+  if ! write_suite "$test" "$seed" "$dir/suite.tsv" "$baseline_cap"; then
     echo "missing" >"$dir/verdict"
     echo "baseline $test seed $seed: no such suite row"
     return
   fi
   result=$(run_copy "$dir" "$dir/run.log")
   echo "$result" >"$dir/verdict"
-  echo "baseline $test seed $seed: $result"
+  cut -d' ' -f1 "$dir/test/times/0" >"$dir/seconds" 2>/dev/null
+  echo "baseline $test seed $seed: $result in $(cat "$dir/seconds" 2>/dev/null) s"
+}
+
+# Give a mutant of one catching test its wall-clock limit from the baseline's time
+mutant_cap() {
+  local seconds
+  seconds=$(cat "$build/baseline-$1-s$2/seconds" 2>/dev/null)
+  [[ "$seconds" =~ ^[0-9]+$ ]] || seconds=$baseline_cap
+  seconds=$((seconds * margin))
+  ((seconds < min_cap)) && seconds=$min_cap
+  echo "$seconds"
 }
 
 # Run the equivalence job of one row on its mutated copy against the snapshot. The job names the
@@ -213,58 +267,100 @@ run_eqy() {
 
 # Apply one mutant to its copy and run its catching test, or its equivalence job
 run_mutant() {
-  local id=$1 dir=$build/$1 base result start_time=$SECONDS
+  local id=$1 dir=$build/$1 base result start_time=$SECONDS cap=''
   if [[ "${row_test[$id]}" == eqy ]]; then
     base=pass
   else
-    base=$(cat "$build/baseline-${row_test[$id]}-s${row_seed[$id]}/verdict")
+    base=$(cat "$build/baseline-${row_test[$id]}-s${row_seed[$id]}/verdict" 2>/dev/null ||
+      echo "no baseline")
+    cap=$(mutant_cap "${row_test[$id]}" "${row_seed[$id]}")
   fi
   make_copy "$dir"
   if [[ ! -f "$dir/${row_file[$id]}" ]]; then
     result="line gone"
   elif [[ "$base" != pass ]]; then
     result="baseline fails"
+    echo "$base" >"$dir/reason"
   elif ! python3 dv/mutants/mutate.py apply "$dir/${row_file[$id]}" "${row_old[$id]}" \
     "${row_new[$id]}" >"$dir/apply.log" 2>&1; then
     result="line gone"
   elif [[ "${row_test[$id]}" == eqy ]]; then
     result=$(run_eqy "$id" "$dir")
   else
-    write_suite "${row_test[$id]}" "${row_seed[$id]}" "$dir/suite.tsv"
+    write_suite "${row_test[$id]}" "${row_seed[$id]}" "$dir/suite.tsv" "$cap"
     case $(run_copy "$dir" "$dir/run.log") in
       pass) result=survived ;;
       fail) result=killed ;;
-      timeout) result=timeout ;;
-      no-build) result=no-build ;;
-      *) result="no verdict" ;;
+      timeout)
+        result=timeout
+        echo "stopped at its wall-clock limit of $cap s, see $dir/run.log" >"$dir/reason"
+        ;;
+      no-build)
+        result=no-build
+        echo "the copy did not build, see $dir/run.log" >"$dir/reason"
+        ;;
+      *)
+        result="no verdict"
+        echo "see $dir/run.log" >"$dir/reason"
+        ;;
     esac
   fi
   echo "$result" >"$dir/result"
-  echo "$id ${row_unit[$id]} ${row_test[$id]}/${row_seed[$id]}: $result ($((SECONDS - start_time)) s)"
+  echo "$id ${row_unit[$id]} ${row_test[$id]}/${row_seed[$id]}: $result" \
+    "($((SECONDS - start_time)) s${cap:+, limit $cap s})"
 }
 
+# Read the job count, from the jobs file when one is given and holds a number
+job_limit() {
+  local count=''
+  [[ -n "$jobs_file" ]] && read -r count <"$jobs_file" 2>/dev/null
+  if [[ "$count" =~ ^[1-9][0-9]*$ ]]; then
+    echo "$count"
+  else
+    echo "$jobs_max"
+  fi
+}
+
+# Wait for a free job. Poll rather than wait for a job to end, so that a larger count in the jobs
+# file takes effect at once.
 throttle() {
-  while (($(jobs -rp | wc -l) >= jobs_max)); do
-    wait -n
+  while (($(jobs -rp | wc -l) >= $(job_limit))); do
+    sleep 2
   done
 }
 
-# Run each catching test once unmutated
+# Run one baseline or mutant and record its processor time, user and system, in FILE
+timed() {
+  local file=$1 TIMEFORMAT='%U %S'
+  shift
+  { time "$@" 2>&3; } 3>&2 2>"$file"
+}
+
+# Run each catching test once unmutated, unless the runner's build folder holds its run
 declare -A baselines
 for id in "${ids[@]}"; do
   [[ "${row_test[$id]}" == eqy ]] && continue
   baselines["${row_test[$id]}|${row_seed[$id]}"]=1
 done
+rm -rf "$build"/baseline-* "$build"/*.cpu
 for key in "${!baselines[@]}"; do
+  take_baseline "${key%|*}" "${key#*|}" && continue
   throttle
-  run_baseline "${key%|*}" "${key#*|}" &
+  timed "$build/baseline-${key%|*}-s${key#*|}.cpu" run_baseline "${key%|*}" "${key#*|}" &
 done
 wait
 
-# Run the mutants
-for id in "${ids[@]}"; do
+# Run the mutants, the equivalence jobs and the longest baselines first
+mapfile -t order < <(for id in "${ids[@]}"; do
+  if [[ "${row_test[$id]}" == eqy ]]; then
+    echo "$eqy_cap $id"
+  else
+    echo "$(mutant_cap "${row_test[$id]}" "${row_seed[$id]}") $id"
+  fi
+done | sort -k1,1nr -k2,2 | cut -d' ' -f2)
+for id in "${order[@]}"; do
   throttle
-  run_mutant "$id" &
+  timed "$build/$id.cpu" run_mutant "$id" &
 done
 wait
 
@@ -277,6 +373,7 @@ waived=0
 known_count=0
 undecided=0
 stale=()
+attention=()
 echo
 printf '%-4s %-6s %-8s %-17s %-22s %s\n' id unit class operator test result
 for id in "${ids[@]}"; do
@@ -297,7 +394,10 @@ for id in "${ids[@]}"; do
         note=" (waived: ${row_waiver[$id]})"
       fi
       ;;
-    *) undecided=$((undecided + 1)) ;;
+    *)
+      undecided=$((undecided + 1))
+      note=" ($(cat "$build/$id/reason" 2>/dev/null || echo "no reason recorded"))"
+      ;;
   esac
   if [[ -n "${known_survivor[$id]+set}" ]]; then
     case "$result" in
@@ -308,12 +408,22 @@ for id in "${ids[@]}"; do
   fi
   printf '%-4s %-6s %-8s %-17s %-22s %s\n' "$id" "${row_unit[$id]}" "${row_class[$id]}" \
     "${row_op[$id]}" "${row_test[$id]}/${row_seed[$id]}" "$result$note"
+  if [[ "$result" != killed && "$result" != proved ]] &&
+    ! [[ "$result" == survived && -n "${known_survivor[$id]+set}" ]]; then
+    attention+=("mutant $id ${row_unit[$id]} ${row_test[$id]}/${row_seed[$id]}: $result$note")
+  fi
 done
 echo
+awk '/^[0-9.]+ [0-9.]+$/ { total += $1 + $2 }
+  END { printf "mutants: processor time of the baselines and mutants run here %d s\n", total }' \
+  "$build"/*.cpu 2>/dev/null
 echo "mutants: ${#ids[@]} run, $killed killed, $survived survived, $proved proved equivalent," \
   "$waived waived, $known_count known survivors, $undecided undecided"
 for entry in "${stale[@]}"; do
   echo "known survivor no longer survives: $entry; remove it from $survivor_list"
+done
+for line in "${attention[@]}"; do
+  echo "$line"
 done
 unresolved=$((survived + undecided))
 
