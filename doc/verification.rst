@@ -262,8 +262,11 @@ The runner orders its work longest first, with a row's timeout standing in for
 its run time. It splits the simulator rows of each model and seed, longest
 first, into batches of four rows (``TEST_BATCH_ROWS``) that run two at a time,
 so that every job stays busy to the end while each batch compiles once. The
-Verilator builds count as half of the jobs while they run, and a Verilator row
-starts once its model is built. A row that runs past its timeout in a batch
+simulator's compile of the top-level testbench takes about 12 s of processor
+time against a minute or more for a row, so larger batches would save little
+and leave cores idle at the end. The Verilator builds take half of the jobs
+while they run, as compile jobs of one shared make job server, and a Verilator
+row starts once its model is built. A row that runs past its timeout in a batch
 fails like one that is stopped at its timeout. Set ``TEST_SERIAL_BUILDS=1`` to
 build one Verilator model at a time, which keeps a shared machine to one large
 compile.
@@ -282,8 +285,9 @@ of a derived class twice. The stimulus classes of ``dv/tb/kus_tb_stim.svh``
 follow these rules.
 
 The runner prints each run's time, a line with the rows of each simulator
-batch as the batch starts, and at the end the wall time, the ten longest runs
-and the run time summed over all runs.
+batch as the batch starts, and at the end the wall time, the ten longest runs,
+the run time summed over all runs, and the processor time (user and system)
+of the runs and of the Verilator model builds.
 
 .. list-table::
    :header-rows: 1
@@ -308,34 +312,51 @@ Continuous integration
 ======================
 
 ``.ci/run`` installs the packages it needs, checks that every tool is on the
-path and then starts ``make lint``, ``make elab``, ``make formal`` and
-``make mutants`` in the background, each on its own, before it runs
-``make test TEST_ARGS=--coverage`` in the foreground with one job per core.
-None of the four keeps more than four cores busy and the test step is far the
-longest, so they run beside it rather than after it, at a lower priority
-(``nice -n 10``) so that the top-level Verilator build and the long rows are
-not slowed by them. Make runs the two linters at once (``-j 2``), and every
-lint and elaboration check runs the default and the minimum build at once.
-``make mutants`` runs every row of ``dv/mutants/mutants.tsv``, four at a time
-(``doc/mutants.rst``).
+path and then shares the cores of the machine among the stages so that the
+jobs never outnumber the cores:
 
-The test step builds its Verilator models with coverage, so every Verilator
-run writes a coverage file. Once the tests end, ``make coverage
-COVERAGE_ARGS="--from build/test"`` merges those files and prints the
-summary described under Coverage, without building or running anything again.
-The output of the four background checks is then printed, followed by the
-wall time of every stage, the build time of every Verilator model, the
-coverage figures, the mutant counts, the total and the peak size of
-``build/``, which is sampled every 20 seconds. A stage fails CI when it exits
-with an error or writes no status, and a missing tool stops CI before any
-stage starts.
+#. ``make test TEST_ARGS="--coverage -j N"`` runs in the foreground on all
+   cores but two. Its Verilator models are built with coverage, so every
+   Verilator run writes a coverage file.
+#. Beside it, ``make lint``, ``make elab`` and ``make formal`` run one after
+   another on the other two cores. Each keeps two processes busy: a linter or
+   the elaboration check on the default and the minimum build at once, or two
+   proofs (``FORMAL_JOBS=2``).
+#. Once the tests end, ``make coverage COVERAGE_ARGS="--from build/test"``
+   merges the coverage files of the test stage and prints the summary
+   described under Coverage, without building or running anything again.
+#. At the same time ``make mutants`` runs every row of
+   ``dv/mutants/mutants.tsv`` (``doc/mutants.rst``) on the cores that are
+   free. It takes its baselines from the simulator runs of the test stage
+   (``--baselines build/test``), so no catching test runs twice, and it reads
+   its job count from ``build/ci-mutant-jobs``, which CI raises as coverage
+   and the checks end.
+
+The mutants do not start beside the test stage. A mutant run of a top-level
+row takes one to five minutes of processor time, and it stretches past
+any sensible wall-clock limit when it only gets what a full machine leaves
+over. A run stopped at its limit is undecided and fails the step, so the
+mutants wait for free cores.
+
+The output of lint, elab, formal and mutants is printed once they end,
+followed by the build time of every Verilator model, the runner's summary,
+the coverage figures, the mutant counts, a table of the wall time and the
+processor time (user and system, summed over all processes) of every stage,
+the total and the peak size of ``build/``, which is sampled every 20 seconds.
+The run then repeats what failed or is known to fail, so that the end of its
+output names it: the ``FAILED`` and known-failure lines of the test stage,
+every failed lint or elaboration check, every failed or known-failing proof,
+the failures of the coverage step, and every mutant that was not killed,
+proved or listed as a known survivor, with its result and reason. The last
+lines name the failed steps and repeat the runner's closing line
+``N passed, N failed``. A stage fails CI when it exits with an error or writes
+no status, and a missing tool stops CI before any stage starts.
 
 Only the default build of the top level is built in Verilator in CI, because
-the 30 rows of the minimum build and 47 of the 78 rows of the default build
+the 45 rows of the minimum build and 84 of the 144 rows of the default build
 are marked ``sim`` in their suites. Each of those rows would add a Verilator
-run of one to several minutes to the test step, which is already well past ten
-minutes on eight cores, and the minimum build would add a second large
-Verilator build. ``make coverage COVERAGE_ARGS=--all`` runs all of them in
+run of one to several minutes to the test step, and the minimum build would
+add a second large Verilator build. ``make coverage COVERAGE_ARGS=--all`` runs all of them in
 Verilator.
 
 Coverage
