@@ -377,7 +377,9 @@ wide data paths would enlarge the top-level model that is already the slowest
 build. The script merges the coverage files of all runs with
 ``verilator_coverage``, writes the annotated sources to
 ``build/coverage/annotated`` and prints a summary to
-``build/coverage/summary.txt``. ``COVERAGE_ARGS`` passes ``-j``, ``-k``,
+``build/coverage/summary.txt``. For every unit under the target,
+``build/coverage/missed.txt`` lists the unreached lines or the lines of the
+untaken branches, file by file. ``COVERAGE_ARGS`` passes ``-j``, ``-k``,
 ``--seeds all`` and ``--all`` to the script, for example
 ``make coverage COVERAGE_ARGS="-j 4"``. With ``--all`` the rows that run in
 the simulator only in CI run in Verilator as well, which adds a Verilator

@@ -171,13 +171,15 @@ if ((${#data[@]} > 0)); then
     exit 1
   fi
   python3 dv/coverage/summarize.py "$build/merged.dat" --covergroups dv/tb/kus_tb_cov.svh \
-    --known dv/coverage/known_gaps.txt --runs "${#data[@]}" | tee "$build/summary.txt"
+    --known dv/coverage/known_gaps.txt --runs "${#data[@]}" --missed "$build/missed.txt" |
+    tee "$build/summary.txt"
   summary_status=${PIPESTATUS[0]}
 else
   summary_status=1
 fi
 
-echo "coverage: summary in $build/summary.txt, annotated sources in $build/annotated"
+echo "coverage: summary in $build/summary.txt, annotated sources in $build/annotated, the lines" \
+  "missed by each unit under the target in $build/missed.txt"
 status=$summary_status
 if ((${#lost[@]} > 0)); then
   echo "coverage: FAIL: ${#lost[@]} run(s) wrote no coverage file, so their coverage is missing:" \

@@ -180,6 +180,41 @@ def unit_table(lines, branches, target, known):
     return under, measured
 
 
+def line_ranges(numbers):
+    """Write sorted line numbers as ranges, such as '12, 14-16'."""
+    parts = []
+    first = last = None
+    for number in numbers:
+        if last is not None and number == last + 1:
+            last = number
+            continue
+        if first is not None:
+            parts.append(str(first) if first == last else f"{first}-{last}")
+        first = last = number
+    if first is not None:
+        parts.append(str(first) if first == last else f"{first}-{last}")
+    return ", ".join(parts)
+
+
+def write_missed(path, lines, branches, under):
+    """Write the unreached lines and the lines of untaken branches of every unit under the target,
+    file by file."""
+    with open(path, "w", encoding="utf-8") as out:
+        for gap in sorted(under):
+            unit, kind = gap.split(":")
+            counts = lines if kind == "lines" else branches
+            per_file = collections.defaultdict(set)
+            for key, count in counts.items():
+                if key[0] == unit and count == 0:
+                    name = key[1]
+                    name = name[name.rfind("rtl/"):] if "rtl/" in name else name
+                    per_file[name].add(int(key[2]))
+            label = "unreached lines" if kind == "lines" else "lines of untaken branches"
+            out.write(f"{gap}: {label}\n")
+            for name in sorted(per_file):
+                out.write(f"  {name}: {line_ranges(sorted(per_file[name]))}\n")
+
+
 def covergroup_table(bins, bin_kind, declared, known):
     """Print every coverpoint and cross with its bins hit and missed; return the counts and the
     items with bins missed."""
@@ -230,6 +265,8 @@ def main():
     parser.add_argument("--target", type=float, default=90.0,
                         help="line and branch target per unit, in percent")
     parser.add_argument("--known", help="file of known gaps, which do not fail the summary")
+    parser.add_argument("--missed", help="file to write the unreached lines and untaken branches "
+                        "of the units under the target to")
     args = parser.parse_args()
 
     try:
@@ -245,6 +282,12 @@ def main():
     print(f"Lines and branches of the RTL units, {args.runs} runs merged, target {args.target:g}% "
           "(a point counts once over all instances of its module; no exclusions)")
     under, measured_units = unit_table(lines, branches, args.target, known)
+    if args.missed:
+        try:
+            write_missed(args.missed, lines, branches, under)
+        except OSError as error:
+            print(f"coverage: {error}")
+            return 1
 
     print()
     print("Covergroup bins (ignore and illegal bins are not counted)")
