@@ -114,11 +114,13 @@ baseline. CI passes its test stage this way, so no catching test runs twice.
 The script then copies the snapshot into ``build/mutants/<id>/``, replaces the row's old text by
 its new text (the old text must stand alone on exactly one line), and runs the catching test there
 with the simulator, so that the test's file lists resolve to the copy. The simulator compiles each
-copy once, which takes about 12 s of processor time for the top level. The wall-clock limit of a
-mutant is ``MUTANT_MARGIN`` (5) times its baseline's time, and at least ``MUTANT_MIN_CAP`` seconds
-(300), replacing the suite's own timeout. A mutant that hangs its test runs until the testbench's
-cycle watchdog fails the test, which counts as a kill, and the limit leaves room for that. The
-mutants start longest baseline first. ``--jobs-file FILE`` makes the script read its job count
+copy once, which takes about 12 s of processor time for the top level, against one to four
+minutes for the run. The wall-clock limit of a mutant is ``MUTANT_MARGIN`` (15) times its
+baseline's time, and at least ``MUTANT_MIN_CAP`` seconds (300), replacing the suite's own timeout.
+A mutant that hangs its test runs until the testbench's cycle watchdog fails the test, which counts
+as a kill and takes longer than a passing run: in a run of the whole table, m10 took 4.5 times its
+baseline's time and m21 4.1 times, and no other row more than 2.3 times. The margin is three times
+the largest of these. The mutants start longest limit first. ``--jobs-file FILE`` makes the script read its job count
 from ``FILE`` before each start, so that CI can hand it the cores of stages that end.
 
 A row whose test is ``eqy`` runs its equivalence job instead (see below), capped at

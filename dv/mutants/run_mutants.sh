@@ -13,10 +13,10 @@ tree in build/mutants/ID, and runs the row's catching test there with the simula
 test first runs once on an unmutated copy; its mutants count only if that run passes. With
 --baselines, a catching test that the runner's build folder TEST_BUILD holds as a simulator run of
 the same seed (the CI test stage) is not run again: its verdict and time there are its baseline.
-Each mutant's wall-clock limit is MUTANT_MARGIN (5) times its baseline's time, and at least
+Each mutant's wall-clock limit is MUTANT_MARGIN (15) times its baseline's time, and at least
 MUTANT_MIN_CAP seconds (300), so that a mutant that slows the test stays within the limit while one
 that hangs is ended by the testbench's cycle watchdog, which kills it. The mutants start longest
-baseline first. --jobs-file names a file whose number, read again before each start, replaces -j,
+limit first. --jobs-file names a file whose number, read again before each start, replaces -j,
 so that a caller can give the runner more cores as other work ends. A row whose
 test is 'eqy' runs the equivalence job dv/mutants/eqy/ID.eqy instead, which compares the mutated
 copy with the unmutated tree. Results: killed, survived, proved (equivalent), not proved, no-build,
@@ -89,7 +89,7 @@ done
 build=${MUTANT_BUILD:-build/mutants}
 [[ "$build" == /* ]] || build=$root/$build
 baseline_cap=${MUTANT_TIMEOUT:-900}
-margin=${MUTANT_MARGIN:-5}
+margin=${MUTANT_MARGIN:-15}
 min_cap=${MUTANT_MIN_CAP:-300}
 eqy_cap=${MUTANT_EQY_TIMEOUT:-1200}
 mkdir -p "$build"
@@ -350,7 +350,7 @@ for key in "${!baselines[@]}"; do
 done
 wait
 
-# Run the mutants, the equivalence jobs and the longest baselines first
+# Run the mutants, longest limit first
 mapfile -t order < <(for id in "${ids[@]}"; do
   if [[ "${row_test[$id]}" == eqy ]]; then
     echo "$eqy_cap $id"
