@@ -566,13 +566,40 @@ Seen
     where no FIFO space was reserved for it, and its commit would consume a
     credit that the cleared counts never reserved.
 
-In the RTL the older transfer can stay open only while its TLP finishes
-arriving, a few cycles under the cut-through rule, and a port takes far
-longer to come back from DL_Down, so the case needs a link that returns
-faster than any link can train. The crossbar must nevertheless skip or
-nullify such a transfer without depending on that timing, and the
-specification should say so. No top-level test produces the case, because a
-link cannot come back within the life of one transfer.
+What the RTL does
+~~~~~~~~~~~~~~~~~
+
+The crossbar does not skip such a transfer. Its source builds the frame in
+admission order whatever the state of the port, and the transfer is marked
+when the port's credit limit becomes invalid at DL_Down, so that its end
+releases no credit (``d_lostc`` in ``kus_xbar_src``). From DL_Down the
+port's egress FIFO drops every write and returns its space. It keeps doing
+so after the data link layer is back in DL_Active, until the FIFO is empty
+and no frame is half written, and the port is shown down to the crossbar
+over the same time (``o_dl_up`` of ``kus_stack_slot``). The frame of a
+transfer admitted before DL_Down is therefore handled whole in one of two
+ways:
+
+* If its first beat reaches the FIFO while the FIFO drains, the whole frame
+  is dropped and its FIFO space is returned. The transfer commits as if sent
+  and releases no credit. This is the rule of the crossbar specification.
+* If its first beat reaches the FIFO after the drain has ended, the frame is
+  written whole and sent to the new link partner with a good LCRC, and the
+  transfer commits. The crossbar's consumed counts of the new link never
+  included it, so they stay below the partner's by that TLP's header and
+  data credits until the port next goes down, and the port can then be sent
+  one TLP more than the partner advertised.
+
+Only the second case differs from the model, and it needs the transfer to
+stay open from before DL_Down until after DL_Active. An open transfer ends
+once its TLP has arrived, or is retried when the ingress stream falls
+behind, so it stays open for at most the arrival of one TLP and the turns of
+the sink ahead of it. A link returns from DL_Down only through a full
+training and flow control initialization, which takes longer. The RTL
+therefore depends on that timing. Skipping a transfer that is still marked
+when its frame starts, as the model does, would make the rule hold without
+it. No top-level test produces the case, because a link cannot come back
+within the life of one transfer.
 
 Rules for the RTL
 -----------------
