@@ -7,7 +7,6 @@ module fv_voq_order
     parameter int HDR = 8,
     parameter int PRESENT_AGE = 4,
     parameter int QUIET_CYCLES = 12,
-    parameter int STAMP_W = 16,
     parameter bit REMOTE = 1'b1
 ) (
     input logic                        i_clk,
@@ -29,7 +28,6 @@ module fv_voq_order
   localparam int OPEN_W = $clog2(XFER_OPEN_MAX + 1);
 
   typedef logic [HID_W-1:0] id_t;
-  typedef logic [STAMP_W-1:0] stamp_t;
 
   // Header entry states of the reference model
   typedef enum logic [1:0] {
@@ -142,16 +140,18 @@ module fv_voq_order
       .i_dest_inflight(i_start ? (NUM_DESTS'(1) << start_port) : '0)
   );
 
-  // Reference model: state, arrival stamp and fields of every header entry, and the open FIFO
+  // Reference model: state, arrival order and fields of every header entry, and the open FIFO
+  // before_r[a][b] is set when entry a was held as entry b arrived. An order matrix rather than
+  // arrival stamps keeps the model finite, so that no count wraps in an unbounded proof.
   entry_e [          HDR-1:0]      state_r;
-  stamp_t [          HDR-1:0]      stamp_r;
+  logic   [          HDR-1:0][HDR-1:0] before_r;
   logic   [          HDR-1:0]      dest_r;
   cls_e   [          HDR-1:0]      cls_r;
   logic   [          HDR-1:0]      ro_r;
   logic   [          HDR-1:0]      ido_r;
   logic   [          HDR-1:0]      id_r;
   logic   [          HDR-1:0][2:0] age_r;
-  stamp_t                          arrivals_r;
+  logic   [         HID_W:0]      arrivals_r;
   id_t    [XFER_OPEN_MAX-1:0]      open_r;
   logic   [       OPEN_W-1:0]      open_count_r;
   logic   [              4:0]      quiet_r;
@@ -171,7 +171,7 @@ module fv_voq_order
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
       state_r      <= '{default: ENTRY_FREE};
-      stamp_r      <= '0;
+      before_r     <= '0;
       dest_r       <= '0;
       cls_r        <= '{default: CLS_P};
       ro_r         <= '0;
@@ -224,14 +224,19 @@ module fv_voq_order
       // Queue the decision taken
       if (dec_take) begin
         state_r[i_dec_hid] <= ENTRY_QUEUED;
-        stamp_r[i_dec_hid] <= arrivals_r;
+        for (int entry = 0; entry < HDR; entry++) begin
+          before_r[entry][i_dec_hid] <= state_r[entry] != ENTRY_FREE;
+          before_r[i_dec_hid][entry] <= 1'b0;
+        end
         dest_r[i_dec_hid]  <= dec_remote;
         cls_r[i_dec_hid]   <= i_dec_cls;
         ro_r[i_dec_hid]    <= i_dec_ro;
         ido_r[i_dec_hid]   <= i_dec_ido;
         id_r[i_dec_hid]    <= i_dec_id;
         age_r[i_dec_hid]   <= '0;
-        arrivals_r         <= arrivals_r + 1'b1;
+        if (arrivals_r != (HID_W + 1)'(HDR)) begin
+          arrivals_r <= arrivals_r + 1'b1;
+        end
       end
     end
   end
@@ -255,8 +260,6 @@ module fv_voq_order
                                                && i_result != xfer_end_e'(2'd3)));
 
   // Entries that the started head may not pass, and the oldest queued entries of each queue
-  // Stamps are compared by distance from the arrival count, so that they may wrap.
-  stamp_t [HDR-1:0] distance;
   logic   [HDR-1:0] older;
   logic   [HDR-1:0] blocks_start;
   logic   [HDR-1:0] older_in_queue;
@@ -271,10 +274,7 @@ module fv_voq_order
     older_waiting = '0;
     posted_due = '0;
     for (int entry = 0; entry < HDR; entry++) begin
-      distance[entry] = arrivals_r - stamp_r[entry];
-    end
-    for (int entry = 0; entry < HDR; entry++) begin
-      older[entry] = distance[entry] > distance[start_id];
+      older[entry] = before_r[entry][start_id];
       if ((state_r[entry] == ENTRY_QUEUED || state_r[entry] == ENTRY_OPEN) &&
           cls_r[entry] == CLS_P && dest_r[entry] == dest_r[start_id] &&
           older[entry] && !(cls_r[start_id] == CLS_CPL && ro_r[start_id]) &&
@@ -353,7 +353,7 @@ module fv_voq_order
 
   c_entry_reused :
   cover property (@(posedge i_clk) rst_n_r && dec_take && held_count == (HID_W + 1)'(HDR - 1) &&
-                  arrivals_r >= STAMP_W'(HDR));
+                  arrivals_r == (HID_W + 1)'(HDR));
 
   for (genvar dest = 0; dest < 2; dest++) begin : g_reach
     c_allowed_pass :

@@ -19,7 +19,7 @@ exec -- grep -q "localparam int SPARE_NODES = 8;" kus_voq.sv
 exec -- grep -q "localparam int SPARE_NODES = 8;" kus_voq_bcast.sv
 # Drop the modules' own assertion statements, whose SVA the formal front end cannot read
 exec -- sed -i -e "/^ *[a-z][a-z0-9_]* :$/,/;$/d" kus_fifo.sv kus_ram_1r1w.sv kus_voq_order.sv kus_voq_nodes.sv kus_voq_node_ram.sv kus_voq_queues.sv kus_voq_open.sv kus_voq_clear.sv kus_voq_elig.sv kus_voq_bad.sv kus_voq_bcast.sv kus_voq_walk.sv kus_voq_dec.sv kus_voq_free.sv kus_voq_flush.sv kus_voq_member.sv kus_voq.sv
-read_slang --top fv_voq_order -G STAMP_W=6 kus_pkg.sv kus_xbar_pkg.sv kus_fifo.sv kus_ram_1r1w.sv kus_voq_pkg.sv kus_voq_order.sv kus_voq_nodes.sv kus_voq_node_ram.sv kus_voq_queues.sv kus_voq_open.sv kus_voq_clear.sv kus_voq_elig.sv kus_voq_bad.sv kus_voq_bcast.sv kus_voq_walk.sv kus_voq_dec.sv kus_voq_free.sv kus_voq_flush.sv kus_voq_member.sv kus_voq.sv fv_voq_order.sv
+read_slang --top fv_voq_order kus_pkg.sv kus_xbar_pkg.sv kus_fifo.sv kus_ram_1r1w.sv kus_voq_pkg.sv kus_voq_order.sv kus_voq_nodes.sv kus_voq_node_ram.sv kus_voq_queues.sv kus_voq_open.sv kus_voq_clear.sv kus_voq_elig.sv kus_voq_bad.sv kus_voq_bcast.sv kus_voq_walk.sv kus_voq_dec.sv kus_voq_free.sv kus_voq_flush.sv kus_voq_member.sv kus_voq.sv fv_voq_order.sv
 prep -top fv_voq_order
 
 [files]
