@@ -6,7 +6,8 @@ module fv_ing_credit
 #(
     parameter int SHARE   = 8,
     parameter int MAX_DCR = 4,
-    parameter bit EXACT   = 1'b1
+    parameter bit EXACT   = 1'b1,
+    parameter int STARTS  = ING_LANES
 ) (
     input logic                            i_clk,
     input logic                            i_slot_up,
@@ -227,6 +228,12 @@ module fv_ing_credit
 
     m_starts_while_up :
     assume property (@(posedge i_clk) i_slot_up || !i_cand[j]);
+
+    // Leave the lanes from STARTS on idle, for the deeper bounded proof
+    if (j >= STARTS) begin : g_unused
+      m_starts_limited :
+      assume property (@(posedge i_clk) !i_cand[j] && !i_uncount[j]);
+    end
 
     // Give back at the start only a start that was counted
     m_return_counted :
