@@ -334,7 +334,9 @@ single-transfer model once more with port 0's DL_Down event removed, and then
 with cut-through TLPs removed as well. The R3-2 case comes from the
 reservation fault copy, and the retry, unsent TLP and head cases from the
 three commit model faults added last (``kus_commit_retry_keeps_reservation``,
-``kus_commit_unsent_keeps_fifo`` and ``kus_commit_head_not_popped``). At the top level a test cannot place an event in one
+``kus_commit_unsent_keeps_fifo`` and ``kus_commit_head_not_popped``). The
+frame admitted before DL_Down comes from a probe copy of the commit model,
+described in ``doc/model.rst``. At the top level a test cannot place an event in one
 exact cycle, so each test repeats its case or sets up the resource limit that
 makes the case happen, and checks the expected result. The tests are in
 ``dv/tb/kus_tb_tests_model.svh`` and the suite ``dv/suites/top_model.tsv``.
@@ -477,6 +479,17 @@ makes the case happen, and checks the expected result. The tests are in
        to 8 DW to port 1 while port 1's partner returns credits slowly. Each
        write must arrive exactly once and in order. It passes in the
        simulator
+   * - Frame admitted before DL_Down (14 steps, probe copy of the commit
+       model)
+     - Source 0 admits a cut-through posted write to port 1 and, behind it,
+       a posted write to port 0. Port 0 goes down in the next cycle and comes
+       back up in the cycle after that, while the cut-through write is still
+       arriving.
+     - The write to port 0 never reaches the port after it came back and
+       holds no credit or FIFO space in the cleared counts. The RTL meets
+       this only through timing (see ``doc/model.rst``).
+     - Not written: a link trains again far more slowly than one transfer
+       stays open, so a test cannot start the frame after the port is back
    * - Duplicate without an Ack (54 steps, liveness)
      - Deliver three TLPs, lose every Ack for them, and let REPLAY_TIMER
        expire.
