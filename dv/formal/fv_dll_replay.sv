@@ -29,10 +29,12 @@ module fv_dll_replay
 
   typedef logic [TAG_BITS-1:0] tag_t;
 
-  // Stored part of a buffer word: sequence number, frame length and tag
+  // Stored part of a buffer word: sequence number, frame length, the frame size that the
+  // transmitter keeps in the spare bits of the framing DW, and tag
   typedef struct packed {
     logic [11:0] seq;
     logic [7:0]  len;
+    logic [4:0]  segs;
     tag_t        tag;
   } word_t;
 
@@ -97,7 +99,7 @@ module fv_dll_replay
     end
   end
 
-  // Replay RAM, keeping only the fields that the checks read
+  // Replay RAM, keeping only the fields that the replay reader and the checks read
   logic  [0:0]               rb_en;
   logic  [0:0]               rb_we;
   logic  [0:0][  ADDR_W-1:0] rb_addr;
@@ -111,6 +113,7 @@ module fv_dll_replay
       mem_r[rb_addr[0]] <= '{
           seq: rb_wdata[0][11:0],
           len: rb_wdata[0][23:16],
+          segs: rb_wdata[0][31:27],
           tag: rb_wdata[0][TAG_LSB+:TAG_BITS]
       };
     end
@@ -123,6 +126,7 @@ module fv_dll_replay
     rb_rdata = '0;
     rb_rdata[0][11:0] = rd_word_r.seq;
     rb_rdata[0][23:16] = rd_word_r.len;
+    rb_rdata[0][31:27] = rd_word_r.segs;
     rb_rdata[0][TAG_LSB+:TAG_BITS] = rd_word_r.tag;
   end
 
