@@ -1394,7 +1394,7 @@ module tb_kus_dll
   // Settings that must be in place before link-up
   function automatic void setup_test();
     case (base_name)
-      "faults": begin
+      "faults", "small_faults": begin
         for (int s = 0; s < SIDES; s++) begin
           ch_corrupt_pct[s] = 3;
           ch_drop_tlp_pct[s] = 2;
@@ -1405,6 +1405,13 @@ module tb_kus_dll
         partner.drop_tlp_pct = 2;
         partner.drop_ack_pct = 10;
         partner.drop_updatefc_pct = 10;
+        // Make every frame one segment, so that each replay resends one-segment frames only
+        if (base_name == "small_faults") begin
+          src_small_only[0] = 1;
+          src_small_only[1] = 1;
+          ref_small = 1;
+          small_reads = 1;
+        end
       end
       "wrap": begin
         src_small_only[0] = 1;
@@ -1560,6 +1567,7 @@ module tb_kus_dll
     case (base_name)
       "random": test_random(20000);
       "faults": test_faults();
+      "small_faults": test_faults();
       "dr2": test_dr2();
       "wrap": test_wrap();
       "rollover": test_rollover();
