@@ -251,6 +251,42 @@ module kus_dll_rx
     end
   end
 
+  // Find the nullified ends a stage ahead of the sequence stage, so that the scan over the beat
+  // stays off the path into the speculative NEXT_RCV_SEQ
+  logic [WIDTH-1:0] null_end_r;
+  logic             carry_null_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      null_end_r   <= '0;
+      carry_null_r <= 1'b0;
+    end else begin
+      logic has_end;
+      logic end_null;
+      logic started;
+      has_end      = 1'b0;
+      end_null     = 1'b0;
+      started      = 1'b0;
+      carry_null_r <= 1'b0;
+      for (int seg = WIDTH - 1; seg >= 0; seg--) begin
+        if (pipe_tlp_r[STAGES-2][seg] && pipe_r[STAGES-2][seg].eop) begin
+          has_end  = 1'b1;
+          end_null = pipe_r[STAGES-2][seg].nullify;
+        end
+        null_end_r[seg] <= has_end && end_null;
+      end
+      for (int seg = 0; seg < WIDTH; seg++) begin
+        if (pipe_tlp_r[STAGES-2][seg] && pipe_r[STAGES-2][seg].sop) begin
+          started = 1'b1;
+        end
+        if (!started && pipe_tlp_r[STAGES-2][seg] && pipe_r[STAGES-2][seg].eop &&
+            pipe_r[STAGES-2][seg].nullify) begin
+          carry_null_r <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Expected state from the received LCRC, advanced over the cleared DWs
   localparam crc_mat_t MAT_DW1 = crc_mat(1);
   localparam crc_mat_t MAT_DW2 = crc_mat(2);
@@ -334,6 +370,8 @@ module kus_dll_rx
       .i_purge       (i_purge),
       .i_acknak_limit(i_acknak_limit),
       .i_seg         (seq_in),
+      .i_null_end    (null_end_r),
+      .i_carry_null  (carry_null_r),
       .i_crc_ok      (crc_ok),
       .i_sched_ack   (sched_ack),
       .i_sched_nak   (sched_nak),

@@ -13,6 +13,8 @@ module kus_dll_rx_seq
     input  logic             i_purge,
     input  logic [     15:0] i_acknak_limit,
     input  seg_t [WIDTH-1:0] i_seg,
+    input  logic [WIDTH-1:0] i_null_end,
+    input  logic             i_carry_null,
     input  logic [WIDTH-1:0] i_crc_ok,
     input  logic             i_sched_ack,
     input  logic             i_sched_nak,
@@ -92,44 +94,26 @@ module kus_dll_rx_seq
     end
   end
 
-  // Ends of frames that were nullified by the sender
+  // Ends of frames that were nullified by the sender, found a stage earlier: for each segment,
+  // whether the first end at or after it in the beat is nullified, and whether a frame carried
+  // from the last beat ends nullified before the first start
   logic [WIDTH-1:0] null_end;
 
-  always_comb begin
-    logic has_end;
-    logic end_null;
-    has_end  = 1'b0;
-    end_null = 1'b0;
-    for (int seg = WIDTH - 1; seg >= 0; seg--) begin
-      if (seq_tlp[seg] && seq_seg[seg].eop) begin
-        has_end  = 1'b1;
-        end_null = seq_seg[seg].nullify;
-      end
-      null_end[seg] = has_end && end_null;
-    end
-  end
+  assign null_end = i_null_end;
 
   // Classify every start in stream order
   logic [CNT_W:0] offset_sum;
 
   always_comb begin
     logic [CNT_W:0] offset;
-    logic           started;
     logic           accept_state;
     offset = '0;
-    started = 1'b0;
     accept_state = open_accept_r;
     seg_class = '{default: RX_IGNORE};
 
     // Rewind for a carried frame that ends nullified
-    for (int seg = 0; seg < WIDTH; seg++) begin
-      if (seq_tlp[seg] && seq_seg[seg].sop) begin
-        started = 1'b1;
-      end
-      if (!started && seq_tlp[seg] && seq_seg[seg].eop && seq_seg[seg].nullify &&
-          open_accept_r) begin
-        offset = '1;
-      end
+    if (i_carry_null && open_accept_r) begin
+      offset = '1;
     end
 
     for (int seg = 0; seg < WIDTH; seg++) begin
@@ -457,6 +441,39 @@ module kus_dll_rx_seq
 
   a_sent_only_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acknak_sent |-> o_acknak_req);
+
+  // The nullified ends found a stage earlier must match the beat they are used with
+  logic [WIDTH-1:0] null_end_check;
+  logic             carry_null_check;
+
+  always_comb begin
+    logic has_end;
+    logic end_null;
+    logic started;
+    has_end = 1'b0;
+    end_null = 1'b0;
+    started = 1'b0;
+    carry_null_check = 1'b0;
+    for (int seg = WIDTH - 1; seg >= 0; seg--) begin
+      if (seq_tlp[seg] && seq_seg[seg].eop) begin
+        has_end  = 1'b1;
+        end_null = seq_seg[seg].nullify;
+      end
+      null_end_check[seg] = has_end && end_null;
+    end
+    for (int seg = 0; seg < WIDTH; seg++) begin
+      if (seq_tlp[seg] && seq_seg[seg].sop) begin
+        started = 1'b1;
+      end
+      if (!started && seq_tlp[seg] && seq_seg[seg].eop && seq_seg[seg].nullify) begin
+        carry_null_check = 1'b1;
+      end
+    end
+  end
+
+  a_null_end_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
+                   null_end == null_end_check && i_carry_null == carry_null_check);
 
   a_commit_before_speculative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (next_r[2] - commit_r) < seq_t'(2048));
