@@ -100,7 +100,9 @@ so they schedule nothing.
    * - 3
      - Sum of the shares per frame end and for the frame left open.
    * - 4
-     - Combine with the carried state.
+     - Combine with the carried state. Find, for every segment, whether the
+       first frame end at or after it in the beat is nullified, and whether a
+       frame carried from the last beat ends nullified before the first start.
    * - 5
      - Sequence stage: classify every frame start and move the speculative
        NEXT_RCV_SEQ. Compare each end's LCRC.
@@ -118,7 +120,9 @@ number equals it is accepted and passed on from its first segment, and the
 value advances. A start whose number lies in the 2048 numbers before it is a
 duplicate, and any other number is a gap. A frame that ends nullified rewinds
 the speculative value at once, so the sender's next frame, which reuses the
-number, is accepted in the same beat.
+number, is accepted in the same beat. The nullified ends of a beat are found a
+stage earlier, so that only the sequence compares and the count of accepted
+starts lie on the path into the speculative value.
 
 The commit stage holds the committed NEXT_RCV_SEQ, which only good frames
 advance. An accepted frame whose LCRC fails ends with ``nullify`` set on
@@ -389,9 +393,10 @@ RAM is empty.
        write a full row to the RAM or pass it to the held rows.
    * - 4
      - ``kus_dll_rx_fifo_drain``
-     - Rank the segment starts and count the segment ends from the drain
-       pointer, select the segment of every lane, move the pointer and load
-       the held rows. Register the segments on ``o_seg``.
+     - Rank the segment starts of each row as it is loaded, count the whole
+       segments from the drain pointer, select the segment of every lane,
+       move the pointer and load the held rows. Register the segments on
+       ``o_seg``.
 
 The two staging rows form a ring of ``16 * WIDTH`` DWs, and the fill alone
 tells which of its DWs are valid. Each full row of ``8 * WIDTH`` DWs goes to
@@ -409,21 +414,31 @@ to fill, which costs latency only on a link slower than its slot.
 
 On the way out, up to five rows are held in a ring of registers, and the two
 rows from the head of the ring form the drain window. Starts and ends
-alternate from the drain pointer, so the segments that are whole are exactly
-those of the first ends, and the drain needs no look-up of a segment's end.
+alternate from the drain pointer, so every start but the last in the window
+has its end in the window, and the drain needs no look-up of a segment's end.
 A segment also ends before a frame start or an unused DW, because a rewind
-of the filter can cut a frame short. Each cycle the drain counts the ends in
-the window, takes up to ``i_lanes`` whole segments, and sends each as the
-segment that was precomputed for its start DW. A cut frame leaves without
-``eop``, and the sequence stage discards it. The pointer, kept as the mask of the DWs at and after it, moves to the
-start after them, and the head moves past the first row once no start is left
-in it. A new row goes to the slot after the held rows, which the drain does
-not change, and the window ignores the slots past the held rows. A RAM read
-is started a cycle after the decision, again from registers, so a row reaches
-the held rows three cycles after its read is decided, and up to three reads
-are in flight. In the storm tests the drain moved 4.00 segments per cycle at
-x16 (``make test``, ``dll_front_storm_w4``) while the FIFO held more than two
-beats.
+of the filter can cut a frame short. Each cycle the drain takes up to
+``i_lanes`` whole segments and sends each as the segment that was
+precomputed for its start DW. A cut frame leaves without ``eop``, and the
+sequence stage discards it. The pointer is kept as the count of starts
+already taken from the first row, and the head moves past the first row once
+no start is left in it. A new row goes to the slot after the held rows, which
+the drain does not change, and the window ignores the slots past the held
+rows.
+
+Each held row carries the rank of every segment start within the row and the
+row's count of starts, computed as the row is loaded, so the drain loop holds
+only narrow adds and compares. The starts left in the window are the two
+rows' counts less the pointer, and the whole segments are the starts left,
+less one when no end follows the last start. A lane takes the start whose
+rank in the first row equals the pointer plus the lane, or whose rank in the
+second row equals the lane less the starts left in the first row.
+
+A RAM read is started a cycle after the decision, again from registers, so a
+row reaches the held rows three cycles after its read is decided, and up to
+three reads are in flight. In the storm tests the drain moved 4.00 segments
+per cycle at x16 (``make test``, ``dll_front_storm_w4``) while the FIFO held
+more than two beats.
 
 The RAM is bypassed while it is empty. A row leaves the staging rows straight
 into the held rows when the RAM holds no row, no read is in flight and fewer
