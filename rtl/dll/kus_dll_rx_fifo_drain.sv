@@ -20,125 +20,168 @@ module kus_dll_rx_fifo_drain
 
   localparam int WIN = 2 * DWS;
   localparam int WIN_W = $clog2(WIN) + 1;
+  // Counts of segment starts: a row holds at most DWS, the window twice that, and a target adds
+  // a lane to the starts already taken
+  localparam int CNT_W = $clog2(WIN + WIDTH + 1);
 
-  localparam int SAT_W = $clog2(WIDTH + 2);
+  typedef logic [CNT_W-1:0] cnt_t;
+  typedef cnt_t [DWS-1:0] ranks_t;
 
-  // Add two counts of the drain, saturated at one past the widest beat
-  function automatic logic [SAT_W-1:0] saturate(logic [SAT_W-1:0] left, logic [SAT_W-1:0] right);
-    logic [SAT_W:0] sum;
-    sum = {1'b0, left} + {1'b0, right};
-    return (int'(sum) > WIDTH + 1) ? SAT_W'(WIDTH + 1) : SAT_W'(sum);
+  // Rank the segment starts of a row by the starts below them
+  function automatic ranks_t row_ranks(rx_fifo_dw_t [DWS-1:0] row);
+    ranks_t sum;
+    ranks_t sum_next;
+    ranks_t ranks;
+    for (int pos = 0; pos < DWS; pos++) begin
+      sum[pos] = cnt_t'(row[pos].valid && row[pos].mark);
+    end
+    for (int span = 1; span < DWS; span = 2 * span) begin
+      sum_next = sum;
+      for (int pos = span; pos < DWS; pos++) begin
+        sum_next[pos] = sum[pos] + sum[pos-span];
+      end
+      sum = sum_next;
+    end
+    ranks[0] = '0;
+    for (int pos = 1; pos < DWS; pos++) begin
+      ranks[pos] = sum[pos-1];
+    end
+    return ranks;
   endfunction
 
-  // Rows held in a ring of slots from the head: the first two form the window, the others wait
+  // Rows held in a ring of slots from the head: the first two form the window, the others wait.
+  // Each row keeps the ranks and the count of its segment starts, computed as it is loaded, so
+  // that the drain loop adds no count over the window.
   rx_fifo_dw_t [SLOTS-1:0][DWS-1:0] slot_r;
+  ranks_t      [SLOTS-1:0]          slot_ranks_r;
+  cnt_t        [SLOTS-1:0]          slot_count_r;
   logic        [SLOTS-1:0]          head_r;
   logic        [      2:0]          held_r;
-  logic        [  DWS-1:0]          ptr_mask_r;
+  cnt_t                             used_r;
 
-  // Take the segment starts and ends from the pointer on
-  localparam int RANK_W = $clog2(WIDTH + 2);
-
-  rx_fifo_dw_t [WIN-1:0] window;
-  logic        [WIN-1:0] ends;
-  logic        [WIN-1:0] mark;
-  logic        [WIN-1:0] last;
+  // Take the window, its ranks and the start counts of its two rows
+  rx_fifo_dw_t [  WIN-1:0] window;
+  ranks_t                  ranks_first;
+  ranks_t                  ranks_second;
+  cnt_t                    count_first;
+  cnt_t                    count_second;
+  logic                    first_held;
+  logic                    second_held;
 
   // Slots past the held rows hold stale rows, so the window masks them. The head is one-hot.
   always_comb begin
-    window = '0;
+    window       = '0;
+    ranks_first  = '0;
+    ranks_second = '0;
+    count_first  = '0;
+    count_second = '0;
+    first_held   = held_r != '0;
+    second_held  = held_r > 3'd1;
     for (int slot = 0; slot < SLOTS; slot++) begin
       window[DWS-1:0] = window[DWS-1:0] |
           ({DWS * $bits(rx_fifo_dw_t) {head_r[slot]}} & slot_r[slot]);
       window[WIN-1:DWS] = window[WIN-1:DWS] |
           ({DWS * $bits(rx_fifo_dw_t) {head_r[slot]}} & slot_r[(slot+1)%SLOTS]);
+      ranks_first = ranks_first | ({DWS * CNT_W{head_r[slot]}} & slot_ranks_r[slot]);
+      ranks_second = ranks_second | ({DWS * CNT_W{head_r[slot]}} & slot_ranks_r[(slot+1)%SLOTS]);
+      count_first = count_first | ({CNT_W{head_r[slot]}} & slot_count_r[slot]);
+      count_second = count_second | ({CNT_W{head_r[slot]}} & slot_count_r[(slot+1)%SLOTS]);
     end
-    // End a segment also before a frame start or an unused DW, because a rewind of the filter
-    // can cut a frame. The second row is stale until it is held.
+    if (!first_held) begin
+      count_first = '0;
+    end
+    if (!second_held) begin
+      count_second = '0;
+    end
+  end
+
+  // Find the segment ends and starts that the drain may use
+  // A segment also ends before a frame start or an unused DW, because a rewind of the filter can
+  // cut a frame. The second row is stale until it is held.
+  logic [WIN-1:0] ends;
+  logic [WIN-1:0] mark;
+  logic [WIN-1:0] last;
+
+  always_comb begin
     for (int pos = 0; pos < WIN; pos++) begin
       ends[pos] = window[pos].valid && window[pos].last;
-      if (pos + 1 < WIN && (pos + 1 != DWS || held_r > 3'd1)) begin
+      if (pos + 1 < WIN && (pos + 1 != DWS || second_held)) begin
         ends[pos] = ends[pos] || (window[pos].valid &&
             (!window[(pos+1)%WIN].valid || window[(pos+1)%WIN].sop));
       end
     end
     for (int pos = 0; pos < WIN; pos++) begin
       logic usable;
-      usable = (pos < DWS) ? held_r != '0 && ptr_mask_r[pos%DWS] : held_r > 3'd1;
+      usable = (pos < DWS) ? first_held : second_held;
       mark[pos] = usable && window[pos].valid && window[pos].mark;
       last[pos] = usable && ends[pos];
     end
   end
 
-  // Rank the starts and count the ends, both saturated past the widest beat. Starts and ends
-  // alternate from the pointer, so the segments that are whole are those of the first ends.
-  logic [   WIN-1:0][RANK_W-1:0] mark_rank;
-  logic [   WIN-1:0][RANK_W-1:0] mark_upto;
-  logic [RANK_W-1:0]             mark_first_row;
-  logic [RANK_W-1:0]             mark_count;
-  logic [RANK_W-1:0]             last_count;
+  // Find whether the last start of the window lacks its end. Starts and ends alternate, so every
+  // start but the last has its end in the window, and the last has it when an end follows it.
+  logic open_tail;
 
   always_comb begin
-    logic [WIN-1:0][RANK_W-1:0] mark_sum;
-    logic [WIN-1:0][RANK_W-1:0] last_sum;
-    logic [WIN-1:0][RANK_W-1:0] mark_next;
-    logic [WIN-1:0][RANK_W-1:0] last_next;
+    logic [WIN-1:0] mark_above;
+    logic           closed;
+    mark_above[WIN-1] = 1'b0;
+    for (int pos = WIN - 2; pos >= 0; pos--) begin
+      mark_above[pos] = mark_above[pos+1] || mark[pos+1];
+    end
+    closed = 1'b0;
     for (int pos = 0; pos < WIN; pos++) begin
-      mark_sum[pos] = RANK_W'(mark[pos]);
-      last_sum[pos] = RANK_W'(last[pos]);
+      closed = closed || (last[pos] && !mark_above[pos]);
     end
-    for (int span = 1; span < WIN; span = 2 * span) begin
-      mark_next = mark_sum;
-      last_next = last_sum;
-      for (int pos = span; pos < WIN; pos++) begin
-        mark_next[pos] = saturate(mark_sum[pos], mark_sum[pos-span]);
-        last_next[pos] = saturate(last_sum[pos], last_sum[pos-span]);
-      end
-      mark_sum = mark_next;
-      last_sum = last_next;
-    end
-    mark_upto = mark_sum;
-    mark_rank[0] = '0;
-    for (int pos = 1; pos < WIN; pos++) begin
-      mark_rank[pos] = mark_sum[pos-1];
-    end
-    mark_first_row = mark_sum[DWS-1];
-    mark_count = mark_sum[WIN-1];
-    last_count = last_sum[WIN-1];
+    open_tail = (mark != '0) && !closed;
   end
 
-  // Take up to the active lanes of whole segments
-  logic [ WIDTH-1:0]          emit;
-  logic [RANK_W-1:0]          taken;
-  logic [ WIDTH-1:0][WIN-1:0] lane_start;
+  // Take up to the active lanes of whole segments, from the starts left in the window
+  // This is the drain loop: the starts already taken from the first row are a count, so the
+  // loop holds only a few narrow adds.
+  cnt_t             left_first;
+  cnt_t             left;
+  cnt_t             whole;
+  cnt_t             taken;
+  logic             shift;
+  logic             clear;
+  cnt_t             used_nxt;
+  logic [WIDTH-1:0] emit;
 
   always_comb begin
-    taken = RANK_W'((int'(last_count) > int'(i_lanes)) ? int'(i_lanes) : int'(last_count));
+    left_first = count_first - used_r;
+    left = left_first + count_second;
+    whole = left - cnt_t'(open_tail && left != '0);
+    taken = (whole > cnt_t'(i_lanes)) ? cnt_t'(i_lanes) : whole;
+    clear = left <= taken && first_held;
+    shift = left > taken && left_first <= taken;
+    if (clear) begin
+      used_nxt = '0;
+    end else if (shift) begin
+      used_nxt = taken - left_first;
+    end else begin
+      used_nxt = used_r + taken;
+    end
     for (int lane = 0; lane < WIDTH; lane++) begin
-      emit[lane] = lane < int'(taken);
-      for (int pos = 0; pos < WIN; pos++) begin
-        lane_start[lane][pos] = mark[pos] && int'(mark_rank[pos]) == lane;
-      end
+      emit[lane] = cnt_t'(lane) < taken;
     end
   end
 
-  // Move the pointer to the next start, and drop the first row once nothing in it is left. The
-  // pointer is kept as the mask of the DWs of the first row at and after it, which are those
-  // with more starts up to them than were taken.
-  logic           shift;
-  logic           clear;
-  logic [DWS-1:0] ptr_mask_nxt;
+  // Select the start of every lane by its rank from the starts already taken
+  logic [WIDTH-1:0][WIN-1:0] lane_start;
 
   always_comb begin
-    clear = mark_count <= taken && held_r != '0;
-    shift = mark_count > taken && mark_first_row <= taken;
-    for (int pos = 0; pos < DWS; pos++) begin
-      if (mark_count <= taken) begin
-        ptr_mask_nxt[pos] = 1'b1;
-      end else if (shift) begin
-        ptr_mask_nxt[pos] = mark_upto[DWS+pos] > taken;
-      end else begin
-        ptr_mask_nxt[pos] = mark_upto[pos] > taken;
+    for (int lane = 0; lane < WIDTH; lane++) begin
+      cnt_t target_first;
+      cnt_t target_second;
+      logic second_reached;
+      target_first   = used_r + cnt_t'(lane);
+      target_second  = cnt_t'(lane) - left_first;
+      second_reached = cnt_t'(lane) >= left_first;
+      for (int pos = 0; pos < DWS; pos++) begin
+        lane_start[lane][pos] = mark[pos] && ranks_first[pos] == target_first;
+        lane_start[lane][DWS+pos] = mark[DWS+pos] && second_reached &&
+            ranks_second[pos] == target_second;
       end
     end
   end
@@ -158,7 +201,7 @@ module kus_dll_rx_fifo_drain
         end
       end
     end
-    if (clear && held_r > 3'd1) begin
+    if (clear && second_held) begin
       head_nxt = {head_r[SLOTS-3:0], head_r[SLOTS-1:SLOTS-2]};
       held_nxt = held_r - 3'd2 + 3'(i_load);
     end else if (shift || clear) begin
@@ -172,20 +215,29 @@ module kus_dll_rx_fifo_drain
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      head_r     <= SLOTS'(1);
-      held_r     <= '0;
-      ptr_mask_r <= '1;
+      head_r <= SLOTS'(1);
+      held_r <= '0;
+      used_r <= '0;
     end else begin
-      head_r     <= head_nxt;
-      held_r     <= held_nxt;
-      ptr_mask_r <= ptr_mask_nxt;
+      head_r <= head_nxt;
+      held_r <= held_nxt;
+      used_r <= used_nxt;
     end
   end
+
+  // Rank the starts of the row as it is loaded
+  ranks_t load_ranks;
+  cnt_t   load_count;
+
+  assign load_ranks = row_ranks(i_load_row);
+  assign load_count = load_ranks[DWS-1] + cnt_t'(i_load_row[DWS-1].valid && i_load_row[DWS-1].mark);
 
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (free_slot[slot]) begin
-        slot_r[slot] <= i_load_row;
+        slot_r[slot]       <= i_load_row;
+        slot_ranks_r[slot] <= load_ranks;
+        slot_count_r[slot] <= load_count;
       end
     end
   end
@@ -195,18 +247,21 @@ module kus_dll_rx_fifo_drain
   // second row at negative indices.
   seg_t [WIN-1:0]      candidate;
   logic [WIN-1:0][3:0] candidate_dws;
+  logic [WIN-1:0]      candidate_whole;
 
   always_comb begin
     for (int pos = 0; pos < WIN; pos++) begin
       logic [      2:0] span;
       logic             ended;
       logic [WIN_W-2:0] at;
-      span  = 3'(SEG_DWS - 1);
+      span = 3'(SEG_DWS - 1);
       ended = 1'b0;
+      candidate_whole[pos] = 1'b0;
       for (int step = SEG_DWS - 1; step >= 0; step--) begin
         at = (WIN_W - 1)'(pos + step);
         if (pos + step < WIN && ends[at]) begin
           span = 3'(step);
+          candidate_whole[pos] = 1'b1;
         end
       end
       candidate[pos] = '0;
@@ -278,10 +333,19 @@ module kus_dll_rx_fifo_drain
   a_head_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot(head_r));
 
+  a_used_in_first_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      first_held ? used_r <= count_first : used_r == '0);
+
   for (genvar lane = 0; lane < WIDTH; lane++) begin : g_lane_check
     a_lane_start :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-        emit[lane] |-> lane_start[lane] != '0);
+        emit[lane] |-> $onehot(lane_start[lane]));
+
+    // A lane sends only a whole segment, which checks that starts and ends alternate
+    a_lane_whole :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+        emit[lane] |-> (lane_start[lane] & candidate_whole) != '0);
 
     a_lane_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
