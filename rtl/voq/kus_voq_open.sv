@@ -66,6 +66,13 @@ module kus_voq_open
   logic                   rb_step;
   logic      [     N-1:0] hit;
 
+  // Entry that the next step of a rollback puts back or releases, taken a cycle ahead
+  ix_t                    rb_ix;
+  logic      [NODE_W-1:0] rb_node_r;
+  logic      [   Q_W-1:0] rb_q_r;
+  voq_node_t              rb_info_r;
+  logic                   rb_bad_r;
+
   assign oldest      = rd_r;
   assign youngest    = wr_r - 1'b1;
 
@@ -74,21 +81,44 @@ module kus_voq_open
   assign end_release = i_end && (i_result != XFER_RETRY);
   assign rb_step     = rb_r && !rb_wait_r && (cnt_r != '0);
 
+  // Take the entry of the next rollback step into registers, so that the push in front starts
+  // from a register. The youngest is taken in the cycle that waits for the loads, and each step
+  // takes the one below it. Starts, ends and bad reports stand still during a rollback.
+  assign rb_ix = rb_step ? (wr_r - ix_t'(2)) : youngest;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rb_q_r   <= '0;
+      rb_bad_r <= 1'b0;
+    end else if (rb_r) begin
+      rb_q_r   <= q_r[rb_ix];
+      rb_bad_r <= bad_r[rb_ix];
+    end
+  end
+
+  // Node and information need no reset, they are used only in a rollback step
+  always_ff @(posedge i_clk) begin
+    if (rb_r) begin
+      rb_node_r <= node_r[rb_ix];
+      rb_info_r <= info_r[rb_ix];
+    end
+  end
+
   always_comb begin
     o_rel_valid  = 1'b0;
     o_rel_node   = node_r[oldest];
     o_rel_info   = info_r[oldest];
     o_pushf      = 1'b0;
-    o_pushf_q    = q_r[youngest];
-    o_pushf_node = node_r[youngest];
-    o_pushf_info = info_r[youngest];
+    o_pushf_q    = rb_q_r;
+    o_pushf_node = rb_node_r;
+    o_pushf_info = rb_info_r;
     if (end_release) begin
       o_rel_valid = 1'b1;
     end else if (rb_step) begin
-      if (bad_r[youngest]) begin
+      if (rb_bad_r) begin
         o_rel_valid = 1'b1;
-        o_rel_node  = node_r[youngest];
-        o_rel_info  = info_r[youngest];
+        o_rel_node  = rb_node_r;
+        o_rel_info  = rb_info_r;
       end else begin
         o_pushf = 1'b1;
       end
@@ -149,22 +179,34 @@ module kus_voq_open
     end
   end
 
-  // The oldest open posted entry of each path, and the ports with open transfers
+  // The oldest open posted entry of each path, and the ports with open transfers. Every entry
+  // finds its own path, and the oldest on a path is the first at or after the read pointer, else
+  // the first from entry 0, so that the read pointer does not select the entries first.
   always_comb begin
-    o_posted_valid = '0;
-    o_posted_seq   = '0;
-    o_dest_busy    = '0;
-    for (int j = N - 1; j >= 0; j--) begin
-      ix_t               i;
-      logic [PATH_W-1:0] path;
-      i = rd_r + ix_t'(j);
-      path = PATH_W'(voq_path_of(NUM_SLOTS, info_r[i].slot, info_r[i].dest));
-      if (CNT_W'(j) < cnt_r) begin
-        o_dest_busy[info_r[i].dest] = 1'b1;
-        if (info_r[i].cls == CLS_P) begin
-          o_posted_valid[path] = 1'b1;
-          o_posted_seq[path]   = info_r[i].seq;
-        end
+    logic [N-1:0] live;
+    logic [N-1:0] upper;
+    o_dest_busy = '0;
+    for (int i = 0; i < N; i++) begin
+      ix_t off;
+      off      = ix_t'(i) - rd_r;
+      live[i]  = (CNT_W'(off) < cnt_r);
+      upper[i] = (ix_t'(i) >= rd_r);
+      if (live[i]) o_dest_busy[info_r[i].dest] = 1'b1;
+    end
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      logic [N-1:0] on_path;
+      logic [N-1:0] later;
+      logic [N-1:0] first;
+      for (int i = 0; i < N; i++) begin
+        on_path[i] = live[i] && (info_r[i].cls == CLS_P) &&
+            (PATH_W'(voq_path_of(NUM_SLOTS, info_r[i].slot, info_r[i].dest)) == PATH_W'(p));
+      end
+      later = on_path & upper;
+      first = (later != '0) ? (later & (~later + 1'b1)) : (on_path & (~on_path + 1'b1));
+      o_posted_valid[p] = (on_path != '0);
+      o_posted_seq[p]   = '0;
+      for (int i = 0; i < N; i++) begin
+        o_posted_seq[p] = o_posted_seq[p] | (info_r[i].seq & {VOQ_SEQ_W{first[i]}});
       end
     end
   end
@@ -178,6 +220,11 @@ module kus_voq_open
 
   a_end_needs_transfer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_end |-> (cnt_r != '0) && !rb_r);
+
+  a_rollback_entry_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rb_step |-> ((rb_q_r == q_r[youngest]) && (rb_node_r == node_r[youngest]) &&
+      (rb_bad_r == bad_r[youngest])));
 
   a_no_start_in_rollback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
