@@ -255,26 +255,28 @@ address bit drives at most two macro pins instead of 18:
      - 1
      - Predecessor, read only to unlink a bad entry.
 
-Each queue holds in registers its count, its first three node numbers (head,
-second, third), its tail, and the node information of the head and of the
-second entry. The ordering checks and the heads presented to the crossbar
-therefore never wait for a RAM. Popping the head moves the second entry up,
-whose information is already in registers, and reads the third entry's
-information and successor. When the queue is popped again in the next cycle,
-the information read arrives in that cycle and goes straight to the head
-registers, and the successor read in that cycle names the node read next, so a
-queue pops once per cycle. A start uses read port A, the walk and the unlink
-port B.
+Each queue holds in registers its count, its first four node numbers (head,
+second, third and fourth), its tail, and the node information of the head, the
+second and the third entry. The ordering checks and the heads and next entries
+presented to the crossbar therefore never wait for a RAM. Popping the head
+moves the second and third entries up, whose information is already in
+registers, and reads the fourth entry's information and successor. These land
+in the next cycle as the third entry's information and the new fourth node.
+When the queue is popped again in that cycle, the landing information goes
+straight to the second entry's registers, and the successor that lands names
+the node read next, so a queue pops once per cycle. A start uses read port A,
+the walk and the unlink port B.
 
-The second entry is shown to the crossbar as ``o_next``. It comes from the
-second entry's registers, or, in the cycle after a pop, straight from the node
-RAM read that lands in that cycle, which is what lets a queue be admitted in
-every cycle. ``o_next_valid`` is high only while the head is shown valid. A
-second entry that is in the registers and was there in the cycle before uses
-its registered ordering check. A second entry that moved up or is landing has
-no check yet, so a non-posted request or completion in that place is shown
-only while its path has no posted entry outstanding. A posted second entry is
-always shown.
+The second entry is shown to the crossbar as ``o_next`` from its own
+registers, also in the cycle after a pop, which is what lets a queue be
+admitted in every cycle. ``o_head`` and ``o_next`` are therefore register
+outputs. ``o_next_valid`` is high only while the head is shown valid. A second
+entry that was in its place in the cycle before uses its registered ordering
+check. A second entry that moved up or was put behind a pushed head in the
+last cycle has no check yet, so a non-posted request or completion in that
+place is shown only while it is in the clear prefix of its queue (see
+Ordering) or its path has no posted entry outstanding. A posted second entry
+is always shown.
 
 The RAM writes are registered, so that no decision of a cycle reaches the RAM
 inputs. A read of a node whose write is still in the register returns the
@@ -292,9 +294,11 @@ the head is shown valid in that cycle, and the entry enters a FIFO of
 ``XFER_OPEN_MAX`` open transfers, with its node, queue and information. Each end takes the oldest. A
 commit or drop releases it. A retry starts the rollback: from the youngest
 open transfer to the oldest, one per cycle, each is pushed back in front of
-its queue (its node becomes the head, the old head becomes the second entry
-and the old second the third; the next pointer of the pushed node is
-rewritten). The heads are hidden from the cycle of the retry until the
+its queue (its node becomes the head, the old head becomes the second entry,
+the old second the third and the old third the fourth node; the next pointer
+of the pushed node is rewritten). The entry of each step is taken from the
+open FIFO into a register in the cycle before the step, so that the push in
+front starts from a register. The heads are hidden from the cycle of the retry until the
 rollback is done. The walk and new decisions wait from the cycle after the
 retry, because nothing is pushed back in the retry's own cycle.
 
@@ -352,16 +356,15 @@ starts, so a rollback returns it with a current stamp.
 
 The check of the head is registered. For the second entry of a
 non-posted or completion queue it is registered as well, so that after a pop
-the new head is presented at once; when the second entry was still loading at
-the pop, the new head is presented one cycle later, unless the path has no
-outstanding posted entry.
+the new head is presented at once.
 
 A table of two entries per path counts the outstanding posted entries per
 ordering ID. A posted entry whose ID finds no entry and no free entry is
 flagged and counted in the path's overflow count, and while that count is not
 zero every ID counts as matching. The table also counts posted entries queued
-after the request, so an IDO request can wait longer than the rules require,
-never shorter.
+after the request, and it takes a posted entry off in the cycle after the
+entry leaves, because the release is registered. An IDO request can therefore
+wait longer than the rules require, never shorter.
 
 Bad TLPs
 ~~~~~~~~
@@ -382,13 +385,13 @@ admitted is unlinked like any queued entry.
 * An open transfer is marked and freed at its end, whatever the result. Other
   open transfers go on.
 * A queued entry waits until no transfer is open, then is unlinked through its
-  previous and next pointers (and the head, second, third and tail registers
-  when it is one of them), its path's posted table is corrected, and it is
-  freed. The place of the entry in its queue (head, second, third, tail) is
-  registered one cycle before the unlink, so that the unlink does not select
-  among the queues in its own cycle. The heads stay hidden for one more
-  cycle, while the successor of the unlinked entry is read, so that no head
-  is popped before its successor is known.
+  previous and next pointers (and the head, second, third, fourth and tail
+  registers when it is one of them), its path's posted table is corrected,
+  and it is freed. The place of the entry in its queue (head, second, third,
+  fourth, tail) is registered one cycle before the unlink, so that the unlink
+  does not select among the queues in its own cycle. Unlinking the second or
+  third entry reads the fourth, whose information lands as the new third. The
+  heads stay hidden for one more cycle, while that read lands.
 * A report is not evaluated while a rollback runs, because an open entry that
   is returned to its queue in the same cycle would be neither marked nor
   unlinked.

@@ -70,8 +70,6 @@ module kus_voq
   logic        [  NUM_QUEUES-1:0]             q_popped;
   logic        [  NUM_QUEUES-1:0]             q_changed;
   logic                                       q_loading;
-  logic        [  NUM_QUEUES-1:0]             q_land_a;
-  logic        [  NUM_QUEUES-1:0]             q_land_b;
   logic        [  NUM_QUEUES-1:0]             presentable;
 
   // Header entries that sit in a queue, and bad reports waiting for their decision
@@ -122,9 +120,11 @@ module kus_voq
   // Crossbar events
   voq_qevent_t                                queue_event;
   qidx_t                                      start_q;
-  node_t                                      start_heads       [   NUM_CLS];
+  logic        [  NUM_QUEUES-1:0]             start_sel;
   node_t                                      start_node;
   logic                                       start;
+  logic                                       started_r;
+  node_t                                      started_node_r;
 
   // Walk
   logic                                       walk_move;
@@ -161,12 +161,12 @@ module kus_voq
 
   // Append
   logic                                       app_valid;
-  qidx_t                                      app_q;
   node_t                                      app_node;
   voq_node_t                                  app_info;
   logic                                       app_posted;
   logic        [            15:0]             app_id;
-  path_t                                      app_path;
+  logic        [  NUM_QUEUES-1:0]             app_qsel;
+  logic        [   NUM_PATHS-1:0]             app_psel;
   voq_seq_t                                   app_seq;
   logic                                       app_untracked;
 
@@ -201,25 +201,29 @@ module kus_voq
   logic                                       fix_is_head;
 
   // Ordering per path
-  path_t                                      start_path;
   voq_node_t                                  start_info;
   logic        [             1:0]             rel_valid;
   logic        [             1:0][PATH_W-1:0] rel_path;
   logic        [             1:0][      15:0] rel_id;
   logic        [             1:0]             rel_untracked;
+  logic        [             1:0]             rel_valid_r;
+  logic        [             1:0][PATH_W-1:0] rel_path_r;
+  logic        [             1:0][      15:0] rel_id_r;
+  logic        [             1:0]             rel_untracked_r;
 
   // Crossbar start, from the start register of the crossbar. It pops the current head.
   assign start_q = qidx_t'(voq_queue_of(NUM_SLOTS, i_xfer_slot, i_xfer_dest, i_xfer_cls));
   assign start   = i_xfer_start;
 
-  // Read the heads of the path's three queues, then pick by the late class
+  // Decode the started queue one-hot from the slot, port and class, and take its head node
   always_comb begin
-    for (int c = 0; c < NUM_CLS; c++) begin
-      start_heads[c] = q_head[qidx_t'(start_path)*qidx_t'(NUM_CLS)+qidx_t'(c)];
+    start_node = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      start_sel[q] = start && ((NUM_SLOTS == 1) || (i_xfer_slot == slot_t'(q / (NUM_DESTS * NUM_CLS)))) &&
+          (i_xfer_dest == port_t'((q / NUM_CLS) % NUM_DESTS)) && (i_xfer_cls == cls_e'(q % NUM_CLS));
+      start_node = start_node | (q_head[q] & {NODE_W{start_sel[q]}});
     end
   end
-
-  assign start_node = start_heads[i_xfer_cls];
 
   // Flush walk
   kus_voq_walk #(
@@ -296,8 +300,8 @@ module kus_voq
       .i_app_seq       (app_seq),
       .i_app_untracked (app_untracked),
       .o_app_valid     (app_valid),
-      .o_app_q         (app_q),
-      .o_app_path      (app_path),
+      .o_app_qsel      (app_qsel),
+      .o_app_psel      (app_psel),
       .o_app_node      (app_node),
       .o_app_info      (app_info),
       .o_app_posted    (app_posted),
@@ -395,10 +399,8 @@ module kus_voq
   always_comb begin
     queue_event            = '0;
     queue_event.pop_a      = start;
-    queue_event.pop_a_path = voq_path_t'(start_path);
-    queue_event.pop_a_slot = i_xfer_slot;
-    queue_event.pop_a_dest = i_xfer_dest;
-    queue_event.pop_a_cls  = i_xfer_cls;
+    queue_event.pop_a_q    = voq_qidx_t'(start_q);
+    queue_event.pop_a_sel[NUM_QUEUES-1:0] = start_sel;
     queue_event.pop_b      = walk_go || (fix_valid && fix_is_head);
     queue_event.pop_b_q    = fix_valid ? voq_qidx_t'(fix_q_r) : voq_qidx_t'(walk_q);
     queue_event.pushf      = pushf;
@@ -406,7 +408,7 @@ module kus_voq
     queue_event.fix        = fix_valid && !fix_is_head;
     queue_event.fix_q      = voq_qidx_t'(fix_q_r);
     queue_event.app        = app_valid;
-    queue_event.app_q      = voq_qidx_t'(app_q);
+    queue_event.app_sel[NUM_QUEUES-1:0] = app_qsel;
   end
 
   // Queue registers
@@ -447,9 +449,7 @@ module kus_voq
       .o_sld         (q_sld),
       .o_popped      (q_popped),
       .o_changed     (q_changed),
-      .o_loading     (q_loading),
-      .o_land_a      (q_land_a),
-      .o_land_b      (q_land_b)
+      .o_loading     (q_loading)
   );
 
   // Open transfers
@@ -486,8 +486,6 @@ module kus_voq
   );
 
   // Head eligibility, posted ordering and the heads toward the crossbar
-  assign start_path = path_t'(voq_path_of(NUM_SLOTS, i_xfer_slot, i_xfer_dest));
-
   kus_voq_elig #(
       .NUM_QUEUES(NUM_QUEUES),
       .CNT_W     (CNT_W)
@@ -501,27 +499,21 @@ module kus_voq
       .i_sld              (q_sld),
       .i_popped           (q_popped),
       .i_changed          (q_changed),
-      .i_land_a           (q_land_a),
-      .i_land_b           (q_land_b),
-      .i_info_a           (info_a_data),
-      .i_info_b           (info_b_data),
       .i_open_posted_valid(open_posted_valid),
       .i_open_posted_seq  (open_posted_seq),
       .i_event            (queue_event),
       .i_pushf_seq        (pushf_info.seq),
-      .i_app_path         (app_path),
+      .i_app_sel          (app_psel),
       .i_app_posted       (app_posted),
       .i_app_id           (app_id),
       .o_app_seq          (app_seq),
       .o_app_untracked    (app_untracked),
-      .i_rel_valid        (rel_valid),
-      .i_rel_path         (rel_path),
-      .i_rel_id           (rel_id),
-      .i_rel_untracked    (rel_untracked),
+      .i_rel_valid        (rel_valid_r),
+      .i_rel_path         (rel_path_r),
+      .i_rel_id           (rel_id_r),
+      .i_rel_untracked    (rel_untracked_r),
       .i_start            (start),
       .i_start_q          (start_q),
-      .i_start_path       (start_path),
-      .i_start_cls        (i_xfer_cls),
       .o_start_info       (start_info),
       .i_presentable      (presentable),
       .i_group_bad        (grp_bad),
@@ -541,6 +533,22 @@ module kus_voq
   assign rel_path[1]      = path_t'(voq_path_of(NUM_SLOTS, rel_b_info.slot, rel_b_info.dest));
   assign rel_id[1]        = rel_b_info.order_id;
   assign rel_untracked[1] = rel_b_info.untracked;
+
+  // Register the posted releases before the ID table. The table then counts a released entry
+  // for one more cycle, which can only hold an IDO request longer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_valid_r <= '0;
+    end else begin
+      rel_valid_r <= rel_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rel_path_r      <= rel_path;
+    rel_id_r        <= rel_id;
+    rel_untracked_r <= rel_untracked;
+  end
 
   // Port B reads: the unlink read of a bad entry, or a reload from the queues. The entry of a bad
   // report is read in every evaluation cycle, whether it is unlinked or not, so that the address
@@ -582,6 +590,19 @@ module kus_voq
       .o_prev        (prev_data)
   );
 
+  // Take a started node out of the queued set a cycle after its start, so that the selection of
+  // the started head does not reach the membership flags. A bad report is evaluated at the
+  // earliest two cycles after the last start, and it finds the entry open by then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r      <= 1'b0;
+      started_node_r <= '0;
+    end else begin
+      started_r      <= start;
+      started_node_r <= start_node;
+    end
+  end
+
   // Membership of header entries
   kus_voq_member #(
       .HDR_ENTRIES(HDR_ENTRIES),
@@ -593,8 +614,8 @@ module kus_voq
       .i_arrive_hid      (dec_hid),
       .i_free            (o_free_valid),
       .i_free_hid        (o_free_hid),
-      .i_start           (start),
-      .i_start_node      (start_node),
+      .i_start           (started_r),
+      .i_start_node      (started_node_r),
       .i_walk            (walk_go),
       .i_walk_node       (walk_node),
       .i_fix             (fix_valid),

@@ -30,7 +30,6 @@ module kus_voq_clear
 );
 
   localparam int NUM_ORDERED = 2 * NUM_PATHS;
-  localparam int PATH_W = $clog2(NUM_PATHS);
 
   typedef logic [CNT_W-1:0] cnt_t;
 
@@ -81,6 +80,18 @@ module kus_voq_clear
     end
   end
 
+  // Follow the head out of the queue on a pop, count a transfer put back in front when the head
+  // behind it is clear, and take an unlinked entry, which sits somewhere behind the head, off
+  // both counts. A queue meets at most one of these in a cycle.
+  function automatic cnt_t follow(cnt_t count, logic pop, logic push, logic fix);
+    if (pop && (count != '0)) return count - 1'b1;
+    if (push && (count != '0)) return count + 1'b1;
+    if (fix && (count > cnt_t'(1))) return count - 1'b1;
+    return count;
+  endfunction
+
+  // Take a mark at the tail, or turn a cleared mark into the prefix. The events are applied to
+  // every candidate count at once, so that the choice of the count comes last.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_ORDERED; i++) begin
@@ -91,57 +102,33 @@ module kus_voq_clear
       end
     end else begin
       for (int i = 0; i < NUM_ORDERED; i++) begin
-        cnt_t               clear;
-        cnt_t               mark;
-        voq_seq_t           mark_seq;
-        voq_seq_t           tail_seq;
-        logic               pop;
-        logic     [Q_W-1:0] q;
+        logic           pop;
+        logic           push;
+        logic           fix;
+        logic           take;
+        logic [Q_W-1:0] q;
         q = Q_W'(queue_of(i));
-        clear = clear_r[i];
-        mark = mark_r[i];
-        mark_seq = mark_seq_r[i];
-        tail_seq = tail_seq_r[i];
-        pop      = (i_event.pop_a && (PATH_W'(i_event.pop_a_path) == PATH_W'(i / 2)) &&
-            (i_event.pop_a_cls == ((i % 2 == 0) ? CLS_NP : CLS_CPL))) ||
-            (i_event.pop_b && (Q_W'(i_event.pop_b_q) == q));
+        pop = i_event.pop_a_sel[queue_of(i)] || (i_event.pop_b && (Q_W'(i_event.pop_b_q) == q));
+        push = i_event.pushf && (Q_W'(i_event.pushf_q) == q);
+        fix = i_event.fix && (Q_W'(i_event.fix_q) == q);
+        take = !mark_clear[i] && (mark_r[i] == '0) && (i_count[q] > clear_r[i]);
 
-        // Take a mark at the tail, or turn a cleared mark into the prefix
         if (mark_clear[i]) begin
-          clear = mark;
-          mark  = '0;
-        end else if ((mark == '0) && (i_count[q] > clear)) begin
-          mark     = i_count[q];
-          mark_seq = tail_seq;
+          clear_r[i] <= follow(mark_r[i], pop, push, fix);
+          mark_r[i]  <= '0;
+        end else begin
+          clear_r[i] <= follow(clear_r[i], pop, push, fix);
+          mark_r[i]  <= take ? follow(i_count[q], pop, push, fix) : follow(mark_r[i], pop, push, fix);
+        end
+        if (take) begin
+          mark_seq_r[i] <= tail_seq_r[i];
         end
 
-        // Follow the head out of the queue
-        if (pop) begin
-          if (clear != '0) clear = clear - 1'b1;
-          if (mark != '0) mark = mark - 1'b1;
+        if (i_event.app && i_event.app_sel[queue_of(i)]) begin
+          tail_seq_r[i] <= i_app_seq;
+        end else if (push && (i_count[q] == '0)) begin
+          tail_seq_r[i] <= i_pushf_seq;
         end
-
-        // A transfer put back in front is clear when the head behind it is
-        if (i_event.pushf && (Q_W'(i_event.pushf_q) == q)) begin
-          if (clear != '0) clear = clear + 1'b1;
-          if (mark != '0) mark = mark + 1'b1;
-          if (i_count[q] == '0) tail_seq = i_pushf_seq;
-        end
-
-        // An unlinked entry sits somewhere behind the head, so both counts are taken down
-        if (i_event.fix && (Q_W'(i_event.fix_q) == q)) begin
-          if (clear > cnt_t'(1)) clear = clear - 1'b1;
-          if (mark > cnt_t'(1)) mark = mark - 1'b1;
-        end
-
-        if (i_event.app && (Q_W'(i_event.app_q) == q)) begin
-          tail_seq = i_app_seq;
-        end
-
-        clear_r[i]    <= clear;
-        mark_r[i]     <= mark;
-        mark_seq_r[i] <= mark_seq;
-        tail_seq_r[i] <= tail_seq;
       end
     end
   end

@@ -58,8 +58,8 @@ module kus_voq_dec
     input  voq_seq_t                    i_app_seq,
     input  logic                        i_app_untracked,
     output logic                        o_app_valid,
-    output logic      [        Q_W-1:0] o_app_q,
-    output logic      [     PATH_W-1:0] o_app_path,
+    output logic      [ NUM_QUEUES-1:0] o_app_qsel,
+    output logic      [  NUM_PATHS-1:0] o_app_psel,
     output logic      [     NODE_W-1:0] o_app_node,
     output voq_node_t                   o_app_info,
     output logic                        o_app_posted,
@@ -202,18 +202,38 @@ module kus_voq_dec
         app_base.disp = DISP_UR;
       end
     end
-    if (i_walk_go && i_walk_move) begin
-      o_app_path = i_walk_app_path;
-      o_app_q    = i_walk_app_q;
-    end else if (dec_r.bcast) begin
-      o_app_path = path_t'(voq_path_of(NUM_SLOTS, app_base.slot, app_base.dest));
-      o_app_q    = qidx_t'(voq_queue_of(NUM_SLOTS, app_base.slot, app_base.dest, app_base.cls));
-    end else if (np_move) begin
-      o_app_path = move_path_r;
-      o_app_q    = move_q_r;
-    end else begin
-      o_app_path = path_r;
-      o_app_q    = q_r;
+  end
+
+  // Select the appended queue and path one-hot from registered numbers and the broadcast's port,
+  // so that no queue number is computed in the cycle of the append
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic bc_hit;
+      bc_hit = ((NUM_SLOTS == 1) || (dec_r.slot == slot_t'((q / NUM_CLS) / NUM_DESTS))) &&
+          (i_bc_dest == port_t'((q / NUM_CLS) % NUM_DESTS)) && (cls_e'(q % NUM_CLS) == CLS_P);
+      if (i_walk_go && i_walk_move) begin
+        o_app_qsel[q] = (i_walk_app_q == qidx_t'(q));
+      end else if (dec_r.bcast) begin
+        o_app_qsel[q] = bc_hit;
+      end else if (np_move) begin
+        o_app_qsel[q] = (move_q_r == qidx_t'(q));
+      end else begin
+        o_app_qsel[q] = (q_r == qidx_t'(q));
+      end
+    end
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      logic bc_hit;
+      bc_hit = ((NUM_SLOTS == 1) || (dec_r.slot == slot_t'(p / NUM_DESTS))) &&
+          (i_bc_dest == port_t'(p % NUM_DESTS));
+      if (i_walk_go && i_walk_move) begin
+        o_app_psel[p] = (i_walk_app_path == path_t'(p));
+      end else if (dec_r.bcast) begin
+        o_app_psel[p] = bc_hit;
+      end else if (np_move) begin
+        o_app_psel[p] = (move_path_r == path_t'(p));
+      end else begin
+        o_app_psel[p] = (path_r == path_t'(p));
+      end
     end
   end
 
@@ -237,12 +257,12 @@ module kus_voq_dec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r |-> (int'(dec_r.slot) < NUM_SLOTS) && (int'(dec_r.dest) < NUM_DESTS));
 
-  a_app_path_matches :
+  a_app_selects_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_app_valid |->
-      ((o_app_path == path_t'(voq_path_of(
-      NUM_SLOTS, app_base.slot, app_base.dest
-  ))) && (o_app_q == qidx_t'(voq_queue_of(
+      ((o_app_qsel == (NUM_QUEUES'(1) << voq_queue_of(
       NUM_SLOTS, app_base.slot, app_base.dest, app_base.cls
+  ))) && (o_app_psel == (NUM_PATHS'(1) << voq_path_of(
+      NUM_SLOTS, app_base.slot, app_base.dest
   )))));
 
 endmodule

@@ -24,11 +24,6 @@ module kus_voq_elig
     input  logic            [NUM_QUEUES-1:0]             i_sld,
     input  logic            [NUM_QUEUES-1:0]             i_popped,
     input  logic            [NUM_QUEUES-1:0]             i_changed,
-    // second entries whose information lands from a node RAM read now, and the read data
-    input  logic            [NUM_QUEUES-1:0]             i_land_a,
-    input  logic            [NUM_QUEUES-1:0]             i_land_b,
-    input  voq_node_t                                    i_info_a,
-    input  voq_node_t                                    i_info_b,
     // oldest open posted entry of each path
     input  logic            [ NUM_PATHS-1:0]             i_open_posted_valid,
     input  voq_seq_t        [ NUM_PATHS-1:0]             i_open_posted_seq,
@@ -36,7 +31,7 @@ module kus_voq_elig
     input  voq_qevent_t                                  i_event,
     input  voq_seq_t                                     i_pushf_seq,
     // append: the stamp and the ID table lookup of the appended entry
-    input  logic            [    PATH_W-1:0]             i_app_path,
+    input  logic            [ NUM_PATHS-1:0]             i_app_sel,
     input  logic                                         i_app_posted,
     input  logic            [          15:0]             i_app_id,
     output voq_seq_t                                     o_app_seq,
@@ -49,8 +44,6 @@ module kus_voq_elig
     // crossbar start, and the started entry with its stamp
     input  logic                                         i_start,
     input  logic            [       Q_W-1:0]             i_start_q,
-    input  logic            [    PATH_W-1:0]             i_start_path,
-    input  cls_e                                         i_start_cls,
     output voq_node_t                                    o_start_info,
     // heads and next entries toward the crossbar
     input  logic            [NUM_QUEUES-1:0]             i_presentable,
@@ -94,7 +87,6 @@ module kus_voq_elig
   logic      [ NUM_PATHS-1:0]       cpl2_ok;
   logic      [ NUM_PATHS-1:0][ 1:0] head_clear;
   logic      [ NUM_PATHS-1:0][ 1:0] second_clear;
-  voq_node_t                        start_heads  [NUM_CLS];
   voq_seq_t  [ NUM_PATHS-1:0]       path_seq;
   logic      [NUM_QUEUES-1:0]       head_shown;
   logic      [NUM_QUEUES-1:0]       next_shown;
@@ -176,19 +168,29 @@ module kus_voq_elig
       .o_second_clear(second_clear)
   );
 
-  // Read the heads of the started path's three queues, then pick by the late class
+  // Take the started head through the one-hot pop, and restamp it as it starts when it is clear,
+  // so that a rollback puts it back with a current stamp
   always_comb begin
-    for (int c = 0; c < NUM_CLS; c++) begin
-      start_heads[c] = i_hinfo[qidx_t'(i_start_path)*qidx_t'(NUM_CLS)+qidx_t'(c)];
+    logic     restamp;
+    voq_seq_t stamp;
+    o_start_info = '0;
+    restamp      = 1'b0;
+    stamp        = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      o_start_info = o_start_info | (i_hinfo[q] & {$bits(voq_node_t){i_event.pop_a_sel[q]}});
+      if (q % NUM_CLS != int'(CLS_P)) begin
+        restamp = restamp ||
+            (i_event.pop_a_sel[q] && head_clear[q/NUM_CLS][(q%NUM_CLS)==int'(CLS_CPL)]);
+      end
     end
-  end
-
-  // Restamp a clear head as it starts, so that a rollback puts it back with a current stamp
-  always_comb begin
-    o_start_info = start_heads[i_start_cls];
-    if ((i_start_cls != CLS_P) && head_clear[i_start_path][i_start_cls==CLS_CPL]) begin
-      o_start_info.seq = (oldest_valid[i_start_path] && oldest_known[i_start_path]) ?
-          oldest_seq[i_start_path] : path_seq[i_start_path];
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      logic on_path;
+      on_path = |i_event.pop_a_sel[p*NUM_CLS+:NUM_CLS];
+      stamp = stamp | (((oldest_valid[p] && oldest_known[p]) ? oldest_seq[p] : path_seq[p]) &
+          {VOQ_SEQ_W{on_path}});
+    end
+    if (restamp) begin
+      o_start_info.seq = stamp;
     end
   end
 
@@ -199,7 +201,7 @@ module kus_voq_elig
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_app_valid    (i_event.app),
-      .i_app_path     (i_app_path),
+      .i_app_sel      (i_app_sel),
       .i_app_posted   (i_app_posted),
       .i_app_id       (i_app_id),
       .o_app_seq      (o_app_seq),
@@ -246,7 +248,6 @@ module kus_voq_elig
       logic      clear;
       logic      ok;
       logic      next_ok;
-      logic      landing;
       // Only the fields of the head toward the crossbar and the broadcast group are read
       /* verilator lint_off UNUSEDSIGNAL */
       voq_node_t second;
@@ -266,15 +267,14 @@ module kus_voq_elig
       o_head[slot][dest][cls].disp = i_hinfo[q].disp;
       o_head[slot][dest][cls].t0_convert = i_hinfo[q].t0_convert;
 
-      // Show the second entry from its registers, or from the node RAM read that lands now
-      // after a pop, so that one queue can be admitted in every cycle. A second entry that is
-      // not in the registers, or moved up or landed last cycle, has no ordering check yet, and
-      // only a path without posted entries outstanding lets it follow the head.
-      landing = !i_sld[q] && (i_land_a[q] || i_land_b[q]);
-      second = i_sld[q] ? i_sinfo[q] : (i_land_b[q] ? i_info_b : i_info_a);
-      next_ok = clear || (i_sld[q] && !i_changed[q] && !i_popped[q] && sld_last_r[q] && oks_r[q]);
-      next_shown[q] = head_shown[q] && (i_count[q] >= CNT_W'(2)) && (i_sld[q] || landing) &&
-          next_ok && !(second.bcast && i_group_bad[second.group]);
+      // Show the second entry from its registers. A second entry that moved up or was put behind
+      // a pushed head in the last cycle has no ordering check yet, and only its clear prefix or a
+      // path without posted entries outstanding lets it follow the head.
+      second = i_sinfo[q];
+      next_ok = clear || ((cls != int'(CLS_P)) && second_clear[q/NUM_CLS][cls==int'(CLS_CPL)]) ||
+          (!i_changed[q] && !i_popped[q] && sld_last_r[q] && oks_r[q]);
+      next_shown[q] = head_shown[q] && (i_count[q] >= CNT_W'(2)) && i_sld[q] && next_ok &&
+          !(second.bcast && i_group_bad[second.group]);
       o_next_valid[slot][dest][cls] = next_shown[q];
       o_next[slot][dest][cls].hid = second.hid;
       o_next[slot][dest][cls].segs = second.segs;

@@ -12,7 +12,7 @@ module kus_voq_order
     input  logic                                 i_rst_n,
     // append
     input  logic                                 i_app_valid,
-    input  logic     [   PATH_W-1:0]             i_app_path,
+    input  logic     [NUM_PATHS-1:0]             i_app_sel,
     input  logic                                 i_app_posted,
     input  logic     [         15:0]             i_app_id,
     output voq_seq_t                             o_app_seq,
@@ -55,35 +55,39 @@ module kus_voq_order
   logic     [  NUM_PATHS-1:0][IDO_ENTRIES-1:0][CNT_W-1:0] ido_cnt_r;
   logic     [  NUM_PATHS-1:0][      CNT_W-1:0]            ovf_cnt_r;
 
-  logic     [IDO_ENTRIES-1:0]                             app_match;
-  logic     [IDO_ENTRIES-1:0]                             app_free;
-  logic     [IDO_ENTRIES-1:0]                             app_alloc;
-  logic                                                   app_hit;
+  logic     [  NUM_PATHS-1:0][IDO_ENTRIES-1:0]            app_match;
+  logic     [  NUM_PATHS-1:0][IDO_ENTRIES-1:0]            app_alloc;
+  logic     [  NUM_PATHS-1:0]                             app_hit;
+  logic     [  NUM_PATHS-1:0]                             app_full;
   logic                                                   app_track;
 
-  // Look up the appended ID on its path
+  // Look up the appended ID on every path at once, so that the late path of the append only
+  // selects among the results and does not pass the table's multiplexers
   always_comb begin
-    app_alloc = '0;
-    for (int e = 0; e < IDO_ENTRIES; e++) begin
-      app_match[e] = ido_valid_r[i_app_path][e] && (ido_id_r[i_app_path][e] == i_app_id);
-      app_free[e]  = !ido_valid_r[i_app_path][e];
-    end
-    for (int e = IDO_ENTRIES - 1; e >= 0; e--) begin
-      if (app_free[e]) begin
-        app_alloc    = '0;
-        app_alloc[e] = 1'b1;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      app_alloc[p] = '0;
+      for (int e = 0; e < IDO_ENTRIES; e++) begin
+        app_match[p][e] = ido_valid_r[p][e] && (ido_id_r[p][e] == i_app_id);
       end
+      for (int e = IDO_ENTRIES - 1; e >= 0; e--) begin
+        if (!ido_valid_r[p][e]) begin
+          app_alloc[p]    = '0;
+          app_alloc[p][e] = 1'b1;
+        end
+      end
+      app_hit[p]  = |app_match[p];
+      app_full[p] = &ido_valid_r[p];
     end
   end
 
-  assign app_hit         = |app_match;
   assign app_track       = i_app_valid && i_app_posted;
-  assign o_app_untracked = !app_hit && !(|app_free);
-  assign o_app_seq       = seq_r[i_app_path];
+  assign o_app_untracked = |(i_app_sel & ~app_hit & app_full);
 
   always_comb begin
+    o_app_seq = '0;
     for (int p = 0; p < NUM_PATHS; p++) begin
       o_path_seq[p] = seq_r[p];
+      o_app_seq     = o_app_seq | (seq_r[p] & {VOQ_SEQ_W{i_app_sel[p]}});
     end
   end
 
@@ -123,7 +127,7 @@ module kus_voq_order
       for (int p = 0; p < NUM_PATHS; p++) begin
         logic             app_here;
         logic [CNT_W-1:0] ovf;
-        app_here = app_track && (i_app_path == PATH_W'(p));
+        app_here = app_track && i_app_sel[p];
         if (app_here) begin
           seq_r[p] <= seq_r[p] + 1'b1;
         end
@@ -131,7 +135,7 @@ module kus_voq_order
         // Count posted entries that found no table entry
         ovf = CNT_W'(count_step(
           ovf_cnt_r[p],
-          app_here && o_app_untracked,
+          app_here && !app_hit[p] && app_full[p],
           i_rel_valid[0] && i_rel_untracked[0] && (i_rel_path[0] == PATH_W'(p)),
           i_rel_valid[1] && i_rel_untracked[1] && (i_rel_path[1] == PATH_W'(p))
         ));
@@ -142,8 +146,8 @@ module kus_voq_order
           logic [CNT_W:0] step;
           logic           inc;
           logic [    1:0] dec;
-          inc = app_here && (app_match[e] || (!app_hit && app_alloc[e]));
-          if (inc && !app_hit) begin
+          inc = app_here && (app_match[p][e] || (!app_hit[p] && app_alloc[p][e]));
+          if (inc && !app_hit[p]) begin
             ido_id_r[p][e] <= i_app_id;
           end
           for (int r = 0; r < 2; r++) begin
@@ -204,6 +208,9 @@ module kus_voq_order
   end
 
   // Assertions
+  a_app_sel_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_app_valid |-> $onehot(i_app_sel));
+
   logic [1:0] rel_found;
 
   always_comb begin

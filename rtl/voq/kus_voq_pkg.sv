@@ -29,22 +29,21 @@ package kus_voq_pkg;
 
   // Events of one cycle on the queue registers: a pop of the head from each read port, a push
   // in front for a rollback, the unlink of an entry behind the head, and an append at the tail.
-  // The crossbar's pop keeps its path and class apart, because the class arrives late and must
-  // not pass through the queue number's adder.
+  // The crossbar's pop and the append also name their queue one-hot, decoded from registered
+  // fields, so that the queue registers and the ordering take them without a queue number's
+  // adder and multiplexer.
   typedef struct packed {
-    logic      pop_a;
-    voq_path_t pop_a_path;
-    slot_t     pop_a_slot;
-    port_t     pop_a_dest;
-    cls_e      pop_a_cls;
-    logic      pop_b;
-    voq_qidx_t pop_b_q;
-    logic      pushf;
-    voq_qidx_t pushf_q;
-    logic      fix;
-    voq_qidx_t fix_q;
-    logic      app;
-    voq_qidx_t app_q;
+    logic                      pop_a;
+    voq_qidx_t                 pop_a_q;
+    logic [VOQ_QUEUES_MAX-1:0] pop_a_sel;
+    logic                      pop_b;
+    voq_qidx_t                 pop_b_q;
+    logic                      pushf;
+    voq_qidx_t                 pushf_q;
+    logic                      fix;
+    voq_qidx_t                 fix_q;
+    logic                      app;
+    logic [VOQ_QUEUES_MAX-1:0] app_sel;
   } voq_qevent_t;
 
 endpackage

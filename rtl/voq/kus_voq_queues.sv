@@ -1,4 +1,4 @@
-// Queue registers of kus_voq: count, first three nodes, tail, and the information of the first two
+// Queue registers of kus_voq: count, first four nodes, tail, and the information of the first three
 
 module kus_voq_queues
   import kus_pkg::*;
@@ -9,9 +9,7 @@ module kus_voq_queues
     parameter int NODES = 752,
     localparam int NODE_W = $clog2(NODES),
     localparam int CNT_W = NODE_W + 1,
-    localparam int Q_W = $clog2(NUM_QUEUES),
-    localparam int NUM_PATHS = NUM_QUEUES / NUM_CLS,
-    localparam int PATH_W = $clog2(NUM_PATHS)
+    localparam int Q_W = $clog2(NUM_QUEUES)
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -57,38 +55,40 @@ module kus_voq_queues
     output logic        [NUM_QUEUES-1:0] o_sld,
     output logic        [NUM_QUEUES-1:0] o_popped,
     output logic        [NUM_QUEUES-1:0] o_changed,
-    output logic                         o_loading,
-    // second entries whose information lands from read port A or B now
-    output logic        [NUM_QUEUES-1:0] o_land_a,
-    output logic        [NUM_QUEUES-1:0] o_land_b
+    output logic                         o_loading
 );
 
   typedef logic [NODE_W-1:0] node_t;
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [Q_W-1:0] qidx_t;
-  typedef logic [PATH_W-1:0] path_t;
 
+  // Nodes of the first four entries (head, second, third, fourth) and the information of the
+  // first three. The loaded flags say that the information of the head, second and third entry
+  // and the node number of the fourth are held.
   cnt_t                       cnt_r        [NUM_QUEUES];
   node_t                      h_r          [NUM_QUEUES];
   node_t                      s_r          [NUM_QUEUES];
   node_t                      t_r          [NUM_QUEUES];
+  node_t                      u_r          [NUM_QUEUES];
   node_t                      tail_r       [NUM_QUEUES];
   voq_node_t                  hinfo_r      [NUM_QUEUES];
   voq_node_t                  sinfo_r      [NUM_QUEUES];
+  voq_node_t                  tinfo_r      [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] hld_r;
   logic      [NUM_QUEUES-1:0] sld_r;
   logic      [NUM_QUEUES-1:0] tld_r;
+  logic      [NUM_QUEUES-1:0] uld_r;
   logic      [NUM_QUEUES-1:0] popped_r;
   logic      [NUM_QUEUES-1:0] changed_r;
 
   // Queue events, with the queue numbers of this instance
   logic                       pop_a;
   logic      [NUM_QUEUES-1:0] pop_a_sel;
-  path_t                      pop_a_path;
-  cls_e                       pop_a_cls;
   qidx_t                      pop_a_q;
-  logic      [   NUM_CLS-1:0] rda_ready;
-  node_t                      rda_third    [   NUM_CLS];
+  logic                       rda_ready;
+  logic                       rda_known;
+  logic                       rda_land_b;
+  node_t                      rda_fourth;
   logic                       pop_b;
   qidx_t                      pop_b_q;
   logic                       pushf;
@@ -96,40 +96,45 @@ module kus_voq_queues
   logic                       fix;
   qidx_t                      fix_q;
   logic                       app;
-  qidx_t                      app_q;
+  logic                       app_linked;
+  node_t                      app_tail;
 
   // Place of the entry to unlink, registered in the cycle before the unlink
   logic      [NUM_QUEUES-1:0] fix_sel_r;
   logic                       fix_second_r;
   logic                       fix_third_r;
+  logic                       fix_fourth_r;
   logic                       fix_tail_r;
   logic                       fix_read_r;
   node_t                      fix_h_r;
-  node_t                      fix_t_r;
+  node_t                      fix_u_r;
 
   // Loads in flight, one per read port, landing the cycle after the read
   logic                       lda_r;
   qidx_t                      lda_q_r;
   logic                       ldb_r;
   qidx_t                      ldb_q_r;
+  logic      [NUM_QUEUES-1:0] land;
 
   cnt_t                       cnt_n        [NUM_QUEUES];
   node_t                      h_n          [NUM_QUEUES];
   node_t                      s_n          [NUM_QUEUES];
   node_t                      t_n          [NUM_QUEUES];
+  node_t                      u_n          [NUM_QUEUES];
   node_t                      tail_n       [NUM_QUEUES];
   voq_node_t                  hinfo_n      [NUM_QUEUES];
   voq_node_t                  sinfo_n      [NUM_QUEUES];
+  voq_node_t                  tinfo_n      [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] hld_n;
   logic      [NUM_QUEUES-1:0] sld_n;
   logic      [NUM_QUEUES-1:0] tld_n;
+  logic      [NUM_QUEUES-1:0] uld_n;
   logic      [NUM_QUEUES-1:0] popped_n;
   logic      [NUM_QUEUES-1:0] changed_n;
 
   assign pop_a      = i_event.pop_a;
-  assign pop_a_path = path_t'(i_event.pop_a_path);
-  assign pop_a_cls  = i_event.pop_a_cls;
-  assign pop_a_q    = qidx_t'(pop_a_path) * qidx_t'(NUM_CLS) + qidx_t'(pop_a_cls);
+  assign pop_a_sel  = i_event.pop_a_sel[NUM_QUEUES-1:0];
+  assign pop_a_q    = qidx_t'(i_event.pop_a_q);
   assign pop_b      = i_event.pop_b;
   assign pop_b_q    = qidx_t'(i_event.pop_b_q);
   assign pushf      = i_event.pushf;
@@ -137,29 +142,22 @@ module kus_voq_queues
   assign fix        = i_event.fix;
   assign fix_q      = qidx_t'(i_event.fix_q);
   assign app        = i_event.app;
-  assign app_q      = qidx_t'(i_event.app_q);
 
-  // Successor of the second node if it is known now: in a register or landing this cycle
+  // Queues whose third entry lands from a read now
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      land[q] = (lda_r && (lda_q_r == qidx_t'(q))) || (ldb_r && (ldb_q_r == qidx_t'(q)));
+    end
+  end
+
+  // Fourth node if it is known now: in a register or landing this cycle
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic node_t third_now(int q);
-    if (tld_r[q]) return t_r[q];
+  function automatic node_t fourth_now(int q);
+    if (uld_r[q]) return u_r[q];
     if (ldb_r && (ldb_q_r == qidx_t'(q))) return i_next_b;
     return i_next_a;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Crossbar pop of each queue, decoded from the slot, port and class one-hot, so that no queue
-  // number is computed and compared in the pop's cycle
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic slot_hit;
-      slot_hit = (NUM_PATHS == NUM_DESTS) ||
-          (i_event.pop_a_slot == slot_t'((q / NUM_CLS) / NUM_DESTS));
-      pop_a_sel[q] = pop_a && slot_hit &&
-          (i_event.pop_a_dest == port_t'((q / NUM_CLS) % NUM_DESTS)) &&
-          (pop_a_cls == cls_e'(q % NUM_CLS));
-    end
-  end
 
   // Next state of every queue: landing loads, a pop or a push in front, an unlink, an append. At
   // most one of a pop, a push in front and an unlink meets a queue in a cycle, and an append only
@@ -167,7 +165,6 @@ module kus_voq_queues
   // no compare waits for the count's own increment or decrement.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic      land;
       voq_node_t land_info;
       node_t     land_next;
       logic      pop_here;
@@ -178,72 +175,87 @@ module kus_voq_queues
       logic      was1;
       logic      was2;
       logic      was3;
+      logic      was4;
       logic      mid0;
       logic      mid1;
       logic      mid2;
+      logic      mid3;
       h_n[q] = h_r[q];
       s_n[q] = s_r[q];
       t_n[q] = t_r[q];
+      u_n[q] = u_r[q];
       tail_n[q] = tail_r[q];
       hinfo_n[q] = hinfo_r[q];
       sinfo_n[q] = sinfo_r[q];
+      tinfo_n[q] = tinfo_r[q];
       hld_n[q] = hld_r[q];
       sld_n[q] = sld_r[q];
       tld_n[q] = tld_r[q];
+      uld_n[q] = uld_r[q];
       popped_n[q] = 1'b0;
       changed_n[q] = 1'b0;
-      land = (lda_r && (lda_q_r == qidx_t'(q))) || (ldb_r && (ldb_q_r == qidx_t'(q)));
       land_info = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_info_b : i_info_a;
       land_next = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_next_b : i_next_a;
       pop_here = pop_a_sel[q] || (pop_b && (pop_b_q == qidx_t'(q)));
       push_here = pushf && (pushf_q == qidx_t'(q));
       fix_here = fix && fix_sel_r[q];
-      app_here = app && (app_q == qidx_t'(q));
+      app_here = app && i_event.app_sel[q];
 
       // Count compares before the events, then after a pop, push in front or unlink
       was0 = (cnt_r[q] == cnt_t'(0));
       was1 = (cnt_r[q] == cnt_t'(1));
       was2 = (cnt_r[q] == cnt_t'(2));
       was3 = (cnt_r[q] == cnt_t'(3));
+      was4 = (cnt_r[q] == cnt_t'(4));
       if (pop_here || fix_here) begin
         mid0 = was1;
         mid1 = was2;
         mid2 = was3;
+        mid3 = was4;
       end else if (push_here) begin
         mid0 = 1'b0;
         mid1 = was0;
         mid2 = was1;
+        mid3 = was2;
       end else begin
         mid0 = was0;
         mid1 = was1;
         mid2 = was2;
+        mid3 = was3;
       end
 
-      // Pop: the second entry moves up, and the third is read for its information and successor
+      // Pop: the second and third entries move up from their registers, or the third from the
+      // read landing now, and the fourth is read for its information and successor
       if (pop_here) begin
         h_n[q]      = s_r[q];
-        hinfo_n[q]  = sld_r[q] ? sinfo_r[q] : land_info;
-        hld_n[q]    = sld_r[q] || land;
-        s_n[q]      = third_now(q);
-        sld_n[q]    = 1'b0;
+        hinfo_n[q]  = sinfo_r[q];
+        hld_n[q]    = sld_r[q];
+        s_n[q]      = t_r[q];
+        sinfo_n[q]  = tld_r[q] ? tinfo_r[q] : land_info;
+        sld_n[q]    = tld_r[q] || land[q];
+        t_n[q]      = fourth_now(q);
         tld_n[q]    = 1'b0;
+        uld_n[q]    = 1'b0;
         popped_n[q] = 1'b1;
-      end else if (land) begin
-        sinfo_n[q] = land_info;
-        sld_n[q]   = 1'b1;
-        if (!tld_r[q]) begin
-          t_n[q]   = land_next;
-          tld_n[q] = !(was0 || was1 || was2);
+      end else if (land[q]) begin
+        tinfo_n[q] = land_info;
+        tld_n[q]   = 1'b1;
+        if (!uld_r[q]) begin
+          u_n[q]   = land_next;
+          uld_n[q] = !(was0 || was1 || was2 || was3);
         end
       end
 
-      // Put an open transfer back in front
+      // Put an open transfer back in front. No load is in flight during a rollback.
       if (push_here) begin
-        t_n[q]       = s_n[q];
-        tld_n[q]     = !(was0 || was1);
-        s_n[q]       = h_n[q];
-        sinfo_n[q]   = hinfo_n[q];
-        sld_n[q]     = hld_n[q];
+        u_n[q]       = t_r[q];
+        uld_n[q]     = !(was0 || was1 || was2);
+        t_n[q]       = s_r[q];
+        tinfo_n[q]   = sinfo_r[q];
+        tld_n[q]     = sld_r[q];
+        s_n[q]       = h_r[q];
+        sinfo_n[q]   = hinfo_r[q];
+        sld_n[q]     = hld_r[q];
         h_n[q]       = i_pushf_node;
         hinfo_n[q]   = i_pushf_info;
         hld_n[q]     = 1'b1;
@@ -251,17 +263,24 @@ module kus_voq_queues
         if (was0) tail_n[q] = i_pushf_node;
       end
 
-      // Unlink a bad entry behind the head
+      // Unlink a bad entry behind the head. Taking out the second or third entry reads the
+      // fourth, whose information lands the next cycle as the new third.
       if (fix_here) begin
         if (fix_second_r) begin
-          s_n[q]   = t_r[q];
-          sld_n[q] = 1'b0;
-          tld_n[q] = 1'b0;
+          s_n[q]     = t_r[q];
+          sinfo_n[q] = tinfo_r[q];
+          sld_n[q]   = tld_r[q];
+          t_n[q]     = u_r[q];
+          tld_n[q]   = 1'b0;
+          uld_n[q]   = 1'b0;
           if (fix_tail_r) tail_n[q] = h_r[q];
         end else begin
           if (fix_third_r) begin
-            t_n[q]   = i_fix_next;
-            tld_n[q] = !(was0 || was1 || was2 || was3);
+            t_n[q]   = u_r[q];
+            tld_n[q] = 1'b0;
+            uld_n[q] = 1'b0;
+          end else if (fix_fourth_r) begin
+            u_n[q] = i_fix_next;
           end
           if (fix_tail_r) tail_n[q] = i_fix_prev;
         end
@@ -279,8 +298,12 @@ module kus_voq_queues
           sinfo_n[q] = i_app_info;
           sld_n[q]   = 1'b1;
         end else if (mid2) begin
-          t_n[q]   = i_app_node;
-          tld_n[q] = 1'b1;
+          t_n[q]     = i_app_node;
+          tinfo_n[q] = i_app_info;
+          tld_n[q]   = 1'b1;
+        end else if (mid3) begin
+          u_n[q]   = i_app_node;
+          uld_n[q] = 1'b1;
         end
         tail_n[q] = i_app_node;
       end
@@ -295,6 +318,9 @@ module kus_voq_queues
       if (app_here ? (mid0 || mid1) : (mid0 || mid1 || mid2)) begin
         tld_n[q] = 1'b0;
       end
+      if (app_here ? (mid0 || mid1 || mid2) : (mid0 || mid1 || mid2 || mid3)) begin
+        uld_n[q] = 1'b0;
+      end
 
       // Count: one up or down, or unchanged, from increments prepared on the register
       if ((pop_here || fix_here) && !app_here) begin
@@ -307,28 +333,32 @@ module kus_voq_queues
     end
   end
 
-  // Node RAM reads. A pop reads the entry that becomes the new second, and the unlink of the
-  // second entry reads the third. Each port serves one queue per cycle, so the address is taken
-  // from the queue named by the event and not from the loop over the queues, whose chain of
-  // overrides was too deep for the clock. Port A selects the three queues of the crossbar's path
-  // first and takes the late class in the last mux.
+  // Node RAM reads. A pop reads the entry that becomes the new third, and the unlink of the
+  // second or third entry reads the fourth. Each port serves one queue per cycle, so the address
+  // is taken from the queue named by the event and not from the loop over the queues, whose chain
+  // of overrides was too deep for the clock. Port A takes the crossbar's queue one-hot, and a
+  // fourth node that lands now passes only the last multiplexer.
   always_comb begin
-    for (int c = 0; c < NUM_CLS; c++) begin
-      qidx_t q;
-      q            = qidx_t'(pop_a_path) * qidx_t'(NUM_CLS) + qidx_t'(c);
-      rda_ready[c] = (cnt_r[q] >= cnt_t'(3));
-      rda_third[c] = third_now(int'(q));
+    rda_ready  = 1'b0;
+    rda_known  = 1'b0;
+    rda_fourth = '0;
+    rda_land_b = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      rda_land_b = rda_land_b || (pop_a_sel[q] && ldb_r && (ldb_q_r == qidx_t'(q)));
+      rda_ready  = rda_ready || (pop_a_sel[q] && (cnt_r[q] >= cnt_t'(4)));
+      rda_known  = rda_known || (pop_a_sel[q] && uld_r[q]);
+      rda_fourth = rda_fourth | (u_r[q] & {NODE_W{pop_a_sel[q]}});
     end
   end
 
   always_comb begin
-    o_rda_en   = pop_a && rda_ready[pop_a_cls];
-    o_rda_addr = rda_third[pop_a_cls];
-    o_rdb_en   = pop_b && (cnt_r[pop_b_q] >= cnt_t'(3));
-    o_rdb_addr = third_now(int'(pop_b_q));
-    if (fix && fix_second_r) begin
+    o_rda_en   = pop_a && rda_ready;
+    o_rda_addr = rda_known ? rda_fourth : (rda_land_b ? i_next_b : i_next_a);
+    o_rdb_en   = pop_b && (cnt_r[pop_b_q] >= cnt_t'(4));
+    o_rdb_addr = fourth_now(int'(pop_b_q));
+    if (fix && (fix_second_r || fix_third_r)) begin
       o_rdb_en   = fix_read_r;
-      o_rdb_addr = fix_t_r;
+      o_rdb_addr = fix_u_r;
     end
   end
 
@@ -365,12 +395,22 @@ module kus_voq_queues
       o_prev_wr_addr = i_fix_next;
       o_prev_wr_data = i_fix_prev;
     end else if (app) begin
-      o_next_wr_en   = (cnt_r[app_q] != '0);
-      o_next_wr_addr = tail_r[app_q];
+      o_next_wr_en   = app_linked;
+      o_next_wr_addr = app_tail;
       o_next_wr_data = i_app_node;
-      o_prev_wr_en   = (cnt_r[app_q] != '0);
+      o_prev_wr_en   = app_linked;
       o_prev_wr_addr = i_app_node;
-      o_prev_wr_data = tail_r[app_q];
+      o_prev_wr_data = app_tail;
+    end
+  end
+
+  // Tail and occupancy of the appended queue, through its one-hot select
+  always_comb begin
+    app_linked = 1'b0;
+    app_tail   = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      app_linked = app_linked || (i_event.app_sel[q] && (cnt_r[q] != '0));
+      app_tail   = app_tail | (tail_r[q] & {NODE_W{i_event.app_sel[q]}});
     end
   end
 
@@ -381,11 +421,13 @@ module kus_voq_queues
         h_r[q]    <= '0;
         s_r[q]    <= '0;
         t_r[q]    <= '0;
+        u_r[q]    <= '0;
         tail_r[q] <= '0;
       end
       hld_r     <= '0;
       sld_r     <= '0;
       tld_r     <= '0;
+      uld_r     <= '0;
       popped_r  <= '0;
       changed_r <= '0;
       lda_r     <= 1'b0;
@@ -398,11 +440,13 @@ module kus_voq_queues
         h_r[q]    <= h_n[q];
         s_r[q]    <= s_n[q];
         t_r[q]    <= t_n[q];
+        u_r[q]    <= u_n[q];
         tail_r[q] <= tail_n[q];
       end
       hld_r     <= hld_n;
       sld_r     <= sld_n;
       tld_r     <= tld_n;
+      uld_r     <= uld_n;
       popped_r  <= popped_n;
       changed_r <= changed_n;
       lda_r     <= o_rda_en;
@@ -419,20 +463,22 @@ module kus_voq_queues
       fix_sel_r    <= '0;
       fix_second_r <= 1'b0;
       fix_third_r  <= 1'b0;
+      fix_fourth_r <= 1'b0;
       fix_tail_r   <= 1'b0;
       fix_read_r   <= 1'b0;
       fix_h_r      <= '0;
-      fix_t_r      <= '0;
+      fix_u_r      <= '0;
     end else if (i_fix_prep) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         fix_sel_r[q] <= (fix_q == qidx_t'(q));
       end
       fix_second_r <= (i_fix_node == s_r[fix_q]);
-      fix_third_r  <= (i_fix_node == t_r[fix_q]) && tld_r[fix_q];
+      fix_third_r  <= (i_fix_node == t_r[fix_q]) && (cnt_r[fix_q] >= cnt_t'(3));
+      fix_fourth_r <= (i_fix_node == u_r[fix_q]) && uld_r[fix_q];
       fix_tail_r   <= (i_fix_node == tail_r[fix_q]);
-      fix_read_r   <= (cnt_r[fix_q] >= cnt_t'(3));
+      fix_read_r   <= (cnt_r[fix_q] >= cnt_t'(4));
       fix_h_r      <= h_r[fix_q];
-      fix_t_r      <= t_r[fix_q];
+      fix_u_r      <= u_r[fix_q];
     end
   end
 
@@ -441,6 +487,7 @@ module kus_voq_queues
     for (int q = 0; q < NUM_QUEUES; q++) begin
       hinfo_r[q] <= hinfo_n[q];
       sinfo_r[q] <= sinfo_n[q];
+      tinfo_r[q] <= tinfo_n[q];
     end
   end
 
@@ -459,20 +506,20 @@ module kus_voq_queues
   assign o_changed = changed_r;
   assign o_loading = lda_r || ldb_r;
 
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      o_land_a[q] = lda_r && (lda_q_r == qidx_t'(q)) && !(ldb_r && (ldb_q_r == qidx_t'(q)));
-      o_land_b[q] = ldb_r && (ldb_q_r == qidx_t'(q));
-    end
-  end
-
   // Assertions
+  a_pop_a_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop_a_sel == (pop_a ? (NUM_QUEUES'(1) << pop_a_q) : '0));
+
   a_one_pop_per_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (pop_a && pop_b) |-> (pop_a_q != pop_b_q));
 
   a_no_pushf_with_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pushf |-> !(pop_a || pop_b));
+
+  a_no_pushf_with_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pushf |-> !(lda_r || ldb_r));
 
   a_fix_after_prep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fix |-> $past(i_fix_prep));
@@ -502,14 +549,19 @@ module kus_voq_queues
 
     a_loaded_needs_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (!hld_r[q] || (cnt_r[q] != '0)) && (!sld_r[q] || (cnt_r[q] >= cnt_t'(2))));
+        (!hld_r[q] || (cnt_r[q] != '0)) && (!sld_r[q] || (cnt_r[q] >= cnt_t'(2))) &&
+        (!tld_r[q] || (cnt_r[q] >= cnt_t'(3))) && (!uld_r[q] || (cnt_r[q] >= cnt_t'(4))));
 
-    // The head is always loaded unless it is the second entry whose read is landing
-    a_head_loaded :
+    // The head and the second entry are always in the registers, so that the crossbar sees both
+    // from registers, and the third and the fourth node are held or land now
+    a_first_two_loaded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ((cnt_r[q] != '0) && !hld_r[q]) |-> $past(
-        popped_n[q]
-    ));
+        ((cnt_r[q] == '0) || hld_r[q]) && ((cnt_r[q] < cnt_t'(2)) || sld_r[q]));
+
+    a_third_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((cnt_r[q] < cnt_t'(3)) || tld_r[q] || land[q]) &&
+        ((cnt_r[q] < cnt_t'(4)) || uld_r[q] || land[q]));
   end
 
 endmodule
