@@ -20,7 +20,9 @@ types ``voq_head_t``, ``voq_heads_t``, ``voq_head_valid_t`` and
 indexed by ingress slot, egress port (0 to 9) and class (``cls_e``). An
 instance built with ``NUM_SLOTS`` 1 drives slots 1 to 3 to zero. An instance
 has up to ``XFER_OPEN_MAX`` (8) open transfers, which end in the order they
-started. Every signal in both directions is driven from a register.
+started. Every signal in both directions is driven from a register, except
+``o_head_valid`` and ``o_next_valid``, which are a few gates after registers
+of ``kus_voq`` and fall in the cycle of a retry end.
 
 .. code-block:: systemverilog
 
@@ -918,7 +920,9 @@ and run by ``dv/run_tests.sh``.
      - ``kus_voq`` with four slots and 64 header entries against a reference
        model of the queueing rules: IDO table overflow, IDO match, RO,
        broadcast behind a held write, broadcast with a local copy, flush with
-       non-posted requests moved to UR, bad TLP unlink, consecutive pops of
+       non-posted requests moved to UR, bad TLP unlink, bad TLPs at each
+       depth from the second to the sixth entry of a queue of eight (two at
+       a time where they fit), consecutive pops of
        one queue (one start per cycle), a retry with several open transfers
        of one queue and of several queues (rollback order), a bad report for
        a queued entry next to an open one, a read held while 3,000 posted

@@ -1192,6 +1192,25 @@ module tb_kus_voq #(
     run(30);
     drain("bad unlink");
 
+    // Bad TLPs at every depth of one long queue: the second and third entries are held in the
+    // queue registers, the fourth by its node number, and deeper ones only in the node RAMs
+    for (int depth = 1; depth < 6; depth++) begin
+      $display("[%0d] directed: bad TLP unlink at depth %0d of a queue of 8", cycle, depth);
+      block_enable = 1'b1;
+      blocked[2%SLOTS][6][CLS_P] = 1'b1;
+      for (int n = 0; n < 8; n++) push(2 % SLOTS, 6, CLS_P, 0, 0, 'h680 + n, 0);
+      run(10);
+      if (model.queue[2%SLOTS][6][CLS_P].size() != 8) begin
+        model.fail($sformatf("queue of 8 holds %0d entries", model.queue[2%SLOTS][6][CLS_P].size()));
+      end else begin
+        bad_force.push_back(model.queue[2%SLOTS][6][CLS_P][depth].hid);
+        if (depth < 5) bad_force.push_back(model.queue[2%SLOTS][6][CLS_P][depth+2].hid);
+      end
+      run(20);
+      blocked[2%SLOTS][6][CLS_P] = 1'b0;
+      drain("bad unlink at depth");
+    end
+
     // One queue pops in consecutive cycles: a burst of posted writes, then of reads
     for (int k = 0; k < 2; k++) begin
       cls_e bc;
