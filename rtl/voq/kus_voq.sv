@@ -397,18 +397,18 @@ module kus_voq
 
   // Pops, push in front, unlink and append of this cycle
   always_comb begin
-    queue_event            = '0;
-    queue_event.pop_a      = start;
-    queue_event.pop_a_q    = voq_qidx_t'(start_q);
+    queue_event                           = '0;
+    queue_event.pop_a                     = start;
+    queue_event.pop_a_q                   = voq_qidx_t'(start_q);
     queue_event.pop_a_sel[NUM_QUEUES-1:0] = start_sel;
-    queue_event.pop_b      = walk_go || (fix_valid && fix_is_head);
-    queue_event.pop_b_q    = fix_valid ? voq_qidx_t'(fix_q_r) : voq_qidx_t'(walk_q);
-    queue_event.pushf      = pushf;
-    queue_event.pushf_q    = voq_qidx_t'(pushf_q);
-    queue_event.fix        = fix_valid && !fix_is_head;
-    queue_event.fix_q      = voq_qidx_t'(fix_q_r);
-    queue_event.app        = app_valid;
-    queue_event.app_sel[NUM_QUEUES-1:0] = app_qsel;
+    queue_event.pop_b                     = walk_go || (fix_valid && fix_is_head);
+    queue_event.pop_b_q                   = fix_valid ? voq_qidx_t'(fix_q_r) : voq_qidx_t'(walk_q);
+    queue_event.pushf                     = pushf;
+    queue_event.pushf_q                   = voq_qidx_t'(pushf_q);
+    queue_event.fix                       = fix_valid && !fix_is_head;
+    queue_event.fix_q                     = voq_qidx_t'(fix_q_r);
+    queue_event.app                       = app_valid;
+    queue_event.app_sel[NUM_QUEUES-1:0]   = app_qsel;
   end
 
   // Queue registers

@@ -118,7 +118,11 @@ module kus_voq_clear
           mark_r[i]  <= '0;
         end else begin
           clear_r[i] <= follow(clear_r[i], pop, push, fix);
-          mark_r[i]  <= take ? follow(i_count[q], pop, push, fix) : follow(mark_r[i], pop, push, fix);
+          mark_r[i] <= take ? follow(
+              i_count[q], pop, push, fix
+          ) : follow(
+              mark_r[i], pop, push, fix
+          );
         end
         if (take) begin
           mark_seq_r[i] <= tail_seq_r[i];

@@ -57,39 +57,39 @@ module kus_voq_elig
 
   typedef logic [Q_W-1:0] qidx_t;
 
-  logic      [NUM_QUEUES-1:0]       sld_last_r;
-  logic      [NUM_QUEUES-1:0]       okh_r;
-  logic      [NUM_QUEUES-1:0]       oks_r;
-  logic      [NUM_QUEUES-1:0]       okh_nxt;
-  logic      [NUM_QUEUES-1:0]       oks_nxt;
-  logic      [ NUM_PATHS-1:0]       path_clear_r;
+  logic     [NUM_QUEUES-1:0]       sld_last_r;
+  logic     [NUM_QUEUES-1:0]       okh_r;
+  logic     [NUM_QUEUES-1:0]       oks_r;
+  logic     [NUM_QUEUES-1:0]       okh_nxt;
+  logic     [NUM_QUEUES-1:0]       oks_nxt;
+  logic     [ NUM_PATHS-1:0]       path_clear_r;
 
-  logic      [ NUM_PATHS-1:0]       oldest_valid;
-  logic      [ NUM_PATHS-1:0]       oldest_known;
-  voq_seq_t  [ NUM_PATHS-1:0]       oldest_seq;
-  voq_seq_t  [ NUM_PATHS-1:0]       np_stamp;
-  logic      [ NUM_PATHS-1:0]       np_ido;
-  logic      [ NUM_PATHS-1:0][15:0] np_id;
-  voq_seq_t  [ NUM_PATHS-1:0]       cpl_stamp;
-  logic      [ NUM_PATHS-1:0]       cpl_ro;
-  logic      [ NUM_PATHS-1:0]       cpl_ido;
-  logic      [ NUM_PATHS-1:0][15:0] cpl_id;
-  voq_seq_t  [ NUM_PATHS-1:0]       np2_stamp;
-  logic      [ NUM_PATHS-1:0]       np2_ido;
-  logic      [ NUM_PATHS-1:0][15:0] np2_id;
-  voq_seq_t  [ NUM_PATHS-1:0]       cpl2_stamp;
-  logic      [ NUM_PATHS-1:0]       cpl2_ro;
-  logic      [ NUM_PATHS-1:0]       cpl2_ido;
-  logic      [ NUM_PATHS-1:0][15:0] cpl2_id;
-  logic      [ NUM_PATHS-1:0]       np_ok;
-  logic      [ NUM_PATHS-1:0]       cpl_ok;
-  logic      [ NUM_PATHS-1:0]       np2_ok;
-  logic      [ NUM_PATHS-1:0]       cpl2_ok;
-  logic      [ NUM_PATHS-1:0][ 1:0] head_clear;
-  logic      [ NUM_PATHS-1:0][ 1:0] second_clear;
-  voq_seq_t  [ NUM_PATHS-1:0]       path_seq;
-  logic      [NUM_QUEUES-1:0]       head_shown;
-  logic      [NUM_QUEUES-1:0]       next_shown;
+  logic     [ NUM_PATHS-1:0]       oldest_valid;
+  logic     [ NUM_PATHS-1:0]       oldest_known;
+  voq_seq_t [ NUM_PATHS-1:0]       oldest_seq;
+  voq_seq_t [ NUM_PATHS-1:0]       np_stamp;
+  logic     [ NUM_PATHS-1:0]       np_ido;
+  logic     [ NUM_PATHS-1:0][15:0] np_id;
+  voq_seq_t [ NUM_PATHS-1:0]       cpl_stamp;
+  logic     [ NUM_PATHS-1:0]       cpl_ro;
+  logic     [ NUM_PATHS-1:0]       cpl_ido;
+  logic     [ NUM_PATHS-1:0][15:0] cpl_id;
+  voq_seq_t [ NUM_PATHS-1:0]       np2_stamp;
+  logic     [ NUM_PATHS-1:0]       np2_ido;
+  logic     [ NUM_PATHS-1:0][15:0] np2_id;
+  voq_seq_t [ NUM_PATHS-1:0]       cpl2_stamp;
+  logic     [ NUM_PATHS-1:0]       cpl2_ro;
+  logic     [ NUM_PATHS-1:0]       cpl2_ido;
+  logic     [ NUM_PATHS-1:0][15:0] cpl2_id;
+  logic     [ NUM_PATHS-1:0]       np_ok;
+  logic     [ NUM_PATHS-1:0]       cpl_ok;
+  logic     [ NUM_PATHS-1:0]       np2_ok;
+  logic     [ NUM_PATHS-1:0]       cpl2_ok;
+  logic     [ NUM_PATHS-1:0][ 1:0] head_clear;
+  logic     [ NUM_PATHS-1:0][ 1:0] second_clear;
+  voq_seq_t [ NUM_PATHS-1:0]       path_seq;
+  logic     [NUM_QUEUES-1:0]       head_shown;
+  logic     [NUM_QUEUES-1:0]       next_shown;
 
   // Oldest posted entry of each path and the ordering fields of the heads and second entries
   always_comb begin
@@ -177,7 +177,7 @@ module kus_voq_elig
     restamp      = 1'b0;
     stamp        = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      o_start_info = o_start_info | (i_hinfo[q] & {$bits(voq_node_t){i_event.pop_a_sel[q]}});
+      o_start_info = o_start_info | (i_hinfo[q] & {$bits(voq_node_t) {i_event.pop_a_sel[q]}});
       if (q % NUM_CLS != int'(CLS_P)) begin
         restamp = restamp ||
             (i_event.pop_a_sel[q] && head_clear[q/NUM_CLS][(q%NUM_CLS)==int'(CLS_CPL)]);

@@ -84,7 +84,7 @@ module kus_voq_open
   // Take the entry of the next rollback step into registers, so that the push in front starts
   // from a register. The youngest is taken in the cycle that waits for the loads, and each step
   // takes the one below it. Starts, ends and bad reports stand still during a rollback.
-  assign rb_ix = rb_step ? (wr_r - ix_t'(2)) : youngest;
+  assign rb_ix       = rb_step ? (wr_r - ix_t'(2)) : youngest;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -204,7 +204,7 @@ module kus_voq_open
       later = on_path & upper;
       first = (later != '0) ? (later & (~later + 1'b1)) : (on_path & (~on_path + 1'b1));
       o_posted_valid[p] = (on_path != '0);
-      o_posted_seq[p]   = '0;
+      o_posted_seq[p] = '0;
       for (int i = 0; i < N; i++) begin
         o_posted_seq[p] = o_posted_seq[p] | (info_r[i].seq & {VOQ_SEQ_W{first[i]}});
       end

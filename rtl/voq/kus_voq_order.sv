@@ -49,17 +49,17 @@ module kus_voq_order
     output logic     [NUM_PATHS-1:0]             o_cpl2_ok
 );
 
-  voq_seq_t                                               seq_r       [NUM_PATHS];
-  logic     [  NUM_PATHS-1:0][IDO_ENTRIES-1:0]            ido_valid_r;
-  logic     [  NUM_PATHS-1:0][IDO_ENTRIES-1:0][     15:0] ido_id_r;
-  logic     [  NUM_PATHS-1:0][IDO_ENTRIES-1:0][CNT_W-1:0] ido_cnt_r;
-  logic     [  NUM_PATHS-1:0][      CNT_W-1:0]            ovf_cnt_r;
+  voq_seq_t                                             seq_r       [NUM_PATHS];
+  logic     [NUM_PATHS-1:0][IDO_ENTRIES-1:0]            ido_valid_r;
+  logic     [NUM_PATHS-1:0][IDO_ENTRIES-1:0][     15:0] ido_id_r;
+  logic     [NUM_PATHS-1:0][IDO_ENTRIES-1:0][CNT_W-1:0] ido_cnt_r;
+  logic     [NUM_PATHS-1:0][      CNT_W-1:0]            ovf_cnt_r;
 
-  logic     [  NUM_PATHS-1:0][IDO_ENTRIES-1:0]            app_match;
-  logic     [  NUM_PATHS-1:0][IDO_ENTRIES-1:0]            app_alloc;
-  logic     [  NUM_PATHS-1:0]                             app_hit;
-  logic     [  NUM_PATHS-1:0]                             app_full;
-  logic                                                   app_track;
+  logic     [NUM_PATHS-1:0][IDO_ENTRIES-1:0]            app_match;
+  logic     [NUM_PATHS-1:0][IDO_ENTRIES-1:0]            app_alloc;
+  logic     [NUM_PATHS-1:0]                             app_hit;
+  logic     [NUM_PATHS-1:0]                             app_full;
+  logic                                                 app_track;
 
   // Look up the appended ID on every path at once, so that the late path of the append only
   // selects among the results and does not pass the table's multiplexers

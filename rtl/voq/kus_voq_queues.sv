@@ -132,16 +132,16 @@ module kus_voq_queues
   logic      [NUM_QUEUES-1:0] popped_n;
   logic      [NUM_QUEUES-1:0] changed_n;
 
-  assign pop_a      = i_event.pop_a;
-  assign pop_a_sel  = i_event.pop_a_sel[NUM_QUEUES-1:0];
-  assign pop_a_q    = qidx_t'(i_event.pop_a_q);
-  assign pop_b      = i_event.pop_b;
-  assign pop_b_q    = qidx_t'(i_event.pop_b_q);
-  assign pushf      = i_event.pushf;
-  assign pushf_q    = qidx_t'(i_event.pushf_q);
-  assign fix        = i_event.fix;
-  assign fix_q      = qidx_t'(i_event.fix_q);
-  assign app        = i_event.app;
+  assign pop_a     = i_event.pop_a;
+  assign pop_a_sel = i_event.pop_a_sel[NUM_QUEUES-1:0];
+  assign pop_a_q   = qidx_t'(i_event.pop_a_q);
+  assign pop_b     = i_event.pop_b;
+  assign pop_b_q   = qidx_t'(i_event.pop_b_q);
+  assign pushf     = i_event.pushf;
+  assign pushf_q   = qidx_t'(i_event.pushf_q);
+  assign fix       = i_event.fix;
+  assign fix_q     = qidx_t'(i_event.fix_q);
+  assign app       = i_event.app;
 
   // Queues whose third entry lands from a read now
   always_comb begin
