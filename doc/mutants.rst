@@ -120,11 +120,15 @@ baseline's time, and at least ``MUTANT_MIN_CAP`` seconds (300), replacing the su
 A mutant that hangs its test runs until the testbench's cycle watchdog fails the test, which counts
 as a kill and takes longer than a passing run: in a run of the whole table, m10 took 4.5 times its
 baseline's time and m21 4.1 times, and no other row more than 2.3 times. The margin is three times
-the largest of these. The mutants start longest limit first. ``--jobs-file FILE`` makes the script read its job count
-from ``FILE`` before each start, so that CI can hand it the cores of stages that end.
+the largest of these. The mutants start longest limit first. ``--jobs-file FILE`` makes the
+script read its job count from ``FILE`` before each start, so that CI can hand it the cores of
+stages that end.
 
 A row whose test is ``eqy`` runs its equivalence job instead (see below), capped at
-``MUTANT_EQY_TIMEOUT`` seconds (1,200 by default).
+``MUTANT_EQY_TIMEOUT`` seconds (3,600 by default). The largest job, m30, proves 2,288 partitions
+of the stack, and on one job it had proved 2,266 of them when it reached the old limit of 1,200 s
+on a loaded machine, so the limit is three times that. ``MUTANT_EQY_JOBS`` (1) sets the jobs of
+each equivalence job, which count as that many of the runner's jobs, and CI sets it to 4.
 
 =============== ===========================================================================
 Result          Meaning

@@ -330,7 +330,9 @@ jobs never outnumber the cores:
    free. It takes its baselines from the simulator runs of the test stage
    (``--baselines build/test``), so no catching test runs twice, and it reads
    its job count from ``build/ci-mutant-jobs``, which CI raises as coverage
-   and the checks end.
+   and the checks end. Each equivalence job runs on four of these jobs
+   (``MUTANT_EQY_JOBS=4``), so that the largest, m30, does not end the stage
+   long after the simulator rows.
 
 The mutants do not start beside the test stage. A mutant run of a top-level
 row takes one to five minutes of processor time, and it stretches past

@@ -29,7 +29,7 @@ could not be decided.
 
 Environment: MUTANT_BUILD is the build folder (build/mutants), MUTANT_TIMEOUT caps the wall-clock
 time of each baseline run here in seconds (900), MUTANT_EQY_TIMEOUT that of each equivalence job
-(1200).
+(3600), and MUTANT_EQY_JOBS is the number of jobs that each equivalence job runs and counts as (1).
 END
 }
 
@@ -91,7 +91,8 @@ build=${MUTANT_BUILD:-build/mutants}
 baseline_cap=${MUTANT_TIMEOUT:-900}
 margin=${MUTANT_MARGIN:-15}
 min_cap=${MUTANT_MIN_CAP:-300}
-eqy_cap=${MUTANT_EQY_TIMEOUT:-1200}
+eqy_cap=${MUTANT_EQY_TIMEOUT:-3600}
+eqy_jobs=${MUTANT_EQY_JOBS:-1}
 mkdir -p "$build"
 
 # Read the selected rows
@@ -254,7 +255,7 @@ run_eqy() {
   mkdir -p "$dir/eqy"
   sed -e "s|@GOLD_FILES@|$gold|" -e "s|@GATE_FILES@|$gate|" "dv/mutants/eqy/$id.eqy" \
     >"$dir/eqy/$id.eqy"
-  (cd "$dir/eqy" && timeout --kill-after=10 "$eqy_cap" eqy -f -j 1 "$id.eqy") >"$dir/run.log" 2>&1
+  (cd "$dir/eqy" && timeout --kill-after=10 "$eqy_cap" eqy -f -j "$eqy_jobs" "$id.eqy") >"$dir/run.log" 2>&1
   status=$?
   if ((status == 124 || status == 137)); then
     echo timeout
@@ -286,6 +287,13 @@ run_mutant() {
     result="line gone"
   elif [[ "${row_test[$id]}" == eqy ]]; then
     result=$(run_eqy "$id" "$dir")
+    case "$result" in
+      timeout)
+        echo "the equivalence job stopped at its wall-clock limit of $eqy_cap s, see $dir/run.log" \
+          >"$dir/reason"
+        ;;
+      "not proved") echo "see $dir/run.log" >"$dir/reason" ;;
+    esac
   else
     write_suite "${row_test[$id]}" "${row_seed[$id]}" "$dir/suite.tsv" "$cap"
     case $(run_copy "$dir" "$dir/run.log") in
@@ -321,10 +329,24 @@ job_limit() {
   fi
 }
 
-# Wait for a free job. Poll rather than wait for a job to end, so that a larger count in the jobs
-# file takes effect at once.
+# Tell whether WIDTH jobs are free, or nothing runs, and forget the jobs that have ended
+declare -A running_width=()
+fits() {
+  local width=$1 used=0 pid
+  for pid in "${!running_width[@]}"; do
+    if kill -0 "$pid" 2>/dev/null; then
+      used=$((used + running_width[$pid]))
+    else
+      unset "running_width[$pid]"
+    fi
+  done
+  ((used == 0 || used + width <= $(job_limit)))
+}
+
+# Wait until WIDTH jobs are free. Poll rather than wait for a job to end, so that a larger count in
+# the jobs file takes effect at once.
 throttle() {
-  while (($(jobs -rp | wc -l) >= $(job_limit))); do
+  until fits "$1"; do
     sleep 2
   done
 }
@@ -345,8 +367,9 @@ done
 rm -rf "$build"/baseline-* "$build"/*.cpu
 for key in "${!baselines[@]}"; do
   take_baseline "${key%|*}" "${key#*|}" && continue
-  throttle
+  throttle 1
   timed "$build/baseline-${key%|*}-s${key#*|}.cpu" run_baseline "${key%|*}" "${key#*|}" &
+  running_width[$!]=1
 done
 wait
 
@@ -358,9 +381,23 @@ mapfile -t order < <(for id in "${ids[@]}"; do
     echo "$(mutant_cap "${row_test[$id]}" "${row_seed[$id]}") $id"
   fi
 done | sort -k1,1nr -k2,2 | cut -d' ' -f2)
-for id in "${order[@]}"; do
-  throttle
-  timed "$build/$id.cpu" run_mutant "$id" &
+# Start each mutant in that order once its jobs are free, letting a narrower one pass a wider one
+# that does not fit yet
+pending=("${order[@]}")
+while ((${#pending[@]} > 0)); do
+  still=()
+  for id in "${pending[@]}"; do
+    width=1
+    [[ "${row_test[$id]}" == eqy ]] && width=$eqy_jobs
+    if fits "$width"; then
+      timed "$build/$id.cpu" run_mutant "$id" &
+      running_width[$!]=$width
+    else
+      still+=("$id")
+    fi
+  done
+  pending=("${still[@]}")
+  ((${#pending[@]} > 0)) && sleep 2
 done
 wait
 
@@ -391,7 +428,8 @@ for id in "${ids[@]}"; do
         note=' (no waiver)'
       else
         waived=$((waived + 1))
-        note=" (waived: ${row_waiver[$id]})"
+        note=" (${row_waiver[$id]})"
+        [[ "${row_waiver[$id]}" == waived:* ]] || note=" (waived: ${row_waiver[$id]})"
       fi
       ;;
     *)
