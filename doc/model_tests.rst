@@ -336,9 +336,9 @@ reservation fault copy, and the retry, unsent TLP and head cases from the
 three commit model faults added last (``kus_commit_retry_keeps_reservation``,
 ``kus_commit_unsent_keeps_fifo`` and ``kus_commit_head_not_popped``). The
 frame admitted before DL_Down comes from a probe copy of the commit model,
-described in ``doc/model.rst``. At the top level a test cannot place an event in one
-exact cycle, so each test repeats its case or sets up the resource limit that
-makes the case happen, and checks the expected result. The tests are in
+described in ``doc/model.rst``. At the top level a test cannot place an event
+in one exact cycle, so each test repeats its case or sets up the resource
+limit that makes the case happen, and checks the expected result. The tests are in
 ``dv/tb/kus_tb_tests_model.svh`` and the suite ``dv/suites/top_model.tsv``.
 
 .. list-table::
