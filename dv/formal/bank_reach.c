@@ -2,9 +2,9 @@
 
 // Enumerates every state of the fv_ing_banks harness that its assumptions allow from reset,
 // breadth first, and counts the states in which a bank space is negative. Build with
-// -DBANK_CELLS=N; -DNO_GUARD_CHECK advertises at every decision, and -DROTATE_FROM_LEAST starts
-// the rotation at the least free bank. Both are deliberate faults for showing that the check
-// can fail.
+// -DBANK_CELLS=N, and size the tables with -DTABLE_BITS and -DQUEUE_MAX; -DNO_GUARD_CHECK
+// advertises at every decision, and -DROTATE_FROM_LEAST starts the rotation at the least free
+// bank. Both are deliberate faults for showing that the check can fail.
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -17,8 +17,12 @@
 #define GUARD_CELLS 4
 #define MAX_CELLS 6
 #define HOLD_CYCLES 3
+#ifndef TABLE_BITS
 #define TABLE_BITS 27
+#endif
+#ifndef QUEUE_MAX
 #define QUEUE_MAX (1ull << 26)
+#endif
 
 enum { GUARD_SAMPLE, GUARD_SUM, GUARD_DECIDE, GUARD_HOLD };
 
@@ -85,6 +89,7 @@ int main(void) {
 
   size_t done = 0;
   long negative = 0;
+  long overdrawn = 0;
   int lowest = BANK_CELLS;
   while (done < queued) {
     state_t s = queue[done++];
@@ -102,6 +107,10 @@ int main(void) {
 
     // Registers that do not depend on the inputs
     int outstanding = 2 * (sum - SLACK) - s.returns;
+
+    // Count the states where the harness's unsigned count of outstanding credits would wrap, in
+    // which this program and the harness would differ
+    if (outstanding < 0) overdrawn++;
 
     // Track the margin of the least space over the outstanding credits
     int least_space = s.space[0];
@@ -186,8 +195,9 @@ int main(void) {
   }
   printf("bank_reach: %d cells a bank, %zu states, least space %d, %ld states with a negative space\n",
          BANK_CELLS, queued, lowest, negative);
+  printf("bank_reach: %ld states with negative outstanding credits\n", overdrawn);
   printf("bank_reach: least margin 8 min S - outstanding %d with the registered least free bank "
          "alone at the least space, %d otherwise\n",
          margin_fresh, margin_stale);
-  return negative ? 1 : 0;
+  return (negative || overdrawn) ? 1 : 0;
 }
