@@ -62,7 +62,13 @@ Proofs
      - ``abc bmc3``, bounded, depth 8
      - pass (bounded), 253 s with the induction invariants at a load
        average near 44 (``abc`` reported 100 s). Never sees a return
-       advertised while the slot is up (known issue)
+       advertised while the slot is up, which ``ing_credit_return`` covers
+   * - ``ing_credit_return``
+     - As ``ing_credit`` with ``a_credits_conserved``, one start a beat and
+       the guard's bank check left free
+     - ``abc bmc3``, bounded, depth 14
+     - pass (bounded), 653 s at a load average near 50. Reaches a return
+       advertised while the slot is up (step 13)
    * - ``ing_credit_exact``
      - As ``ing_credit``, with ``a_credits_conserved``
      - ``smtbmc yices``, bounded, depth 8
@@ -71,22 +77,23 @@ Proofs
    * - ``ing_banks``
      - cell bank space loop at 8 cells a bank (see ``doc/ing.rst``)
      - ``abc pdr``, limit 120 s
-     - undecided after 122 s, listed in ``dv/known_failures.txt``
+     - undecided after 122 s, listed in ``dv/known_failures.txt``. Decided
+       by the complete search of ``bank_reach.c`` at 8 cells, run by hand
    * - ``dll_replay_counts``
      - ``kus_dll_tx`` at one lane, 32 buffer words a lane, frames of one
        segment, at most 8 frames unacknowledged
      - ``abc pdr``, unbounded
-     - pass, 11 s at a load average near 20
+     - pass, 47 s at a load average near 50
    * - ``dll_replay``
      - As ``dll_replay_counts``
      - ``abc bmc3``, bounded, depth 21
-     - pass (bounded), 141 s at a load average near 20
+     - pass (bounded), 938 s at a load average near 50
    * - ``voq_order``
      - ``kus_voq`` with one slot and 8 header entries, the package cut to two
        ports, decisions to port 0 and the local port, a route wait of one
        decision
      - ``abc bmc3``, bounded, depth 9
-     - pass (bounded), 316 s at a load average near 44. Does not reach 8
+     - pass (bounded), 64 s at a load average near 40. Does not reach 8
        queued entries (known issue)
 
 ``ing_place``
@@ -149,11 +156,36 @@ the bound a slot can be up, down and up again with TLPs accepted, taken back
 and released in between, but the return guard decides only once, at step 5,
 on a sample taken at step 2 before anything could be released. The bounded
 proof therefore never sees returned credits advertised by the guard while
-the slot is up. The earliest such advertisement is at step 12 (a TLP
-accepted at step 2 and released at step 4, sampled at step 8 and decided at
-step 11), which the cover ``c_return_while_up`` marks, so a bounded proof
-would need depth 13. Only the simulation rows cover that path, and the
-requirement is not met (see the known issues).
+the slot is up. The cover ``c_return_while_up`` marks such an
+advertisement, which ``ing_credit_return`` below reaches.
+
+Return while the slot is up
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ing_credit_return.sby`` runs the same harness to depth 14, so that the
+bound includes step 13, with two changes that keep the run within minutes:
+
+* One start and one take-back a beat (``STARTS`` 1). The lanes above the
+  first are left idle by ``m_starts_limited``. Returns and releases are
+  unchanged, and a beat with several starts is checked by ``ing_credit`` at
+  depth 8.
+* The guard's bank check (``pass_r``) is left free by a cut point, so that
+  every decision may advertise or not. This covers more behaviour than the
+  block with its bank inputs tied to the largest space, and it removes the
+  sums of the check from the proof.
+
+A cover run of ``smtbmc yices`` on this configuration first reaches
+``c_return_while_up`` at step 13, and the same run bounded at depth 13 does
+not reach it. In its trace the guard's second round samples the returned
+credits at step 8 and advertises them at step 11, and reset takes steps 0
+and 1. Depth 14 therefore includes the first return advertised while the
+slot is up.
+
+The proof checks every assertion of the harness, ``a_credits_conserved``
+included. ``abc bmc3`` passed at depth 14 in 653 s at a load average near
+50 (303 s of processor time). By the times that ``abc`` reported, the last
+step took 263 s, three times the one before, so a further step would
+double the run.
 
 k-induction was tried to remove the bound. At depth 2 (``smtbmc yices``) it
 first failed within seconds on states that reset and the slot history rule
@@ -187,6 +219,11 @@ after 2 with ``smtbmc boolector`` and after 2 with ``a_credits_conserved``
 added. The machine ran at a load average near 44 throughout.
 ``abc pdr`` had reached frame 7 after 10 minutes without converging on the
 harness before these assertions, and frame 3 after 5 minutes with them.
+With the guard's bank check left free, as in ``ing_credit_return``, at a
+load average near 40, the first induction step (``smtbmc yices``, depth 2,
+all assertions) had not finished after 2 minutes, and ``abc pdr`` on the
+assertions of the posted header credits alone had not converged after 6
+minutes (frame 5), when each was stopped.
 
 The bounded check runs on ``abc bmc3``. Alone on one thread of a machine
 loaded about four times beyond its cores, it reached depth 8 in 140 s of
@@ -205,8 +242,9 @@ assertion over 40,000 random cycles per seed.
 ``ing_banks``
 -------------
 
-The bank proof and its model are described in ``doc/ing.rst``. It is not
-decided. ``make formal`` gives it 120 seconds with ``abc pdr`` and reports it
+The bank proof and its model are described in ``doc/ing.rst``. SymbiYosys
+has not decided it, but the search of its reachable states below has, at the
+same size. ``make formal`` gives it 120 seconds with ``abc pdr`` and reports it
 as a known failure. These runs were made on the harness as committed, each
 alone on one thread of the shared machine while its load average stood
 between 95 and 115, so the processor time is about a third of the wall time:
@@ -255,7 +293,20 @@ independent program, not part of ``make formal``. Build and run it with, for
 example, ``cc -O2 -DBANK_CELLS=6 -o bank_reach dv/formal/bank_reach.c`` and
 ``./bank_reach``. ``-DROTATE_FROM_LEAST`` (the rotation starts at the least
 free bank) and ``-DNO_GUARD_CHECK`` (the guard advertises at every decision)
-are deliberate test faults.
+are deliberate test faults. It exits with 1 when it finds a negative space
+or a state in which the harness's unsigned count of outstanding credits
+would wrap, where the program's signed count would differ from it, and with
+2 when its tables overflow. ``-DTABLE_BITS`` and ``-DQUEUE_MAX`` size the
+tables. The run at 8 cells was built with ``-DQUEUE_MAX=100000000ull``.
+
+At 8 cells a bank, the size of ``ing_banks``, the search is complete, so
+it decides the property of the harness: no reachable state has a negative
+bank space, and none has a negative count of outstanding credits. This
+decision rests on the program following the harness exactly. It was
+written from the harness, its states and transitions are the harness's
+registers and assignments, and the inputs it tries are every value that the
+harness's assumptions allow. It takes about half an hour, so it is run by
+hand and not by ``make formal``, where ``ing_banks`` stays undecided.
 
 .. list-table::
    :header-rows: 1
@@ -286,9 +337,9 @@ are deliberate test faults.
      - 8,988,439
      - 18,532 states with a negative space
    * - 8 cells a bank
-     - more than 25,000,000
-     - Not finished. The run ended after 25 million states without a
-       result line.
+     - 25,420,710
+     - No negative space. The least space is 2. The search took 1,859 s
+       and 1.4 GB at a load average near 50
 
 At 5 cells a bank the property does not depend on the placement or the
 guard. The other three banks hold at most 15 cells, so *W* <= sum *S* - 16
@@ -354,9 +405,11 @@ link partner. The source offers frames of one segment, each with a 3-bit tag
 in its header, and holds every segment until it is taken. It offers a new
 frame only while fewer than 8 frames are unacknowledged or waiting in the
 input buffer, so the replay buffer holds 8 entries at most. The RAM keeps only
-the fields the checks read: the sequence number written in place, the frame
-length and the tag. The partner sends an Ack or a Nak in any cycle, naming any
-frame from the last one acknowledged to the newest frame that the transmitter
+the fields that the replay reader and the checks read: the sequence number
+written in place, the frame length, the frame size that the transmitter
+stores in the spare bits of the framing DW, and the tag. The partner sends an
+Ack or a Nak in any cycle, naming any frame from the last one acknowledged to
+the newest frame that the transmitter
 has taken whole, which is the range that the receive path passes on. The PHY
 may stall in any cycle, and REPLAY_TIMER expires after 12 cycles. Purge,
 retraining, DLLPs and nullified frames are tied off.
@@ -422,8 +475,9 @@ unacknowledged frames, in order, with their own content, and that new frames
 resume after the newest one, so nothing is lost or duplicated.
 
 ``dll_replay_counts`` proves the first five without a bound, with
-``abc pdr`` in 11 s. The five ordering assertions were not decided by
-``abc pdr`` on the harness as it was before the input buffer was modelled.
+``abc pdr`` in 47 s at a load average near 50. The five ordering assertions
+were not decided by ``abc pdr`` on the harness as it was before the input
+buffer was modelled.
 Given those five and the three count assertions, it had proved only the
 three when it was stopped after 15 minutes (frames of two segments) and after
 10 minutes (frames of one segment). Given the five alone, it had proved none
@@ -432,9 +486,11 @@ repeated with the current harness. ``dll_replay`` therefore checks
 the five ordering assertions and the two input buffer assertions to depth 21,
 and reset takes the first two of those cycles. Covers in the harness show
 what the bound reaches. A replay after an Ack that resends three frames is
-first reached at step 17, and a second replay at step 19. With these seven
-assertions, ``abc bmc3`` finished its 20th step after 80 s and its 21st after
-137 s of processor time at a load average near 20, so each further step costs
+first reached at step 17, and a second replay at step 19. These steps were
+measured before the RAM model kept the frame size and have not been measured
+again. With the frame size kept, ``abc bmc3`` finished the run in 938 s at a
+load average near 50 (465 s of processor time, against 137 s before). By its
+own count the last two steps took 217 s and 403 s, so each further step costs
 about twice the one before.
 
 The bounded proof starts from reset, so it never sees the sequence numbers
@@ -461,8 +517,8 @@ the model holds free. Bad reports and broadcasts are tied off.
 
 The reference model keeps, for every header entry, its state (free, queued,
 open or waiting for its free), its class, path, RO, IDO, ordering ID and
-arrival number, the open transfers in order, and its age while queued. A
-retry returns every open entry to the queued state.
+age while queued, the arrival order of the entries held, and the open
+transfers in order. A retry returns every open entry to the queued state.
 
 .. list-table::
    :header-rows: 1
@@ -504,9 +560,10 @@ stops if an edit does not apply:
 * ``kus_voq`` and ``kus_voq_bcast`` keep 8 spare nodes instead of 16,
   because the harness sends no broadcast.
 
-The harness compares arrival stamps of 6 bits in the proof
-(``STAMP_W``), which do not wrap within the bound, and of 16 bits in
-simulation.
+The arrival order is kept as a matrix of bits, one for each pair of
+entries, set when the first entry is held as the second arrives. Unlike an
+arrival stamp it has no count that can wrap, so the model is finite and the
+same in the proof and in simulation.
 
 The proof is bounded at depth 9 (``abc bmc3``), and reset takes the first two
 steps. At that depth it does not reach the states that the requirement
@@ -515,13 +572,22 @@ step 2, so ``c_entries_queued`` cannot be reached before step 10 and
 ``c_entry_reused`` (a decision into the last free entry after every entry
 was used once) later still. A start on the remote path cannot come before
 port 0 leaves flush mode at step 5 and its decision has reached a queue
-head. Each further step costs about ten times the one before: step 7 took
-21 s and step 8 took 198 s at a load average near 44 (316 s for the whole
-run). On the variant with a route wait of two decisions, ``smtbmc yices``
-took 3 minutes for the assumptions of step 7 alone, and ``abc pdr`` had not
-converged when it was stopped after 2 minutes (frame 6). The ordering
-queues at 8 entries are therefore not proved at the required depth, which
-is listed among the known issues.
+head. Each further step costs about ten times the one before. The run to
+depth 9 takes 64 s at a load average near 40. On the harness as it was with
+arrival stamps, a run to depth 14 at a load average near 30 finished step 8
+after 5 s and step 9 after 101 s (by ``abc``'s count), and step 10 had not
+finished 4 minutes later, when it was stopped. Two causes were ruled out on
+copies under ``build/``: tying to zero the 2,028 bits that the AIGER
+conversion leaves free where an array is read past its end gave 96 s for
+step 9, and zero initial values in every register and RAM gave 6 s for
+step 8, so neither the free bits nor the unknown RAM contents make the
+steps expensive. On the variant with a route wait of two decisions,
+``smtbmc yices`` took 3 minutes for the assumptions of step 7 alone. With the
+order matrix the harness is finite, but ``abc pdr`` proved none of its
+properties in 8 minutes at a load average near 50, and the anytime passes
+of its per-property search had reached frame 14 when it was stopped. The
+ordering queues at 8 entries are therefore not proved at the required depth,
+which is listed among the known issues.
 
 The simulation row ``formal_sim_voq_order`` runs the harness with the ten
 ports of the product and both paths, 40,000 cycles a seed, and fails unless
@@ -536,8 +602,11 @@ Showing that the proofs can fail
 ================================
 
 Each passing proof was run against a planted fault in a copy under
-``build/`` after its harness last changed, and found it. These are deliberate
-test faults, never part of the design:
+``build/`` after its harness last changed, and found it. The one exception is
+the ``STARTS`` parameter of the credit harness, which leaves ``ing_credit``
+and ``ing_credit_exact`` unchanged at its default, and their faults were not
+run again after it was added. These are deliberate test faults, never part
+of the design:
 
 .. list-table::
    :header-rows: 1
@@ -555,6 +624,11 @@ test faults, never part of the design:
        credit more than is left
      - ``a_pending_within_unspent`` fails at step 6 (run again with the
        induction invariants, found in 20 s)
+   * - ``ing_credit_return``
+     - While the slot is up, ``kus_ing_credit`` advertises the sampled
+       returns without taking them off its header return count
+     - ``a_returns_match`` fails at step 13, the first step with a return
+       advertised while the slot is up, in 494 s
    * - ``ing_credit_exact``
      - While the slot is down, ``kus_ing_credit`` gives the waiting returns
        to ``o_fc_alloc`` but drops the credits released in the same cycle
@@ -565,16 +639,16 @@ test faults, never part of the design:
    * - ``dll_replay``
      - ``kus_dll_tx_retry`` starts the replay one frame after the oldest
        unacknowledged one
-     - ``a_replay_reaches_newest`` fails at step 10
+     - ``a_replay_reaches_newest`` and ``a_start_in_order`` fail at step 10
    * - ``voq_order``
      - ``kus_voq_order`` lets an IDO request pass posted entries whatever
        their ordering ID
-     - With both paths, ``abc bmc3`` finds ``a_no_pass_of_posted`` failing
-       at step 7 in 4 s, but its witness cannot be converted to a trace
-       (the converter stops on an internal assertion, also with
-       ``vcd off``), so the run ends in ERROR. Before both paths were
-       checked, ``smtbmc bitwuzla`` at the same depth reported the same
-       failure at step 7 with a trace.
+     - On the harness with the order matrix, ``abc bmc3`` finds
+       ``a_no_pass_of_posted`` failing at step 8 in 3 s, but its witness
+       cannot be converted to a trace (the converter stops on an internal
+       assertion, also with ``vcd off``), so the run ends in ERROR. Before
+       both paths were checked, ``smtbmc bitwuzla`` reported the same
+       failure with a trace.
 
 The input buffer checks of the replay harness were tried against one more
 fault, a ``kus_dll_tx_in`` that stays ready with two beats held.
@@ -583,11 +657,11 @@ has been planted for ``a_pop_has_beat``.
 
 The ``dll_replay`` and ``voq_order`` faults were also built into copies of
 the simulation rows. ``formal_sim_voq_order`` failed on
-``a_no_pass_of_posted`` with seeds 1, 2 and 3 in Verilator. With the current
-replay harness, ``formal_sim_replay`` and ``formal_sim_replay_full`` failed
-with seeds 1, 2 and 3 in both simulators, every run on ``a_start_in_order``
-except ``formal_sim_replay_full`` at seed 2 in Verilator, where the replay
-reader's own ``a_frame_has_segments`` fired first.
+``a_no_pass_of_posted`` with seeds 1, 2 and 3 in Verilator, on the harness
+as it was with arrival stamps. On the replay harness that keeps the frame
+size, ``formal_sim_replay`` and ``formal_sim_replay_full`` failed with seeds
+1, 2 and 3 in the simulator, every run on ``a_start_in_order``. Verilator was
+not run on the replay fault.
 
 Faults found
 ============
@@ -632,15 +706,17 @@ The requirements ask for proofs of the replay buffer, the credit counters and
 the ordering queues at 8 entries. All three are written, but only part of
 them is unbounded: the replay buffer's sequence numbers and Acks
 (``dll_replay_counts``). The replay order (``dll_replay``), the credit
-counters (``ing_credit``) and the ordering queues (``voq_order``) are bounded
-at the depths above, and two of those bounds fall short of the states the
-requirement is about:
+counters (``ing_credit`` and ``ing_credit_return``) and the ordering queues
+(``voq_order``) are bounded at the depths above:
 
 * ``ing_credit`` at depth 8 never sees a return advertised while the slot is
-  up, which needs depth 13, and k-induction has not been decided.
+  up. ``ing_credit_return`` reaches it at depth 14, but with one start a
+  beat, so a beat of several starts is checked through a return only in
+  simulation. k-induction has not been decided.
 * ``voq_order`` at depth 9 takes decisions to both paths, to port 0 from
   step 5 on, but it reaches neither 8 queued entries (step 10 at the
-  earliest) nor the reuse of an entry.
+  earliest) nor the reuse of an entry, and ``abc pdr`` did not converge.
 
-``ing_banks`` is undecided, and the header store of the ingress block has no
-proof.
+``ing_banks`` is undecided by SymbiYosys. The complete search of its
+reachable states by ``bank_reach.c`` decides it at 8 cells a bank, but that
+search is run by hand. The header store of the ingress block has no proof.
