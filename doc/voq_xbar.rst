@@ -1018,25 +1018,59 @@ synthesized alone. The start, class, slot, port, end and result of a
 transfer at ``kus_voq`` are timed as outputs of the crossbar's registers (10%
 of the cycle) in ``syn/constraints.sdc``, and so is the port state, the output
 of ``port_state_r`` in ``kus_top``. Every other port is timed at 40% of the
-cycle. ``kus_voq`` has a worst setup slack of -267.4 ps (``make synth``, unit
-``kus_voq``, with the staged admission), with 10,115 failing endpoints, and
-the slack that synthesis estimates for the placed unit, with the buffers that
-layout adds, is +8.0 ps. The worst paths run from the write pointer of the open
-transfers (``wr_r`` of ``kus_voq_open``) through the entry pushed back by a
-rollback into the head registers (-267 ps), from ``i_xfer_dest`` through the
-started head node into the queued flags of ``kus_voq_member`` (-255 ps), from
-the decision stage (``dec_r`` of ``kus_voq_dec``) into the ID table of the
-ordering (-231 ps), from ``i_xfer_end`` into the same table (-171 ps) and
-from the bad report's state into the clear prefixes and the port B read
-addresses (-158 ps). Before the staged admission the unit had -293.2 ps, led
-by the start's class (then timed at 40% of the cycle) into the popped queue,
-``i_bad_hid`` into the bad report members (-286 ps, now registered on entry)
-and the unlink through the bad report's queue number (-268 ps, now prepared
-a cycle ahead). A first run of the staged design gave -520.6 ps from the port
-state, timed at 40% of the cycle, through the broadcast copies into the ID
-table, and from ``i_xfer_slot`` into the popped queue (-422 ps); the
-broadcast now reads only the flush mode, the crossbar's pop is decoded
-one-hot, and the queue's count compares are prepared on its register.
+cycle. Runs of ``make synth`` (unit ``kus_voq``) measured the queues as they
+changed, and the last row is the current design:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12 24
+
+   * - Design
+     - Worst slack (ps)
+     - Layout estimate (ps)
+     - Failing endpoints
+     - Worst paths
+   * - Single-cycle admission
+     - -293.2
+     -
+     -
+     - the start's class, then timed at 40% of the cycle, into the popped
+       queue; ``i_bad_hid`` into the bad report members (-286 ps)
+   * - Staged admission, next entry straight from the node RAM read
+     - -267.4
+     - +8.0
+     - 10,115
+     - ``wr_r`` of ``kus_voq_open`` through the rollback push into the head
+       registers; ``i_xfer_dest`` through the started head into the queued
+       flags (-255 ps); ``dec_r`` of ``kus_voq_dec`` into the ID table
+       (-231 ps); ``i_xfer_end`` into the ID table (-171 ps)
+   * - Next entry from registers, rollback step, posted releases and the
+       queued flag of a started entry registered
+     - -182.2
+     - +36.0
+     - 2,687
+     - ``dec_r`` through the append's path multiplexer into the ID table (39
+       logic levels); ``dec_r`` into the third entry's registers (-93 ps);
+       ``i_xfer_dest`` into the open transfers' information (-48 ps)
+   * - Pops and appends decoded one-hot, the ID table looked up on every path
+       at once, the clear prefixes and the oldest open posted entry
+       restructured
+     - -133.8
+     - +7.0
+     - 480
+     - ``rd_r`` of ``kus_voq_open`` through the released node and the
+       broadcast groups into the free queue (23 logic levels);
+       ``i_xfer_result`` into the clear prefixes (-127 ps); ``rd_r``
+       through the oldest open posted entry into the restamped start
+       information (-120 ps) and the registered ordering checks (-107 ps);
+       ``dec_r`` into the ID table (-74 ps)
+
+The two runs after the staged admission are the two attempts at the clock
+for the registered next entry, and the miss is listed in the README. The
+release of the oldest open transfer still selects its node through the read
+pointer in the cycle of the end, and the oldest open posted entry of a path is
+still found in the cycle that uses it. Both would need a register of the
+oldest open entry, updated as transfers start and end, which was not built.
 ``kus_xbar`` misses the clock in every run. Runs of ``make synth`` (unit
 ``kus_xbar``) measured the staged admission as it landed:
 
