@@ -510,11 +510,18 @@ the cycle in which a queue first shows a complete TLP at its head.
      - The owner of each egress port's arbiter (2), then the burst bound by
        the sink's offer and the source's accept (3).
    * - A
-     - ``kus_xbar_sched``, ``kus_xbar_credit``
+     - ``kus_xbar_sched``
      - 4
-     - The admission of one TLP of the burst's path: credits and FIFO space
-       reserved, the arbiter charged, the TLP pushed into the source's
-       table and the start written into the start register.
+     - The admission of one TLP of the burst's path: the TLP pushed into the
+       source's table, the start written into the start register, and its
+       port, class, data credits and segments written into the reservation
+       registers.
+   * - V
+     - ``kus_xbar_credit``, ``kus_drr_arb``
+     - 5
+     - The reservation, taken from the reservation registers: credits and
+       FIFO space added to the counts, and the arbiter charged with the
+       frame's segments.
    * - S
      - ``kus_voq``
      - 5
@@ -545,10 +552,12 @@ the cycle before for the TLP the slot showed then.
 
 Stage A reads the registered requests only to know which burst to serve. For
 the TLP it admits it compares the head's credits and segments with the
-registered remainders of ``kus_xbar_credit``, which already include the
-reservation of the cycle before, and with the shared controls. Both outcomes
-of every reservation and of every class's charge are prepared before the
-admitted class is known, so the admission only selects one.
+remainders of ``kus_xbar_credit`` and with the shared controls. A
+remainder is the registered count less the reservation that stage V applies
+in the same cycle, and both come from registers, so the subtraction is done
+before the heads arrive. Stage V adds the admission of the cycle before to
+the counts and charges the arbiter with it. No arithmetic step follows the
+class selection of stage A in its own cycle.
 
 Two admissions of one source
 ''''''''''''''''''''''''''''
@@ -581,12 +590,18 @@ goes toward the same egress port and ingress slot.
   start has reached ``kus_voq``, which marks the open transfer bad and frees
   it once, at its end, and the source releases its reservation and refunds
   its charge.
-* *Deficit.* The arbiter charges the frame's segments in stage A, in the
+* *Deficit.* The arbiter charges the frame's segments in stage V, in the
   cycle of the reservation. It charges only its owner, whose deficit is
-  positive, and moves on in the same cycle when the charge spends it, so a
-  deficit goes below zero by less than one frame of 17 segments
-  (``a_deficit_lower_bound`` in ``kus_drr_arb``). The charge of a TLP that
-  is later retried or dropped is not refunded.
+  positive. When the charge in stage V spends the deficit and another
+  ingress port requests the port, or the refill would leave the owner
+  without credit, the owner's turn ends in that cycle (``o_spending``), and
+  stage A admits nothing for the port. A deficit therefore goes below zero by
+  less than one frame of 17 segments (``a_deficit_lower_bound`` in
+  ``kus_drr_arb``). The segments of a TLP that ends in retry or drop,
+  including an admission cancelled by its source's retry, are refunded to
+  its ingress port when its end leaves the end queue. An owner gets the whole
+  refund, and any other ingress port at most up to a deficit of zero, so a
+  refund never gives credit to a port that does not hold the turn.
 
 Two admissions toward one sink
 ''''''''''''''''''''''''''''''
@@ -599,10 +614,13 @@ its marker and admits nothing, so the two bursts never admit in one cycle.
 Suppose a port has one maximum TLP of posted credits left (one header and 32
 data credits) and two 512-byte writes are in flight toward it, the second
 from the same queue or from the burst bound next. Both were requested in
-stage R with the same remainder. The first is admitted in cycle *t* and
-reserves the credits, so the remainder registered for *t* + 1 holds no
-header credit. The second reaches stage A in *t* + 1 or later, compares with
-that remainder and waits. The request bits of stage R never admit anything
+stage R with the same remainder. The first is admitted in cycle *t*, and in
+*t* + 1 its reservation is in stage V. The remainder shown to stage A in
+*t* + 1 is the registered count less that reservation, which leaves no
+header credit (the count registers whether two headers are left for this
+case). The second reaches stage A in *t* + 1 or later, compares with that
+remainder and waits. From *t* + 2 the registered count holds the
+reservation itself. The request bits of stage R never admit anything
 on their own, so a stale request costs at most a grant, and FIFO space is
 handled the same way. ``top_perf_one_credit``, ``top_model_r3_2`` and the
 R3-2 case of ``xbar_unit`` cover this.
@@ -663,9 +681,10 @@ The request, grant and accept round runs over registered stages:
 4. *Admission.* Every cycle a bound source admits the first class of its
    path, from a rotating pointer, whose head is valid, whose credits and FIFO
    space less what is consumed and reserved cover it (checked against the
-   registered counts, which include the admission of the previous cycle), and
-   which may leave the ingress buffer. It charges the arbiter with the
-   frame's segments and reserves the credits and FIFO space. The burst ends
+   registered counts less the reservation of the previous cycle's
+   admission), and which may leave the ingress buffer. In the next cycle the
+   reservation registers charge the arbiter with the frame's segments and
+   reserve the credits and FIFO space. The burst ends
    when the arbiter moves on, when the burst has admitted its port's quantum
    in segments and its source has heads for another egress port
    waiting (a source whose port the arbiter keeps granting, being the only
@@ -673,8 +692,7 @@ The request, grant and accept round runs over registered stages:
    or when its heads have been blocked for seven cycles (FIFO space,
    credits, the cut-through rule) while the source's pipeline has room.
    A marker then goes down the source's pipeline behind the burst's last
-   TLP. The arbiter gets the segments of every class's head early and
-   prepares the charge of each, so the admitted class only selects one.
+   TLP.
 
 Because the arbiters see every ingress port that has a TLP for the port, a
 port shared by two ingress ports is served by the deficit and the weights
@@ -696,7 +714,11 @@ port instead of waiting. A source
 admits while fewer than ``XFER_OPEN_MAX`` TLPs are open toward its queues.
 When a port's arbiter moves on from a bound burst, the next burst of the
 sink binds in the cycle the previous one pushes its marker, so a sink loses
-one admission cycle at each change of source.
+one admission cycle at each change of source. The grant looks ahead for the
+turn that a charge ends: in the cycle of that charge the arbiter shows the
+owner it has picked for the next cycle (``o_next_valid`` and
+``o_next_idx``), the bound burst ends, and the sink offers the port to the
+next owner's source at once.
 
 A TLP can be admitted in the cycle its end arrives on the slot. The source
 checks the end reports of that cycle and of the cycle before as it writes the
@@ -711,14 +733,12 @@ The admission stage judges every head in parallel (valid, FIFO space and
 credits against the registered remainders, the cut-through rule and the
 bad-TLP guard) into one bit per egress port, ingress port
 and class, and a bound source only selects the three bits of its path with
-its registered burst, so that the admission, its reservation and the start
-toward the queues fit in one cycle. The admission compares the heads only
+its registered burst, so that the admission and the start toward the queues
+fit in one cycle and the reservation follows in the next. The admission compares the heads only
 with registered views of the slots: a head whose TLP its slot showed in the
 cycle before is judged by that cycle's start rule, whether the TLP is still
 arriving or has just ended. A TLP that ended without meeting the rule is
-therefore admitted one cycle after its end report at the earliest. The data
-credits left after a take are computed from the remainder before it, so the
-late take only subtracts its own credits.
+therefore admitted one cycle after its end report at the earliest.
 
 Because the admissions of one burst and the beats of the previous burst of
 the sink overlap, the next owner of a sink is chosen while the previous
@@ -748,13 +768,14 @@ Credits and FIFO space
 Per port and class the crossbar counts the partner's header and data credits
 reserved and consumed, modulo 2^12 and 2^16, and per port the FIFO space
 reserved and in use. The releases of the four sources in a cycle are summed
-in a tree before they meet a count, and the FIFO space after the take of
-each class is prepared so that the late take only selects it. Only the admission stage adds to them, and only one
-source admits toward a port in a cycle, because a port belongs to one sink
-and a sink to one admitting burst. The admission checks the registered
-remainders, which already hold the reservation of the previous cycle, so two
-back-to-back admissions can never both take the last maximum TLP's credits
-(review row R3-2).
+in a tree before they meet a count. Only the reservation stage adds to them,
+and only one source admits toward a port in a cycle, because a port belongs
+to one sink and a sink to one admitting burst. The admission checks the
+registered remainders less the reservation in progress, so two back-to-back
+admissions can never both take the last maximum TLP's credits (review row
+R3-2). The data remainder is saturated at 255 credits, and the subtraction
+keeps it a lower bound. A release is seen by the admission a cycle after it
+reaches the counts, which can only delay a TLP.
 
 A reservation becomes consumption when the TLP's frame has been sent in full
 without nullify, and it is released (the counts go down) when the TLP is
