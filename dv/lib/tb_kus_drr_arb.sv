@@ -62,6 +62,10 @@ module tb_kus_drr_arb_bench #(
       .i_cost       (class_cost),
       .i_accept     (class_accept),
       .i_burst_end  (burst_end),
+      .i_refund     ('0),
+      .o_spending   (),
+      .o_next_valid (),
+      .o_next_idx   (),
       .o_grant_valid(grant_valid),
       .o_grant_idx  (grant_idx)
   );

@@ -17,15 +17,25 @@ module kus_drr_arb #(
     input  logic [NUM_CLASSES-1:0][QUANTUM_W-1:0] i_cost,
     input  logic [NUM_CLASSES-1:0]                i_accept,
     input  logic                                  i_burst_end,
+    // segments given back to each requester for grants that were not used, from registers
+    input  logic [          N-1:0][QUANTUM_W-1:0] i_refund,
+    // the accepted charge ends the owner's turn this cycle: it spends the deficit, and another
+    // requester waits or the refill leaves the owner no credit
+    output logic                                  o_spending,
+    // the owner of the next cycle when the turn ends in this one, for a caller that hands over
+    output logic                                  o_next_valid,
+    output logic [      IDX_W-1:0]                o_next_idx,
     output logic                                  o_grant_valid,
     output logic [      IDX_W-1:0]                o_grant_idx
 );
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
+  typedef logic signed [DEFICIT_W:0] refunded_t;
 
   deficit_t                   deficit_r              [N];
   deficit_t                   deficit_nxt            [N];
   deficit_t                   refill                 [N];
+  deficit_t                   current                [N];
   logic     [          N-1:0] refill_positive;
   logic                       owner_valid_r;
   logic     [      IDX_W-1:0] owner_r;
@@ -62,14 +72,32 @@ module kus_drr_arb #(
     $error("kus_drr_arb: DEFICIT_W must be at least QUANTUM_W + 1");
   end
 
+  // Add the refunds. The owner keeps at most its quantum, and every other requester at most a
+  // deficit of zero, so that a refund never makes a requester that waits for its turn richer.
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      refunded_t sum;
+      sum = refunded_t'(deficit_r[i]) + refunded_t'({2'b0, i_refund[i]});
+      current[i] = deficit_r[i];
+      if (i_refund[i] != '0) begin
+        if (owner_valid_r && (owner_r == IDX_W'(i))) begin
+          current[i] = (sum > refunded_t'({2'b0, i_weight[i]})) ?
+              deficit_t'({1'b0, i_weight[i]}) : deficit_t'(sum);
+        end else begin
+          current[i] = (sum > refunded_t'(0)) ? deficit_t'(0) : deficit_t'(sum);
+        end
+      end
+    end
+  end
+
   // Refill every deficit in parallel, ahead of the pick
   for (genvar i = 0; i < N; i++) begin : g_refill
-    assign refill[i]          = deficit_r[i] + deficit_t'({1'b0, i_weight[i]});
+    assign refill[i]          = current[i] + deficit_t'({1'b0, i_weight[i]});
     assign refill_positive[i] = refill[i] > deficit_t'(0);
   end
 
   // Prepare the owner's charge for every class, so that the late accept only selects one
-  assign owner_deficit = deficit_r[owner_r];
+  assign owner_deficit = current[owner_r];
   assign owner_weight  = deficit_t'({1'b0, i_weight[owner_r]});
   assign owner_refill  = owner_deficit + owner_weight;
 
@@ -157,7 +185,7 @@ module kus_drr_arb #(
   // Update the deficits
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      deficit_nxt[i] = deficit_r[i];
+      deficit_nxt[i] = current[i];
       if (owner_valid_r && (owner_r == IDX_W'(i))) begin
         if (free && pick_found && repick) begin
           deficit_nxt[i] = renewed;
@@ -184,6 +212,11 @@ module kus_drr_arb #(
     end
   end
 
+  // A sole requester whose charge spends its deficit is granted again with the refill, unless its
+  // burst ends in the same cycle, which the caller knows without this output
+  assign o_spending    = spent && (((i_req & ~(N'(1) << owner_r)) != '0) || !renewed_positive);
+  assign o_next_valid  = pick_found && pick_positive;
+  assign o_next_idx    = pick_idx;
   assign o_grant_valid = owner_valid_r;
   assign o_grant_idx   = owner_r;
 
@@ -218,7 +251,7 @@ module kus_drr_arb #(
 
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_req, i_accept, i_burst_end}
+      {i_req, i_accept, i_burst_end, i_refund}
   ));
 
 endmodule

@@ -158,6 +158,8 @@ module kus_xbar
       .i_src_retry_hid (src_retry_hid),
       .o_push          (push),
       .o_push_adm      (push_adm),
+      .i_end_valid     (end_valid),
+      .i_end           (end_rec),
       .o_xfer_start    (o_xfer_start),
       .o_xfer_slot     (o_xfer_slot),
       .o_xfer_dest     (o_xfer_dest),

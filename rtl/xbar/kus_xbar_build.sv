@@ -112,9 +112,13 @@ module kus_xbar_build
       o_end[k].result = XFER_COMMIT;
     end
     o_end[0].port    = ax.port;
+    o_end[0].slot    = ax.slot;
+    o_end[0].segs    = ax.segs;
     o_end[0].cls     = ax.cls;
     o_end[0].data_cr = ax.data_cr;
     o_end[1].port    = ay.port;
+    o_end[1].slot    = ay.slot;
+    o_end[1].segs    = ay.segs;
     o_end[1].cls     = ay.cls;
     o_end[1].data_cr = ay.data_cr;
     n                = '0;

@@ -14,14 +14,14 @@ module kus_xbar_credit
     input  bif_e        [            2:0]                   i_bif_mode,
     input  logic        [            2:0][        3:0][2:0] i_eg_ret,
     input  logic        [            2:0]                   i_loc_ret,
-    // reservations in the admission stage: the amounts are early, the take is late
+    // reservations of the admissions of the cycle before, from the reservation registers
     input  logic        [  NUM_DESTS-1:0][NUM_CLS-1:0]      i_take,
     input  logic        [  NUM_DESTS-1:0][NUM_CLS-1:0][7:0] i_take_cr,
     input  segs_t       [  NUM_DESTS-1:0][NUM_CLS-1:0]      i_take_segs,
     // releases of TLPs that were not sent, were dropped or were retried
     input  logic        [NUM_SOURCES-1:0]                   i_rel_valid,
     input  xb_end_t     [NUM_SOURCES-1:0]                   i_rel,
-    // room left for the next cycle, which includes this cycle's reservations
+    // room left after the counts and this cycle's reservations, for the admission of this cycle
     output logic        [  NUM_DESTS-1:0][NUM_CLS-1:0]      o_hdr_ok,
     output logic        [  NUM_DESTS-1:0][NUM_CLS-1:0][7:0] o_data_avail,
     output logic        [  NUM_DESTS-1:0][        6:0]      o_fifo_avail
@@ -41,6 +41,14 @@ module kus_xbar_credit
   dcnt_t    base_data  [NUM_PORTS] [NUM_CLS];
   logic     any_take   [NUM_DESTS];
 
+  // Room registered after the counts of the cycle before, with a second header for the
+  // reservation in progress
+  logic     [NUM_DESTS-1:0][NUM_CLS-1:0]      hdr_ok_r;
+  logic     [NUM_DESTS-1:0][NUM_CLS-1:0]      hdr_two_r;
+  logic     [NUM_DESTS-1:0][NUM_CLS-1:0][7:0] data_avail_r;
+  fifo_cr_t [NUM_DESTS-1:0]                   fifo_avail_r;
+  logic     [NUM_PORTS-1:0]                   limit_valid_r;
+
   function automatic int stack_of(int port);
     if (port == 0) return 0;
     if (port <= 4) return 1;
@@ -58,6 +66,12 @@ module kus_xbar_credit
     hcnt_t left;
     left = lim.hdr - used;
     return lim.hdr_inf || ((left != '0) && !left[FC_HDR_W-1]);
+  endfunction
+
+  function automatic logic hdr_room_two(fc_lim_t lim, hcnt_t used);
+    hcnt_t left;
+    left = lim.hdr - used;
+    return lim.hdr_inf || ((left > hcnt_t'(1)) && !left[FC_HDR_W-1]);
   endfunction
 
   // Data credits left after a count, saturated to what one TLP can need. The count is given as
@@ -112,12 +126,12 @@ module kus_xbar_credit
     end
   end
 
-  // Both outcomes of the take are prepared, and the late take only selects one
+  // Update the counts with the releases and the reservations
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int p = 0; p < NUM_DESTS; p++) begin
         fifo_r[p]       <= fifo_init(p);
-        o_fifo_avail[p] <= fifo_init(p);
+        fifo_avail_r[p] <= fifo_init(p);
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
@@ -125,24 +139,27 @@ module kus_xbar_credit
           used_data_r[p][c] <= '0;
         end
       end
-      o_hdr_ok     <= '0;
-      o_data_avail <= '0;
+      hdr_ok_r      <= '0;
+      hdr_two_r     <= '0;
+      data_avail_r  <= '0;
+      limit_valid_r <= '0;
     end else begin
       for (int p = 0; p < NUM_DESTS; p++) begin
         if (!i_sink_up[p]) begin
           fifo_r[p]       <= fifo_init(p);
-          o_fifo_avail[p] <= fifo_init(p);
+          fifo_avail_r[p] <= fifo_init(p);
         end else begin
           fifo_r[p]       <= fifo_base[p];
-          o_fifo_avail[p] <= fifo_base[p];
+          fifo_avail_r[p] <= fifo_base[p];
           for (int c = 0; c < NUM_CLS; c++) begin
             if (i_take[p][c]) begin
               fifo_r[p]       <= fifo_after[p][c];
-              o_fifo_avail[p] <= fifo_after[p][c];
+              fifo_avail_r[p] <= fifo_after[p][c];
             end
           end
         end
       end
+      limit_valid_r <= i_fc_limit_valid;
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
           hcnt_t h_take;
@@ -154,24 +171,43 @@ module kus_xbar_credit
           if (!i_fc_limit_valid[p]) begin
             used_hdr_r[p][c]   <= '0;
             used_data_r[p][c]  <= '0;
-            o_hdr_ok[p][c]     <= 1'b0;
-            o_data_avail[p][c] <= '0;
+            hdr_ok_r[p][c]     <= 1'b0;
+            hdr_two_r[p][c]    <= 1'b0;
+            data_avail_r[p][c] <= '0;
           end else if (i_take[p][c]) begin
             used_hdr_r[p][c]   <= h_take;
             used_data_r[p][c]  <= d_take;
-            o_hdr_ok[p][c]     <= hdr_room(i_fc_limit[p][c], h_take);
-            o_data_avail[p][c] <= data_room(i_fc_limit[p][c], d_left, i_take_cr[p][c]);
+            hdr_ok_r[p][c]     <= hdr_room(i_fc_limit[p][c], h_take);
+            hdr_two_r[p][c]    <= hdr_room_two(i_fc_limit[p][c], h_take);
+            data_avail_r[p][c] <= data_room(i_fc_limit[p][c], d_left, i_take_cr[p][c]);
           end else begin
             used_hdr_r[p][c]   <= base_hdr[p][c];
             used_data_r[p][c]  <= base_data[p][c];
-            o_hdr_ok[p][c]     <= hdr_room(i_fc_limit[p][c], base_hdr[p][c]);
-            o_data_avail[p][c] <= data_room(i_fc_limit[p][c], d_left, 8'd0);
+            hdr_ok_r[p][c]     <= hdr_room(i_fc_limit[p][c], base_hdr[p][c]);
+            hdr_two_r[p][c]    <= hdr_room_two(i_fc_limit[p][c], base_hdr[p][c]);
+            data_avail_r[p][c] <= data_room(i_fc_limit[p][c], d_left, 8'd0);
           end
         end
       end
       for (int c = 0; c < NUM_CLS; c++) begin
-        o_hdr_ok[LOCAL_PORT][c]     <= 1'b1;
-        o_data_avail[LOCAL_PORT][c] <= 8'hFF;
+        hdr_ok_r[LOCAL_PORT][c]     <= 1'b1;
+        hdr_two_r[LOCAL_PORT][c]    <= 1'b1;
+        data_avail_r[LOCAL_PORT][c] <= 8'hFF;
+      end
+    end
+  end
+
+  // Show the room less the reservation in progress. A saturated data count stays a lower bound.
+  always_comb begin
+    for (int p = 0; p < NUM_DESTS; p++) begin
+      o_fifo_avail[p] = fifo_avail_r[p] - fifo_taken[p];
+      for (int c = 0; c < NUM_CLS; c++) begin
+        o_hdr_ok[p][c]     = i_take[p][c] ? hdr_two_r[p][c] : hdr_ok_r[p][c];
+        o_data_avail[p][c] = data_avail_r[p][c];
+        if (i_take[p][c]) begin
+          o_data_avail[p][c] = (data_avail_r[p][c] >= i_take_cr[p][c]) ?
+              (data_avail_r[p][c] - i_take_cr[p][c]) : '0;
+        end
       end
     end
   end
@@ -209,9 +245,12 @@ module kus_xbar_credit
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           (i_fc_limit_valid[p] && !i_fc_limit[p][c].data_inf) |-> !data_left[FC_DATA_W-1]);
 
+      // A reservation was admitted on the room of the cycle before, which only grows until it
+      // is applied, unless the limit was withdrawn in between and the counts were cleared
       a_take_covered :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_take[p][c] |-> (o_hdr_ok[p][c] && (o_data_avail[p][c] >= i_take_cr[p][c])));
+          (i_take[p][c] && limit_valid_r[p]) |->
+          (hdr_ok_r[p][c] && (data_avail_r[p][c] >= i_take_cr[p][c])));
     end
   end
 

@@ -43,11 +43,14 @@ package kus_xbar_pkg;
     logic ct;
   } xb_adm_t;
 
-  // End of a TLP in a crossbar source: the report toward the queues and the counts given back
+  // End of a TLP in a crossbar source: the report toward the queues, the counts given back and the
+  // segments refunded to the arbiter
   typedef struct packed {
     logic report;
     xfer_end_e result;
     port_t port;
+    slot_t slot;
+    segs_t segs;
     cls_e cls;
     logic rel_cr;
     logic [7:0] data_cr;

@@ -44,6 +44,8 @@ module kus_xbar_sched
     input  hid_t            [NUM_SOURCES-1:0]                   i_src_retry_hid,
     output logic            [NUM_SOURCES-1:0]                   o_push,
     output xb_adm_t         [NUM_SOURCES-1:0]                   o_push_adm,
+    input  logic            [NUM_SOURCES-1:0]                   i_end_valid,
+    input  xb_end_t         [NUM_SOURCES-1:0]                   i_end,
     // queue starts
     output logic            [NUM_SOURCES-1:0]                   o_xfer_start,
     output slot_t           [NUM_SOURCES-1:0]                   o_xfer_slot,
@@ -89,6 +91,21 @@ module kus_xbar_sched
   port_t           [NUM_SOURCES-1:0]                                        start_dest_r;
   cls_e            [NUM_SOURCES-1:0]                                        start_cls_r;
 
+  // Reservation stage: the admission of the cycle before, applied to the counts and the deficit
+  logic            [NUM_SOURCES-1:0]                                        take_r;
+  logic            [NUM_SOURCES-1:0][                     7:0]              take_cr_r;
+  segs_t           [NUM_SOURCES-1:0]                                        take_segs_r;
+  logic            [  NUM_DESTS-1:0]                                        drr_spending;
+  quantum_t        [  NUM_DESTS-1:0][           NUM_DESTS-1:0]              drr_refund;
+  logic            [NUM_SOURCES-1:0]                                        refund_r;
+  port_t           [NUM_SOURCES-1:0]                                        refund_port_r;
+  slot_t           [NUM_SOURCES-1:0]                                        refund_slot_r;
+  segs_t           [NUM_SOURCES-1:0]                                        refund_segs_r;
+  logic            [  NUM_DESTS-1:0]                                        drr_next_valid;
+  in_idx_t         [  NUM_DESTS-1:0]                                        drr_next_owner;
+  logic            [  NUM_DESTS-1:0]                                        offer_valid;
+  in_idx_t         [  NUM_DESTS-1:0]                                        offer_owner;
+
   // Requests, registered: wanted, with credits, with credits and FIFO space
   logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] want_r;
   logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] paid_r;
@@ -114,6 +131,7 @@ module kus_xbar_sched
   logic            [NUM_SOURCES-1:0][                     1:0]              src_grant_idx;
   logic            [NUM_SOURCES-1:0]                                        src_advance;
   logic            [  NUM_DESTS-1:0]                                        owner_stuck;
+  logic            [  NUM_DESTS-1:0]                                        others_ready;
   logic            [  NUM_DESTS-1:0][                     2:0]              stuck_r;
 
   // Bursts: a source bound to one sink, ingress slot and egress port while it admits
@@ -135,6 +153,8 @@ module kus_xbar_sched
   logic            [NUM_SOURCES-1:0][                     5:0]              ahead_r;
   logic            [NUM_SOURCES-1:0][             SPENT_W-1:0]              spent_r;
   logic            [NUM_SOURCES-1:0]                                        spent;
+  logic            [NUM_SOURCES-1:0][             SPENT_W-1:0]              spent_sum;
+  logic            [NUM_SOURCES-1:0][                     5:0]              ahead_sum;
   logic            [NUM_SOURCES-1:0]                                        other_work_r;
   logic            [NUM_SOURCES-1:0]                                        ahead_ok;
 
@@ -223,6 +243,36 @@ module kus_xbar_sched
     end
   end
 
+  // Register the refund of every TLP that ends in retry or drop, and give it to its port's arbiter
+  // in the next cycle. The end queue of a source sends one end per cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refund_r      <= '0;
+      refund_port_r <= '0;
+      refund_slot_r <= '0;
+      refund_segs_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        refund_r[s]      <= i_end_valid[s] && (i_end[s].result != XFER_COMMIT);
+        refund_port_r[s] <= i_end[s].port;
+        refund_slot_r[s] <= i_end[s].slot;
+        refund_segs_r[s] <= i_end[s].segs;
+      end
+    end
+  end
+
+  always_comb begin
+    drr_refund = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      for (int k = 0; k < STACK_SLOTS; k++) begin
+        if (refund_r[s] && (refund_slot_r[s] == slot_t'(k)) &&
+            (((s != 0) && (s != LOCAL_SOURCE)) || (k == 0))) begin
+          drr_refund[refund_port_r[s]][port_at(s, k)] = quantum_t'(refund_segs_r[s]);
+        end
+      end
+    end
+  end
+
   // Mark the x16 ports, whose quanta are twice the weights
   // A change of source costs an x16 sink about a beat while the next source finishes its burst
   // toward another stack, so its bursts are made twice as long. The ports of a split stack keep
@@ -262,6 +312,10 @@ module kus_xbar_sched
         .i_cost       (drr_cost[p]),
         .i_accept     (drr_accept[p]),
         .i_burst_end  (drr_end[p]),
+        .i_refund     (drr_refund[p]),
+        .o_spending   (drr_spending[p]),
+        .o_next_valid (drr_next_valid[p]),
+        .o_next_idx   (drr_next_owner[p]),
         .o_grant_valid(drr_valid[p]),
         .o_grant_idx  (drr_owner[p])
     );
@@ -280,6 +334,15 @@ module kus_xbar_sched
     end
   end
 
+  // Offer a port whose owner's turn ends with the charge in progress to the arbiter's next owner,
+  // so that the next burst binds in the cycle the previous one ends
+  always_comb begin
+    for (int p = 0; p < NUM_DESTS; p++) begin
+      offer_valid[p] = drr_spending[p] ? drr_next_valid[p] : drr_valid[p];
+      offer_owner[p] = drr_spending[p] ? drr_next_owner[p] : drr_owner[p];
+    end
+  end
+
   always_comb begin
     sink_req = '0;
     for (int e = 0; e < NUM_SINKS; e++) begin
@@ -287,10 +350,10 @@ module kus_xbar_sched
         int p;
         int i;
         p = port_at(e, k);
-        i = int'(drr_owner[p]);
+        i = int'(offer_owner[p]);
         if (((e != 0) && (e != LOCAL_SINK)) || (k == 0)) begin
           sink_req[e][k] = (!sink_bound_r[e] || sink_handover[e]) &&
-              (turn_cnt[e] < 3'(TURN_DEPTH)) && drr_valid[p] && !bound_r[xb_source_of(i)] &&
+              (turn_cnt[e] < 3'(TURN_DEPTH)) && offer_valid[p] && !bound_r[xb_source_of(i)] &&
               i_src_room[xb_source_of(i)] && !i_src_hold[xb_source_of(i)] && (|cand_r[p][i]);
         end
       end
@@ -315,7 +378,7 @@ module kus_xbar_sched
     src_req = '0;
     for (int e = 0; e < NUM_SINKS; e++) begin
       if (|sink_grant[e]) begin
-        src_req[xb_source_of(int'(drr_owner[port_at(e, int'(sink_grant_idx[e]))]))][e] = 1'b1;
+        src_req[xb_source_of(int'(offer_owner[port_at(e, int'(sink_grant_idx[e]))]))][e] = 1'b1;
       end
     end
   end
@@ -355,7 +418,7 @@ module kus_xbar_sched
   // Tell each bound source whether it still owns its port
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      owner_now[s] = drr_valid[bport_r[s]] &&
+      owner_now[s] = drr_valid[bport_r[s]] && !drr_spending[bport_r[s]] &&
           (int'(drr_owner[bport_r[s]]) == port_at(s, int'(bslot_r[s])));
     end
   end
@@ -379,9 +442,12 @@ module kus_xbar_sched
       owner = owner_now[s];
       path_paid[s] = |paid_r[p][i];
       // The quantum ends the burst only when the source has TLPs for another port waiting
-      spent[s] = (spent_r[s] >= SPENT_W'(quantum[p][i])) && other_work_r[s];
+      // Count the reservation in progress with the burst's segments
+      spent_sum[s] = spent_r[s] + (take_r[s] ? SPENT_W'(take_segs_r[s]) : '0);
+      ahead_sum[s] = ahead_r[s] + (take_r[s] ? 6'(take_segs_r[s]) : '0);
+      spent[s] = (spent_sum[s] >= SPENT_W'(quantum[p][i])) && other_work_r[s];
       ahead_ok[s] = (o_turn_valid[bsink_r[s]] && (o_turn_src[bsink_r[s]] == 2'(s))) ||
-          (ahead_r[s] < 6'(AHEAD_SEGS));
+          (ahead_sum[s] < 6'(AHEAD_SEGS));
       for (int c = 0; c < NUM_CLS; c++) begin
         path_head[s][c] = view[s][k][p][c];
         path_ok[s][c]   = adm_ok[p][i][c];
@@ -407,34 +473,52 @@ module kus_xbar_sched
       // the pipeline has room for the marker
       burst_quit[s] = !owner || !i_src_up[s] || i_src_hold[s] || spent[s] ||
           !(|view_valid[s][k][p]);
-      burst_end[s] = bound_r[s] && !admit[s] && (i_src_room[s] || spent[s]) &&
+      // Every term of burst_quit or of an empty path_ok stops the admission, so the burst end
+      // needs no term of the admission itself
+      burst_end[s] = bound_r[s] && (i_src_room[s] || spent[s]) &&
           (burst_quit[s] || (!(|path_ok[s]) && (wait_r[s] == WAIT_MAX)));
     end
   end
 
-  // Reserve credits, FIFO space and deficit at the admission
+  // Find the ports that another ingress port than the owner could take now
+  always_comb begin
+    for (int p = 0; p < NUM_DESTS; p++) begin
+      others_ready[p] = 1'b0;
+      for (int j = 0; j < NUM_DESTS; j++) begin
+        if ((in_idx_t'(j) != drr_owner[p]) && (|cand_r[p][j])) others_ready[p] = 1'b1;
+      end
+    end
+  end
+
+  // Reserve credits, FIFO space and deficit in the cycle after the admission, from the
+  // reservation registers. The admission sees the counts less the reservation in progress.
   always_comb begin
     o_take      = '0;
     o_take_cr   = '0;
     o_take_segs = '0;
     drr_accept  = '0;
-    drr_end     = '0;
     drr_cost    = '0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      for (int c = 0; c < NUM_CLS; c++) begin
-        if (bound_r[s]) begin
-          o_take_cr[bport_r[s]][c]   = path_head[s][c].data_cr;
-          o_take_segs[bport_r[s]][c] = path_head[s][c].segs;
-          drr_cost[bport_r[s]][c]    = quantum_t'(path_head[s][c].segs);
-        end
+      if (take_r[s]) begin
+        o_take[start_dest_r[s]][start_cls_r[s]]      = 1'b1;
+        o_take_cr[start_dest_r[s]][start_cls_r[s]]   = take_cr_r[s];
+        o_take_segs[start_dest_r[s]][start_cls_r[s]] = take_segs_r[s];
+        drr_accept[start_dest_r[s]][start_cls_r[s]]  = 1'b1;
+        drr_cost[start_dest_r[s]][start_cls_r[s]]    = quantum_t'(take_segs_r[s]);
       end
-      if (admit[s]) begin
-        o_take[bport_r[s]][admit_cls[s]]     = 1'b1;
-        drr_accept[bport_r[s]][admit_cls[s]] = 1'b1;
-      end
+    end
+  end
+
+  // End the turns of the arbiters
+  always_comb begin
+    drr_end = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
       // A burst that only waited for FIFO space keeps its port's turn, because the space comes
-      // back whatever the other ingress ports do; it is offered the sink again once it fits
-      if (burst_end[s] && owner_now[s] && (burst_quit[s] || !path_paid[s])) begin
+      // back whatever the other ingress ports do; it is offered the sink again once it fits. So
+      // does a burst out of credits while no other ingress port could go, which would otherwise
+      // lose the rest of its deficit to a turn that nobody can use.
+      if (burst_end[s] && owner_now[s] &&
+          (burst_quit[s] || (!path_paid[s] && others_ready[bport_r[s]]))) begin
         drr_end[bport_r[s]] = 1'b1;
       end
     end
@@ -459,12 +543,9 @@ module kus_xbar_sched
     // the port against the other classes
     for (int p = 0; p < NUM_DESTS; p++) begin
       int i;
-      logic [NUM_DESTS-1:0] others;
       i = int'(drr_owner[p]);
-      for (int j = 0; j < NUM_DESTS; j++) begin
-        others[j] = (j != i) && (|cand_r[p][j]);
-      end
-      owner_stuck[p] = drr_valid[p] && !bound_r[xb_source_of(i)] && !(|paid_r[p][i]) && (|others);
+      owner_stuck[p] = drr_valid[p] && !bound_r[xb_source_of(i)] && !(|paid_r[p][i]) &&
+          others_ready[p];
       if (owner_stuck[p] && (stuck_r[p] == WAIT_MAX)) begin
         drr_end[p] = 1'b1;
       end
@@ -492,18 +573,25 @@ module kus_xbar_sched
 
   // Register the starts toward the queues. A start admitted in the cycle of its source's retry is
   // dropped, because its source cancels it and the retry must find the queues without it.
+  // The reservation registers keep a cancelled admission, whose source releases it at its end.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_r      <= '0;
       start_slot_r <= '0;
       start_dest_r <= '0;
       start_cls_r  <= '{default: CLS_P};
+      take_r       <= '0;
+      take_cr_r    <= '0;
+      take_segs_r  <= '0;
     end else begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         start_r[s]      <= admit[s] && !i_src_retry_now[s];
         start_slot_r[s] <= bslot_r[s];
         start_dest_r[s] <= bport_r[s];
         start_cls_r[s]  <= admit_cls[s];
+        take_r[s]       <= admit[s];
+        take_cr_r[s]    <= admit_head[s].data_cr;
+        take_segs_r[s]  <= admit_head[s].segs;
       end
     end
   end
@@ -554,7 +642,7 @@ module kus_xbar_sched
           bound_r[s]                 <= 1'b1;
           bsink_r[s]                 <= bind_sink[s];
           bport_r[s]                 <= bind_port[s];
-          bslot_r[s]                 <= slot_t'(xb_slot_of(int'(drr_owner[bind_port[s]])));
+          bslot_r[s]                 <= slot_t'(xb_slot_of(int'(offer_owner[bind_port[s]])));
           sink_bound_r[bind_sink[s]] <= 1'b1;
         end
         if (admit[s]) begin
@@ -568,16 +656,17 @@ module kus_xbar_sched
             if ((port_t'(p) != bport_r[s]) && (|view_valid[s][k][p])) other_work_r[s] <= 1'b1;
           end
         end
+        // Both counts are taken from the reservation registers, a cycle after the admission.
         if (bind_now[s]) begin
           spent_r[s] <= '0;
-        end else if (admit[s] && (spent_r[s] < SPENT_W'(512))) begin
-          spent_r[s] <= spent_r[s] + SPENT_W'(admit_head[s].segs);
+        end else if (take_r[s] && (spent_r[s] < SPENT_W'(512))) begin
+          spent_r[s] <= spent_r[s] + SPENT_W'(take_segs_r[s]);
         end
         // Count the segments a burst admits before its sink's turn comes
         if (bind_now[s]) begin
           ahead_r[s] <= '0;
-        end else if (admit[s] && (ahead_r[s] < 6'(AHEAD_SEGS))) begin
-          ahead_r[s] <= ahead_r[s] + 6'(admit_head[s].segs);
+        end else if (take_r[s] && (ahead_r[s] < 6'(AHEAD_SEGS))) begin
+          ahead_r[s] <= ahead_r[s] + 6'(take_segs_r[s]);
         end
         // Count the cycles in which a bound burst could admit nothing
         if (!bound_r[s] || admit[s] || !i_src_room[s] || !ahead_ok[s]) begin
