@@ -70,6 +70,7 @@ module kus_xbar
   logic    [  NUM_DESTS-1:0]                   sink_up;
   logic    [  NUM_DESTS-1:0]                   port_ok;
   logic    [  NUM_DESTS-1:0]                   fc_valid;
+  logic    [  NUM_DESTS-1:0]                   port_down;
 
   // Reservations
   logic    [  NUM_DESTS-1:0][NUM_CLS-1:0]      take;
@@ -111,9 +112,13 @@ module kus_xbar
     for (int p = 0; p < NUM_DESTS; p++) begin
       sink_up[p] = (p == LOCAL_PORT) ? 1'b1 : i_stack_rst_n[xb_source_of(p)];
       if (p == LOCAL_PORT) begin
-        port_ok[p]  = 1'b1;
-        fc_valid[p] = 1'b1;
+        port_ok[p]   = 1'b1;
+        fc_valid[p]  = 1'b1;
+        port_down[p] = 1'b0;
       end else begin
+        // Down as the queues see it for their flush
+        port_down[p] = !(i_port_state[p].present && i_port_state[p].dl_up &&
+                         !i_port_state[p].contained && !i_port_state[p].flush);
         fc_valid[p] = i_fc_limit_valid[p];
         port_ok[p] = i_port_state[p].present && i_port_state[p].dl_up &&
             !i_port_state[p].contained && !i_port_state[p].l1_block && i_fc_limit_valid[p] &&
@@ -204,6 +209,7 @@ module kus_xbar
           .i_src_up      (1'b1),
           .i_sink_up     (sink_up),
           .i_fc_valid    (fc_valid),
+          .i_port_down   (port_down),
           .i_push        (push[s]),
           .i_push_adm    (push_adm[s]),
           .o_room        (src_room[s]),
@@ -245,6 +251,7 @@ module kus_xbar
           .i_src_up      (i_stack_rst_n[s]),
           .i_sink_up     (sink_up),
           .i_fc_valid    (fc_valid),
+          .i_port_down   (port_down),
           .i_push        (push[s]),
           .i_push_adm    (push_adm[s]),
           .o_room        (src_room[s]),

@@ -12,6 +12,7 @@ module kus_xbar_src
     input  logic                                          i_src_up,
     input  logic       [NUM_DESTS-1:0]                    i_sink_up,
     input  logic       [NUM_DESTS-1:0]                    i_fc_valid,
+    input  logic       [NUM_DESTS-1:0]                    i_port_down,
     // admissions and burst markers from the scheduler
     input  logic                                          i_push,
     input  xb_adm_t                                       i_push_adm,
@@ -134,6 +135,9 @@ module kus_xbar_src
   xb_end_t  [                   1:0]               e_rec;
   logic     [                   1:0]               b_sent;
   logic                                            b_retry;
+  logic                                            down_x;
+  logic                                            down_y;
+  logic                                            any_retry;
   logic                                            turn_pop;
   logic     [                   1:0]               pop_sink;
   logic     [                   1:0]               b_sink;
@@ -274,6 +278,16 @@ module kus_xbar_src
       .o_ix          (g_ix)
   );
 
+  // A TLP toward a port that is shown down and whose frame is not yet packed in full ends in retry,
+  // so that the queues, which flush the port, discard it or answer it with UR. Its last beat
+  // would go to an egress FIFO that drops it. The younger TLPs are cancelled as in a retry.
+  always_comb begin
+    down_x = (cnt_r != '0) && !d_adm[xi].marker && i_port_down[d_adm[xi].port] && !d_retry[xi] &&
+        !d_drop[xi] && !d_cancel[xi];
+    down_y = !d_adm[yi].marker && i_port_down[d_adm[yi].port];
+    any_retry = b_retry || down_x;
+  end
+
   // Pack the next beat
   kus_xbar_build #(
       .SOURCE(SOURCE),
@@ -287,7 +301,7 @@ module kus_xbar_src
       .i_hv         ({d_hv[yi], d_hv[xi]}),
       .i_cancel     ({d_cancel[yi], d_cancel[xi]}),
       .i_drop       ({d_drop[yi], d_drop[xi]}),
-      .i_retry      ({d_retry[yi], d_retry[xi]}),
+      .i_retry      ({d_retry[yi] || down_y, d_retry[xi] || down_x}),
       .i_sent       (d_sent[xi]),
       .i_gdone      ({d_gdone[yi], d_gdone[xi]}),
       .i_nore       (d_nore[xi]),
@@ -494,7 +508,7 @@ module kus_xbar_src
       // Builder progress
       if (b_sent[0]) d_sent[xi] <= 1'b1;
       if (b_sent[1]) d_sent[yi] <= 1'b1;
-      if (b_retry) begin
+      if (any_retry) begin
         d_retry[xi] <= 1'b1;
         for (int e = 0; e < D; e++) begin
           if (dix_t'(e) != xi) d_cancel[e] <= 1'b1;
@@ -516,7 +530,7 @@ module kus_xbar_src
         d_ctl[wr_r]    <= !LOCAL_SRC && push_ct && !push_end_now && i_src_up;
         d_drop[wr_r]   <= push_bad || !i_src_up;
         d_retry[wr_r]  <= 1'b0;
-        d_cancel[wr_r] <= b_retry || hold_r;
+        d_cancel[wr_r] <= any_retry || hold_r;
         d_nore[wr_r]   <= !i_src_up;
         d_lostc[wr_r]  <= !i_fc_valid[push_adm.port];
         d_lostf[wr_r]  <= !i_sink_up[push_adm.port];
@@ -549,7 +563,7 @@ module kus_xbar_src
   assign o_room       = ((cnt_r + (DW + 1)'(eq_cnt_r) + (DW + 1)'(e_pend)) <=
                          (DW + 1)'(XFER_OPEN_MAX - 1)) && !hold_r;
   assign o_hold = hold_r;
-  assign o_retry_now = b_retry;
+  assign o_retry_now = any_retry;
   assign o_empty = !push && (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0) && out_idle;
 
   // Tell the scheduler of a retry one cycle later, while the hold already stops admissions
@@ -559,7 +573,7 @@ module kus_xbar_src
       o_retry_slot <= '0;
       o_retry_hid  <= '0;
     end else begin
-      o_retry      <= b_retry;
+      o_retry      <= any_retry;
       o_retry_slot <= d_adm[xi].slot;
       o_retry_hid  <= d_adm[xi].hid;
     end

@@ -8,7 +8,7 @@ module tb_kus_xbar;
 
   localparam int CELLS = 2048;
   localparam int HIDS = 1024;
-  localparam int MAX_TLPS = 4096;
+  localparam int MAX_TLPS = 8192;
   localparam int SLOT0_FIFO_SEGS = 120;
   localparam int MAX_FRAME_SEGS = 17;
 
@@ -212,6 +212,17 @@ module tb_kus_xbar;
   bit                         stall_port     [NUM_DESTS];
   bit                         t_lost         [ MAX_TLPS];
   bit                         t_nocredit     [ MAX_TLPS];
+  // Cycle in which each port was first sampled down, and frames its FIFO dropped
+  int                         down_at        [NUM_DESTS];
+  bit                         was_down       [NUM_DESTS];
+  int                         frames_dropped;
+  int                         down_retries;
+  // Posted TLPs of each path in queue order, for the ordering check
+  int                         posted_order   [4] [4] [NUM_DESTS] [$];
+  // Bad ends are unlinked this many cycles later at most, 12 unless a case stretches it
+  int                         unlink_max;
+  // Retries seen with each count of commits waiting in the source's end queue
+  int                         retry_eq       [3];
   logic       [NUM_DESTS-1:0] t_bmask        [ MAX_TLPS];
   bit                         t_is_bcast     [ MAX_TLPS];
   int                         port_frames    [NUM_DESTS];
@@ -264,6 +275,7 @@ module tb_kus_xbar;
     int            cells;
     int            first;
     int_frame_dw_t frame;
+    if (tlps >= MAX_TLPS) $fatal(1, "tb_kus_xbar: more than %0d TLPs", MAX_TLPS);
     n = tlps++;
     h = next_hid[source];
     next_hid[source] = (next_hid[source] + 1) % HIDS;
@@ -357,6 +369,7 @@ module tb_kus_xbar;
     t_dw[n].push_back(32'd0);
 
     queue[source][slot][dest][cls].push_back(n);
+    if (cls == CLS_P) posted_order[source][slot][dest].push_back(n);
     if (arriving) begin
       arrive_tlp[source][slot] = n;
     end
@@ -364,6 +377,13 @@ module tb_kus_xbar;
   endfunction
 
   bit rollback_busy[4];
+
+  // A port is down for the queues' flush unless it is present, dl_up, not contained and not flushed
+  function automatic bit port_is_down(int port);
+    if (port == 9) return 1'b0;
+    return !(port_state[port].present && port_state[port].dl_up && !port_state[port].contained &&
+             !port_state[port].flush);
+  endfunction
 
   // Present the heads of the queue model
   // A TLP reaches its queue head only after its slot has shown it, as routing takes cycles, and
@@ -524,7 +544,7 @@ module tb_kus_xbar;
             arrive_tlp[s][k] = -1;
             if (t_bad[n]) begin
               unlink_tlp.push_back(n);
-              unlink_at.push_back(int'(cycle) + range(2, 12));
+              unlink_at.push_back(int'(cycle) + range(unlink_max - 10, unlink_max));
             end
           end
         end else begin
@@ -585,7 +605,14 @@ module tb_kus_xbar;
             while (open_list[s].size() != 0) begin
               int m;
               m = open_list[s].pop_back();
-              if (!t_unlinked[m]) queue[s][t_slot[m]][t_dest[m]][t_cls[m]].push_front(m);
+              if (port_is_down(t_dest[m])) begin
+                // The queue of a down port is in flush mode, which discards the entry or
+                // answers it with UR
+                t_lost[m] = 1'b1;
+                if (m == n) down_retries++;
+              end else if (!t_unlinked[m]) begin
+                queue[s][t_slot[m]][t_dest[m]][t_cls[m]].push_front(m);
+              end
             end
             rollback_busy[s] = 1'b1;
           end else begin
@@ -711,6 +738,35 @@ module tb_kus_xbar;
     end
   endfunction
 
+  // A posted write leaves after every earlier posted write of its path that is still to be
+  // delivered. Writes that ended bad, were lost to a flush or are broadcast copies are skipped.
+  function automatic void check_posted_order(int n);
+    int s;
+    int k;
+    int d;
+    s = t_source[n];
+    k = t_slot[n];
+    d = t_dest[n];
+    while ((posted_order[s][k][d].size() != 0) &&
+           (t_bad[posted_order[s][k][d][0]] || t_lost[posted_order[s][k][d][0]] ||
+            t_is_bcast[posted_order[s][k][d][0]])) begin
+      void'(posted_order[s][k][d].pop_front());
+    end
+    if ((posted_order[s][k][d].size() == 0) || (posted_order[s][k][d][0] != n)) begin
+      fail($sformatf("posted write %0d of port %0d to port %0d passed write %0d", n,
+                     port_number(s, k), d,
+                     (posted_order[s][k][d].size() == 0) ? -1 : posted_order[s][k][d][0]));
+      for (int i = 0; i < posted_order[s][k][d].size(); i++) begin
+        if (posted_order[s][k][d][i] == n) begin
+          posted_order[s][k][d].delete(i);
+          break;
+        end
+      end
+    end else begin
+      void'(posted_order[s][k][d].pop_front());
+    end
+  endfunction
+
   function automatic void end_frame(int port, bit nullify);
     int_frame_dw_t frame;
     int            n;
@@ -720,6 +776,12 @@ module tb_kus_xbar;
       return;
     end
     n = int'(frame_dw[port][3][15:0]);
+    // The egress FIFO of a down port drops every write. A frame packed in the cycle the source
+    // first saw the port down, or later, leaves the crossbar two cycles after that sample.
+    if (was_down[port] && (int'(cycle) >= down_at[port] + 2)) begin
+      frames_dropped++;
+      return;
+    end
     if (nullify) begin
       frames_null++;
       if (int'(frame.len_dw) != frame_dw[port].size()) begin
@@ -746,6 +808,7 @@ module tb_kus_xbar;
         fail($sformatf("TLP %0d arrived at port %0d, not %0d", n, port, t_dest[n]));
       if (t_good[n]) fail($sformatf("TLP %0d delivered twice", n));
       t_good[n] = 1'b1;
+      if (t_cls[n] == CLS_P) check_posted_order(n);
     end
     if (t_bad[n]) fail($sformatf("TLP %0d delivered although it ended bad", n));
     frames_good++;
@@ -815,6 +878,17 @@ module tb_kus_xbar;
   endfunction
 
   function automatic void sample ();
+    // Count the retries of stack 0 by the commits waiting behind them in its end queue
+    if (u_dut.g_src[0].g_stack.u_src.any_retry) begin
+      int waiting;
+      waiting = int'(u_dut.g_src[0].g_stack.u_src.eq_cnt_r) +
+          int'(u_dut.g_src[0].g_stack.u_src.e_pend[0]) + int'(u_dut.g_src[0].g_stack.u_src.e_pend[1]);
+      retry_eq[(waiting > 2) ? 2 : waiting]++;
+    end
+    for (int p = 0; p < NUM_DESTS; p++) begin
+      if (port_is_down(p) && !was_down[p]) down_at[p] = int'(cycle);
+      was_down[p] = port_is_down(p);
+    end
     check_reads();
     for (int e = 0; e < 3; e++) begin
       if (eg_valid[e]) take_beat(port_number(e, int'(eg_slot[e])), eg_beat[e]);
@@ -920,7 +994,7 @@ module tb_kus_xbar;
 
   // A port that goes down loses what is queued toward it, as the queues' flush would discard it,
   // and what is open toward it no longer counts against the partner's fresh credits
-  function automatic void lose_port(int port);
+  function automatic void lose_port(int port, bit lose_open = 1'b0);
     for (int s = 0; s < 4; s++) begin
       for (int k = 0; k < 4; k++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
@@ -938,9 +1012,11 @@ module tb_kus_xbar;
           end
         end
       end
+      // An open transfer toward a down port is either delivered in full, committed and counted,
+      // or retried into the flush. Only a stack reset loses it outright.
       for (int i = 0; i < open_list[s].size(); i++) begin
         if (t_dest[open_list[s][i]] == port) begin
-          t_lost[open_list[s][i]]     = 1'b1;
+          if (lose_open) t_lost[open_list[s][i]] = 1'b1;
           t_nocredit[open_list[s][i]] = 1'b1;
         end
       end
@@ -981,7 +1057,7 @@ module tb_kus_xbar;
     open_list[stack].delete();
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_source(p) == stack) begin
-        lose_port(p);
+        lose_port(p, 1'b1);
         fifo_fill[p] = 0;
         in_frame[p]  = 1'b0;
       end
@@ -1089,6 +1165,100 @@ module tb_kus_xbar;
     end
   endtask
 
+    // R5-2: a cut-through TLP stalls while the end queue of its source holds commits of short
+    // TLPs packed two to a beat, and another queue of the source shows a head. The source must
+    // start nothing in the retry's cycle and deliver nothing twice. The stall is swept over the
+    // TLPs ahead of it so that one and two commits wait in the end queue at the retry.
+  task automatic retry_with_commits();
+    $display("[%0d] R5-2: retry with commits waiting in the end queue", cycle);
+    begin
+      int retries_before;
+      retries_before = retries;
+      for (int i = 0; i < 3; i++) retry_eq[i] = 0;
+      for (int trial = 0; trial < 48; trial++) begin
+        int n;
+        // Writes of five segments and of two toward the local port, then a cut-through TLP
+        // from the x16 slot in the same queue that stalls with four cells in, all held by the
+        // local FIFO until the TLP is admitted. Once the FIFO drains, the stalled TLP starts in
+        // or right after the last beat of the writes ahead of it and is retried on its next
+        // beat, while one or two of their commits still wait to leave the end queue. Port 5
+        // shows a head of the same source meanwhile.
+        stall_port[9] = 1'b1;
+        for (int i = 0; i < (trial / 2) % 3; i++) begin
+          force_pay = 30;
+          void'(make_tlp(0, 0, 9, CLS_P, 1'b0, 1'b0));
+          force_pay = 4;
+          void'(make_tlp(0, 0, 9, CLS_P, 1'b0, 1'b0));
+        end
+        force_pay = 28 + 2 * ((trial / 6) % 4);
+        void'(make_tlp(0, 0, 9, CLS_P, 1'b0, 1'b0));
+        // In odd trials a write of two segments ends in the same beat as the write before it
+        if (trial % 2 == 1) begin
+          force_pay = 4;
+          void'(make_tlp(0, 0, 9, CLS_P, 1'b0, 1'b0));
+        end
+        force_pay = 128;
+        n = make_tlp(0, 0, 9, CLS_P, 1'b1, 1'b0);
+        force_pay = 4;
+        for (int i = 0; i < 3; i++) void'(make_tlp(0, 0, 5, CLS_P, 1'b0, 1'b0));
+        force_pay = 0;
+        run(1 + (trial / 24));
+        arrive_stall[0][0] = 40;
+        run(14);
+        stall_port[9] = 1'b0;
+        wait_idle($sformatf("R5-2 trial %0d", trial));
+        if (!t_good[n]) fail($sformatf("R5-2: stalled TLP %0d was not delivered", n));
+      end
+      $display("[%0d] R5-2: %0d retries, %0d with no commit waiting, %0d with one, %0d with two or more",
+               cycle, retries - retries_before, retry_eq[0], retry_eq[1], retry_eq[2]);
+      // The sweep reaches one commit waiting at the retry. Two were not reached: the packing
+      // leaves a cycle between a beat with two ends and the next TLP's first beat, and the end
+      // queue drains one end a cycle.
+      if (retry_eq[1] == 0) fail("R5-2: no retry met a commit waiting in the end queue");
+    end
+  endtask
+
+  // Check the counts at idle and end the test
+  task automatic finish_test();
+    // Credits and FIFO space return to their initial values when idle
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLS; c++) begin
+        if ((int'(u_dut.u_credit.used_hdr_r[p][c]) != good_hdr[p][c]) ||
+            (int'(u_dut.u_credit.used_data_r[p][c]) != good_data[p][c])) begin
+          fail($sformatf(
+               "port %0d class %0d consumed %0d/%0d credits, delivered %0d/%0d",
+               p,
+               c,
+               u_dut.u_credit.used_hdr_r[p][c],
+               u_dut.u_credit.used_data_r[p][c],
+               good_hdr[p][c],
+               good_data[p][c]
+               ));
+        end
+      end
+    end
+    for (int p = 0; p < NUM_DESTS; p++) begin
+      if (int'(u_dut.u_credit.fifo_r[p]) != fifo_size[p]) begin
+        fail($sformatf(
+             "port %0d FIFO credits %0d at idle, expected %0d",
+             p,
+             u_dut.u_credit.fifo_r[p],
+             fifo_size[p]
+             ));
+      end
+    end
+    for (int n = 0; n < tlps; n++) begin
+      if (!t_bad[n] && !t_good[n] && !t_lost[n]) fail($sformatf("TLP %0d never delivered", n));
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED tb_kus_xbar");
+    end else begin
+      $display("TEST FAILED tb_kus_xbar: %0d errors", errors);
+    end
+    $finish;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = longint'(seed) * 64'h9E37_79B9_7F4A_7C15 + 1;
@@ -1097,6 +1267,14 @@ module tb_kus_xbar;
     tlps = 0;
     frames_good = 0;
     frames_null = 0;
+    frames_dropped = 0;
+    down_retries = 0;
+    unlink_max = 12;
+    for (int i = 0; i < 3; i++) retry_eq[i] = 0;
+    for (int p = 0; p < NUM_DESTS; p++) begin
+      down_at[p]  = 0;
+      was_down[p] = 1'b0;
+    end
     retries = 0;
     drops = 0;
     force_pay = 0;
@@ -1191,6 +1369,12 @@ module tb_kus_xbar;
     rst_n = 1'b1;
     engine_on = 1'b1;
     run(5);
+
+    // The R5-2 row runs its sweep alone
+    if ($test$plusargs("r5_2")) begin
+      retry_with_commits();
+      finish_test();
+    end
 
     // Complete TLPs from every source to every port
     $display("[%0d] store and forward", cycle);
@@ -1473,6 +1657,45 @@ module tb_kus_xbar;
       wait_idle("flush during a burst");
     end
 
+    // R5-1: a port goes down while TLPs admitted toward it are still in the source pipeline. A
+    // TLP whose frame was not packed in full before the source saw the port down must end in
+    // retry, so that the flush answers or discards it, and never in commit. The drop is swept
+    // over the admissions of a read queued behind writes of the same source.
+    $display("[%0d] R5-1: port down with admitted TLPs in the source pipeline", cycle);
+    begin
+      int flushed_started;
+      int delivered;
+      int down_retries_before;
+      flushed_started = 0;
+      delivered = 0;
+      down_retries_before = down_retries;
+      for (int delay = 0; delay < 16; delay++) begin
+        int r;
+        for (int i = 0; i < 4; i++) void'(make_tlp(0, 0, 6, CLS_P, 1'b0, 1'b0));
+        r = make_tlp(0, 0, 6, CLS_NP, 1'b0, 1'b0);
+        for (int i = 0; i < 2; i++) void'(make_tlp(0, 0, 7, CLS_P, 1'b0, 1'b0));
+        run(delay);
+        port_state[6].dl_up = 1'b0;
+        fc_limit_valid[6]   = 1'b0;
+        run(2);
+        lose_port(6);
+        run(40);
+        port_state[6].dl_up = 1'b1;
+        fc_limit_valid[6]   = 1'b1;
+        wait_idle($sformatf("R5-1, port down %0d cycles after the read was queued", delay));
+        if (t_good[r]) begin
+          delivered++;
+        end else if (t_started[r] && t_lost[r]) begin
+          flushed_started++;
+        end
+      end
+      $display("[%0d] R5-1: %0d reads delivered, %0d started and then flushed, %0d retries into the flush, %0d frames dropped by down FIFOs",
+               cycle, delivered, flushed_started, down_retries - down_retries_before,
+               frames_dropped);
+      if (flushed_started == 0) fail("R5-1: no admitted read was retried into the flush");
+      if (delivered == 0) fail("R5-1: no read was delivered before its port went down");
+    end
+
     // An ingress and egress stack reset in the middle of a burst
     $display("[%0d] stack reset mid-burst", cycle);
     begin
@@ -1512,6 +1735,65 @@ module tb_kus_xbar;
       end
       hold_returns = 1'b0;
       wait_idle("R3-2 credits");
+    end
+
+    // R5-3: two and three TLPs of one queue end bad on one slot, two cycles apart, while the
+    // head of the queue waits for credits and the first of them waits as its next entry. Their
+    // reports reach the queues late, and none of them may be admitted meanwhile.
+    for (int count = 2; count <= 3; count++) begin
+      int a;
+      int bad[$];
+      $display("[%0d] R5-3: %0d bad ends on one slot behind a head waiting for credits", cycle,
+               count);
+      unlink_max = 28;
+      hold_returns = 1'b1;
+      lim_hdr[5][CLS_P] = good_hdr[5][CLS_P];
+      run(5);
+      a = make_tlp(0, 0, 5, CLS_P, 1'b0, 1'b0);
+      bad.delete();
+      for (int i = 0; i < count; i++) begin
+        force_pay = 8;
+        bad.push_back(make_tlp(0, 0, 5, CLS_P, 1'b1, 1'b1));
+        force_pay = 0;
+        while (arrive_tlp[0][0] >= 0) run(1);
+        run(1);
+      end
+      run(3);
+      lim_hdr[5][CLS_P] = good_hdr[5][CLS_P] + 8;
+      lim_data[5][CLS_P] = good_data[5][CLS_P] + 200;
+      hold_returns = 1'b0;
+      wait_idle("R5-3 bad ends");
+      unlink_max = 12;
+      if (!t_good[a]) fail("R5-3: the head that waited for credits was not delivered");
+      foreach (bad[i]) begin
+        if (t_started[bad[i]]) begin
+          fail($sformatf("R5-3: TLP %0d that ended bad was admitted after its end", bad[i]));
+        end
+      end
+    end
+
+    // R4-2: one source bound in turn by two sinks while several admissions of one queue of
+    // posted writes are in flight, and a cut-through TLP ahead of them stalls, so that admitted
+    // writes are cancelled and admitted again. The writes of each path must leave in order.
+    $display("[%0d] R4-2: posted writes of one queue retried with admissions in flight", cycle);
+    begin
+      int retries_before;
+      retries_before = retries;
+      for (int trial = 0; trial < 8; trial++) begin
+        force_pay = 128;
+        void'(make_tlp(1, 0, 0, CLS_P, 1'b1, 1'b0));
+        force_pay = 0;
+        for (int i = 0; i < 12; i++) begin
+          force_pay = 4;
+          void'(make_tlp(1, 0, (i % 3 == 2) ? 5 : 0, CLS_P, 1'b0, 1'b0));
+          force_pay = 0;
+        end
+        run(3 + trial);
+        arrive_stall[1][0] = 20;
+        wait_idle($sformatf("R4-2 trial %0d", trial));
+      end
+      $display("[%0d] R4-2: %0d retries", cycle, retries - retries_before);
+      if (retries == retries_before) fail("R4-2: no admission was retried");
     end
 
     // R3-2: the FIFO space of port 0 covers exactly one maximum TLP while the same three compete
@@ -1567,43 +1849,7 @@ module tb_kus_xbar;
                 1'b0, 350, 0.8);
     shared_sink("shared sink, partner credits", 0, 24, 300, 24, 300, 16, 16, 1'b1, 1400, 0.0);
 
-    // Credits and FIFO space return to their initial values when idle
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int c = 0; c < NUM_CLS; c++) begin
-        if ((int'(u_dut.u_credit.used_hdr_r[p][c]) != good_hdr[p][c]) ||
-            (int'(u_dut.u_credit.used_data_r[p][c]) != good_data[p][c])) begin
-          fail($sformatf(
-               "port %0d class %0d consumed %0d/%0d credits, delivered %0d/%0d",
-               p,
-               c,
-               u_dut.u_credit.used_hdr_r[p][c],
-               u_dut.u_credit.used_data_r[p][c],
-               good_hdr[p][c],
-               good_data[p][c]
-               ));
-        end
-      end
-    end
-    for (int p = 0; p < NUM_DESTS; p++) begin
-      if (int'(u_dut.u_credit.fifo_r[p]) != fifo_size[p]) begin
-        fail($sformatf(
-             "port %0d FIFO credits %0d at idle, expected %0d",
-             p,
-             u_dut.u_credit.fifo_r[p],
-             fifo_size[p]
-             ));
-      end
-    end
-    for (int n = 0; n < tlps; n++) begin
-      if (!t_bad[n] && !t_good[n] && !t_lost[n]) fail($sformatf("TLP %0d never delivered", n));
-    end
-
-    if (errors == 0) begin
-      $display("TEST PASSED tb_kus_xbar");
-    end else begin
-      $display("TEST FAILED tb_kus_xbar: %0d errors", errors);
-    end
-    $finish;
+    finish_test();
   end
 
   // Cycle watchdog
