@@ -386,7 +386,10 @@ crossbar, and M-1 from the protocol models.
        delivers them in order, and ``a_no_start_with_retry`` holds in it.
        ``top_adm_two_sinks`` has two sinks grant one source while one queue
        has consecutive admissions in flight, with per-path order checked by
-       the scoreboard; a directed crossbar unit case of it is not written.
+       the scoreboard. ``xbar_unit`` binds one source in turn to two sinks
+       while twelve posted writes of one queue are admitted behind a
+       cut-through TLP that stalls, in eight trials, and checks on every
+       path that posted writes are delivered in queue order.
    * - R4-3
      - The admission reads a port state registered a cycle earlier than the
        flush walk does. B is admitted and also discarded by the walk, freed
@@ -414,13 +417,17 @@ crossbar, and M-1 from the protocol models.
        17-segment TLP took a sink's deficit to -20 segments, and a counter
        sized for one TLP wraps and grants a huge quantum.
      - Starvation
-     - The arbiter is charged in the admission stage, in the cycle of the
+     - The arbiter is charged in the reservation stage, in the cycle of the
        reservation, and only its owner, whose deficit is positive, is
-       charged. It moves on in the same cycle when the charge spends the
-       deficit. The charge of a TLP that is retried or dropped is not
-       refunded, which costs its ingress port one TLP of its share.
+       charged. When that charge ends the turn, the admission of the same
+       cycle is held and the port is handed to the next owner at once. The
+       segments of a TLP that ends in retry or drop are refunded to its
+       ingress port, an owner up to its quantum and any other port up to a
+       deficit of zero.
      - ``a_deficit_lower_bound`` of ``kus_drr_arb`` (deficit above -17
-       segments) runs in ``xbar_unit`` and in every top-level row.
+       segments) runs in ``xbar_unit`` and in every top-level row, and
+       ``lib_drr_arb`` checks the arbiter against its model without
+       refunds. No test measures the share that a refund restores.
    * - R5-1
      - A read admitted toward a port in the cycle before the port state
        register shows it down opens its transfer before the flush. Its frame
@@ -428,11 +435,18 @@ crossbar, and M-1 from the protocol models.
        link-up, and the transfer commits. The read never left the switch and
        gets neither a completion nor UR.
      - Rule (completion timeout instead of UR)
-     - Open. The fix is to end a transfer toward a port shown down before
-       its frame was written in full in retry, so that it comes back into a
-       queue in flush mode and a read is completed with UR.
-     - None yet. ``top_adm_down_sweep`` passes on the merged tree in
-       Verilator; whether its sweep reaches this case was not checked.
+     - A TLP toward a port that the port state shows down, and whose last
+       beat its source has not packed, ends in retry with the younger TLPs
+       of its source cancelled. It comes back into a queue in flush mode,
+       which answers a read with UR. A frame packed in full before the
+       source saw the port down commits, and the egress buffer must take it.
+     - ``xbar_unit``: the egress model drops every frame packed from the
+       cycle the source saw the port down, and a TLP committed without a
+       delivered frame fails. A read queued behind four writes has its port
+       dropped 0 to 15 cycles after it was queued; at least one read must be
+       started and then flushed, and at least one delivered. Without the
+       fix ``xbar_unit`` fails (seed 1) with TLPs committed before their
+       frames were delivered.
    * - R5-2
      - A source decides a retry while its end queue still holds commits. It
        leaves its hold once its table is empty, admits the head of another
@@ -442,8 +456,13 @@ crossbar, and M-1 from the protocol models.
      - A source holds its admissions until its end queue has sent the retry
        and one cycle more, so the queues have hidden their heads for the
        rollback before the next admission.
-     - ``a_no_start_with_retry`` in ``kus_xbar`` runs in ``xbar_unit``. A
-       directed case with commits queued behind the retry is not written.
+     - ``a_no_start_with_retry`` in ``kus_xbar`` runs in ``xbar_unit``.
+       ``xbar_r5_2`` retries a stalled cut-through TLP behind writes packed
+       ahead of it, with a head of another queue of the source, in 48
+       trials; 15 of them (seed 1) meet one commit waiting in the end queue,
+       none two. The hold released as soon as the source's table is empty
+       survives this row, because the burst takes three cycles to bind again,
+       so the row does not show the fault.
    * - R5-3
      - TLPs of one slot end bad a few cycles apart (a rewind of the data
        link layer) while the first waits in a next entry. Once the guard
@@ -454,5 +473,8 @@ crossbar, and M-1 from the protocol models.
      - Each slot holds two guarded header entries for 31 cycles. A bad end
        that pushes out an entry still held blocks every TLP of the slot for
        31 cycles.
-     - Reasoned from the guard's registers. A directed case with bad ends
-       on one slot in consecutive cycles is not written.
+     - ``xbar_unit``: a head waits for credits while two and then three TLPs
+       of its queue end bad on its slot about three cycles apart, and their
+       unlinks come 18 to 28 cycles after their ends. The head is delivered
+       and none of the bad TLPs is admitted. With the slot block removed a
+       bad TLP of these cases is admitted and the row fails (seed 1).

@@ -642,11 +642,16 @@ Let ``port_state_r`` show port *p* down from cycle *d*.
   ``o_dest_inflight[p]`` is high while the start register holds a start
   toward *p*. The walk also waits for it, and it is always low by *d* + 1
   (assertion).
-* Source pipeline: a TLP admitted before *d* is sent toward the down port's
-  egress FIFO, which drops writes and returns their space until link-up.
-  Its credits were purged with the partner's limit and it releases nothing
-  afterwards. A non-posted request admitted this way therefore gets no UR,
-  and its requester sees a completion timeout (review row R5-1, open).
+* Source pipeline: a TLP admitted before *d* whose last beat its source
+  packed before *d* is committed, and the egress buffer must take its frame.
+  From *d* a source ends the oldest TLP toward *p* in retry instead of
+  packing its next beat, cancels its younger TLPs as in any retry and holds
+  its admissions until the queues have rolled them back. The rollback
+  returns the TLP toward *p* into a queue in flush mode, so a non-posted
+  request gets UR and a posted request or completion is discarded, and the
+  other TLPs are admitted again (review row R5-1). The down port's egress
+  FIFO drops writes and returns their space until link-up, and a frame
+  started before *d* is filled and nullified there.
 
 While ``stack_up_r`` shows an ingress stack in reset, its heads are ignored
 and nothing is admitted from it. A start already in the start register
@@ -994,7 +999,25 @@ and run by ``dv/run_tests.sh``.
        one stream, with equal weights, weights of 2 to 1, and the partner's
        credits as the limit: each port's share of the segments delivered in a
        350-cycle window must lie within 0.08 of its weight's share), and the
-       credit counters and FIFO space at idle.
+       credit counters and FIFO space at idle. Posted writes of every path
+       must be delivered in queue order. The egress model drops every frame
+       packed from the cycle a source saw its port down, and entries rolled
+       back toward a down port go to the flush. Review cases: R5-1, a read
+       behind four writes whose port drops 0 to 15 cycles after it was
+       queued (at least one read started and then flushed, none committed
+       without its frame); R5-3, two and three TLPs of one queue ending bad
+       on one slot about three cycles apart behind a head that waits for
+       credits, their unlinks 18 to 28 cycles later (none of them admitted);
+       R4-2, twelve posted writes of one queue, toward two sinks in turn,
+       behind a cut-through TLP that stalls (retries required, order
+       checked).
+   * - ``xbar_r5_2``
+     - ``kus_xbar`` from reset with ``+r5_2``: 48 trials of a cut-through
+       TLP from the x16 slot that stalls with four cells in, admitted behind
+       writes of five and two segments toward the local port while the
+       local FIFO holds them, with a head of another queue of the source.
+       Nothing may start in the cycle of a retry or be delivered twice, and
+       at least one retry must meet a commit waiting in the end queue.
    * - ``xbar_unit_stale``
      - ``xbar_unit`` with ``+stale_show``: a slot that goes idle at the end of
        a TLP keeps showing that TLP's header entry number with the cells of
