@@ -67,6 +67,8 @@ module kus_drr_arb #(
   logic                       pick_found;
   logic                       repick;
   logic                       pick_positive;
+  logic     [          N-1:0] ahead_pool;
+  logic     [      IDX_W-1:0] ahead_idx;
 
   if (DEFICIT_W < QUANTUM_W + 1) begin : g_width_check
     $error("kus_drr_arb: DEFICIT_W must be at least QUANTUM_W + 1");
@@ -215,8 +217,20 @@ module kus_drr_arb #(
   // A sole requester whose charge spends its deficit is granted again with the refill, unless its
   // burst ends in the same cycle, which the caller knows without this output
   assign o_spending    = spent && (((i_req & ~(N'(1) << owner_r)) != '0) || !renewed_positive);
-  assign o_next_valid  = pick_found && pick_positive;
-  assign o_next_idx    = pick_idx;
+  // Pick the next owner from the requests alone for the caller. A turn that a charge ends is
+  // never released in the same cycle, so this is the pick that the arbiter takes then.
+  assign ahead_pool = (|(i_req & after_r)) ? (i_req & after_r) : i_req;
+
+  always_comb begin
+    ahead_idx = '0;
+    for (int i = N - 1; i >= 0; i--) begin
+      if (ahead_pool[i]) ahead_idx = IDX_W'(i);
+    end
+  end
+
+  assign o_next_valid  = (|i_req) &&
+      ((owner_valid_r && (ahead_idx == owner_r)) ? renewed_positive : refill_positive[ahead_idx]);
+  assign o_next_idx    = ahead_idx;
   assign o_grant_valid = owner_valid_r;
   assign o_grant_idx   = owner_r;
 
@@ -237,6 +251,11 @@ module kus_drr_arb #(
     a_deficit_lower_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_r[i] > -deficit_t'(MAX_COST));
   end
+
+  a_next_is_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_spending && !release_owner) |->
+      ((o_next_idx == pick_idx) && (o_next_valid == (pick_found && pick_positive))));
 
   a_one_class_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_accept));

@@ -754,6 +754,12 @@ module kus_xbar_sched
 
   end
 
+  // A charge that ends a turn is never met by a release of it, so the look-ahead pick holds
+  for (genvar p = 0; p < NUM_DESTS; p++) begin : g_turn_checks
+    a_spending_not_released :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) drr_spending[p] |-> !drr_end[p]);
+  end
+
   a_local_never_cut_through :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !admit_ct[LOCAL_SOURCE]);
 
