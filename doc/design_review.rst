@@ -435,13 +435,13 @@ crossbar, and M-1 from the protocol models.
        link-up, and the transfer commits. The read never left the switch and
        gets neither a completion nor UR.
      - Rule (completion timeout instead of UR)
-     - A TLP toward a port that the port state shows down, and whose last
-       beat its source has not packed, ends in retry with the younger TLPs
-       of its source cancelled. It comes back into a queue in flush mode,
+     - A TLP toward a port that the port state showed down in the cycle
+       before, and whose last beat its source has not packed, ends in retry
+       with the younger TLPs of its source cancelled. It comes back into a queue in flush mode,
        which answers a read with UR. A frame packed in full before the
        source saw the port down commits, and the egress buffer must take it.
      - ``xbar_unit``: the egress model drops every frame packed from the
-       cycle the source saw the port down, and a TLP committed without a
+       cycle after the source saw the port down, and a TLP committed without a
        delivered frame fails. A read queued behind four writes has its port
        dropped 0 to 15 cycles after it was queued; at least one read must be
        started and then flushed, and at least one delivered. Without the

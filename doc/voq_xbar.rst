@@ -642,16 +642,16 @@ Let ``port_state_r`` show port *p* down from cycle *d*.
   ``o_dest_inflight[p]`` is high while the start register holds a start
   toward *p*. The walk also waits for it, and it is always low by *d* + 1
   (assertion).
-* Source pipeline: a TLP admitted before *d* whose last beat its source
-  packed before *d* is committed, and the egress buffer must take its frame.
-  From *d* a source ends the oldest TLP toward *p* in retry instead of
-  packing its next beat, cancels its younger TLPs as in any retry and holds
+* Source pipeline: a source registers the port state of each of its open
+  TLPs. A TLP whose last beat its source packed by *d* is committed, and the
+  egress buffer must take its frame. From *d* + 1 a source ends the oldest
+  TLP toward *p* in retry instead of packing its next beat, cancels its younger TLPs as in any retry and holds
   its admissions until the queues have rolled them back. The rollback
   returns the TLP toward *p* into a queue in flush mode, so a non-posted
   request gets UR and a posted request or completion is discarded, and the
   other TLPs are admitted again (review row R5-1). The down port's egress
   FIFO drops writes and returns their space until link-up, and a frame
-  started before *d* is filled and nullified there.
+  started earlier is filled and nullified there.
 
 While ``stack_up_r`` shows an ingress stack in reset, its heads are ignored
 and nothing is admitted from it. A start already in the start register
@@ -1001,7 +1001,7 @@ and run by ``dv/run_tests.sh``.
        350-cycle window must lie within 0.08 of its weight's share), and the
        credit counters and FIFO space at idle. Posted writes of every path
        must be delivered in queue order. The egress model drops every frame
-       packed from the cycle a source saw its port down, and entries rolled
+       packed from the cycle after a source saw its port down, and entries rolled
        back toward a down port go to the flush. Review cases: R5-1, a read
        behind four writes whose port drops 0 to 15 cycles after it was
        queued (at least one read started and then flushed, none committed

@@ -135,6 +135,8 @@ module kus_xbar_src
   xb_end_t  [                   1:0]               e_rec;
   logic     [                   1:0]               b_sent;
   logic                                            b_retry;
+  logic     [                 D-1:0]               d_down;
+  logic     [                 D-1:0]               d_stop_down;
   logic                                            down_x;
   logic                                            down_y;
   logic                                            any_retry;
@@ -278,13 +280,31 @@ module kus_xbar_src
       .o_ix          (g_ix)
   );
 
+  // Register per open TLP whether its port is down. The free entry takes the port of the
+  // admission that may be written into it, so that a TLP is judged from its first cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_down <= '0;
+    end else begin
+      for (int e = 0; e < D; e++) begin
+        if ((dix_t'(e) == wr_r) && (cnt_r != (DW + 1)'(D))) begin
+          d_down[e] <= i_port_down[push_adm.port];
+        end else begin
+          d_down[e] <= i_port_down[d_adm[e].port];
+        end
+      end
+    end
+  end
+
   // A TLP toward a port that is shown down and whose frame is not yet packed in full ends in retry,
   // so that the queues, which flush the port, discard it or answer it with UR. Its last beat
   // would go to an egress FIFO that drops it. The younger TLPs are cancelled as in a retry.
   always_comb begin
-    down_x = (cnt_r != '0) && !d_adm[xi].marker && i_port_down[d_adm[xi].port] && !d_retry[xi] &&
-        !d_drop[xi] && !d_cancel[xi];
-    down_y = !d_adm[yi].marker && i_port_down[d_adm[yi].port];
+    for (int e = 0; e < D; e++) begin
+      d_stop_down[e] = d_down[e] && !d_adm[e].marker && !d_drop[e];
+    end
+    down_x = (cnt_r != '0) && d_stop_down[xi] && !d_retry[xi] && !d_cancel[xi];
+    down_y = d_stop_down[yi];
     any_retry = b_retry || down_x;
   end
 
@@ -301,7 +321,7 @@ module kus_xbar_src
       .i_hv         ({d_hv[yi], d_hv[xi]}),
       .i_cancel     ({d_cancel[yi], d_cancel[xi]}),
       .i_drop       ({d_drop[yi], d_drop[xi]}),
-      .i_retry      ({d_retry[yi] || down_y, d_retry[xi] || down_x}),
+      .i_retry      ({d_retry[yi] || down_y, d_retry[xi] || d_stop_down[xi]}),
       .i_sent       (d_sent[xi]),
       .i_gdone      ({d_gdone[yi], d_gdone[xi]}),
       .i_nore       (d_nore[xi]),

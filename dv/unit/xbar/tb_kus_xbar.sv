@@ -776,9 +776,10 @@ module tb_kus_xbar;
       return;
     end
     n = int'(frame_dw[port][3][15:0]);
-    // The egress FIFO of a down port drops every write. A frame packed in the cycle the source
-    // first saw the port down, or later, leaves the crossbar two cycles after that sample.
-    if (was_down[port] && (int'(cycle) >= down_at[port] + 2)) begin
+    // The egress FIFO of a down port drops every write. The source registers the port state of
+    // each open TLP, so a frame packed from the cycle after the one in which the port was first
+    // sampled down leaves the crossbar three cycles after that sample or later.
+    if (was_down[port] && (int'(cycle) >= down_at[port] + 3)) begin
       frames_dropped++;
       return;
     end
