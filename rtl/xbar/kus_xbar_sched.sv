@@ -166,12 +166,8 @@ module kus_xbar_sched
   voq_head_t       [NUM_SOURCES-1:0][             NUM_CLS-1:0]              path_head;
   logic            [NUM_SOURCES-1:0][             NUM_CLS-1:0]              path_ok;
 
-  // Sink order queues. A marker's pop is registered and applied in the next cycle.
-  logic            [  NUM_SINKS-1:0][          TURN_DEPTH-1:0][        1:0] turn_q_r;
-  logic            [  NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]              turn_cnt_r;
-  logic            [  NUM_SINKS-1:0]                                        turn_pop_r;
-  logic            [  NUM_SINKS-1:0][          TURN_DEPTH-1:0][        1:0] turn_q;
-  logic            [  NUM_SINKS-1:0][$clog2(TURN_DEPTH+1)-1:0]              turn_cnt;
+  // Sink order queues
+  logic            [  NUM_SINKS-1:0]                                        turn_room;
 
   // Show the next entry of the queue whose head the start register pops in this cycle, so that
   // one queue can be admitted in consecutive cycles. Both selects come from registers.
@@ -353,7 +349,7 @@ module kus_xbar_sched
         i = int'(offer_owner[p]);
         if (((e != 0) && (e != LOCAL_SINK)) || (k == 0)) begin
           sink_req[e][k] = (!sink_bound_r[e] || sink_handover[e]) &&
-              (turn_cnt[e] < 3'(TURN_DEPTH)) && offer_valid[p] && !bound_r[xb_source_of(i)] &&
+              turn_room[e] && offer_valid[p] && !bound_r[xb_source_of(i)] &&
               i_src_room[xb_source_of(i)] && !i_src_hold[xb_source_of(i)] && (|cand_r[p][i]);
         end
       end
@@ -678,51 +674,24 @@ module kus_xbar_sched
     end
   end
 
-  // Apply last cycle's marker pop to the sink order queues
-  always_comb begin
-    for (int e = 0; e < NUM_SINKS; e++) begin
-      turn_q[e]   = turn_q_r[e];
-      turn_cnt[e] = turn_cnt_r[e];
-      if (turn_pop_r[e]) begin
-        for (int j = 0; j < TURN_DEPTH - 1; j++) begin
-          turn_q[e][j] = turn_q_r[e][j+1];
-        end
-        turn_cnt[e] = turn_cnt_r[e] - 1'b1;
-      end
-    end
-  end
-
-  // Order of the bursts at each sink: pushed at the bind, popped by the burst's marker. The pop
-  // comes late in the cycle from the packing decision, so it is only registered here.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      turn_q_r   <= '0;
-      turn_cnt_r <= '0;
-      turn_pop_r <= '0;
-    end else begin
-      turn_pop_r <= i_turn_pop;
-      for (int e = 0; e < NUM_SINKS; e++) begin
-        logic [$clog2(TURN_DEPTH+1)-1:0]      cnt;
-        logic [          TURN_DEPTH-1:0][1:0] q;
-        q   = turn_q[e];
-        cnt = turn_cnt[e];
-        for (int s = 0; s < NUM_SOURCES; s++) begin
-          if (bind_now[s] && (bind_sink[s] == 2'(e))) begin
-            q[cnt[$clog2(TURN_DEPTH)-1:0]] = 2'(s);
-            cnt = cnt + 1'b1;
-          end
-        end
-        turn_q_r[e]   <= q;
-        turn_cnt_r[e] <= cnt;
-      end
-    end
-  end
+  // Order of the bursts at each sink: pushed at the bind, popped by the burst's marker
+  kus_xbar_turn #(
+      .NUM_SINKS (NUM_SINKS),
+      .TURN_DEPTH(TURN_DEPTH)
+  ) u_turn (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_bind     (bind_now),
+      .i_bind_sink(bind_sink),
+      .i_pop      (i_turn_pop),
+      .o_room     (turn_room),
+      .o_valid    (o_turn_valid),
+      .o_src      (o_turn_src)
+  );
 
   always_comb begin
     for (int e = 0; e < NUM_SINKS; e++) begin
-      o_turn_valid[e] = (turn_cnt[e] != '0);
-      o_turn_src[e]   = turn_q[e][0];
-      o_sink_busy[e]  = sink_bound_r[e] || (turn_cnt[e] != '0);
+      o_sink_busy[e] = sink_bound_r[e] || o_turn_valid[e];
     end
   end
 
@@ -774,13 +743,6 @@ module kus_xbar_sched
         }
     ));
 
-    a_turn_queue_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_cnt[e] <= ($clog2(
-        TURN_DEPTH + 1
-    ))'(TURN_DEPTH));
-
-    a_turn_pop_nonempty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_turn_pop[e] |-> o_turn_valid[e]);
   end
 
   for (genvar p = 0; p < NUM_DESTS; p++) begin : g_port_checks
