@@ -213,6 +213,7 @@ The crossbar is ``kus_xbar`` with ``kus_xbar_sched`` (bursts and admissions),
 its ``kus_xbar_req`` (requests and the admission check of every head) and that
 unit's ``kus_xbar_guard`` (cut-through rule, retried TLPs and the bad TLP
 guard), ``kus_drr_arb`` (the arbiter of each egress port),
+``kus_xbar_turn`` (the order of the bursts at each sink),
 ``kus_xbar_credit`` (reservations), and per source ``kus_xbar_src``
 (open TLPs, header capture and ends), ``kus_xbar_build`` (packing decision),
 ``kus_xbar_gen`` (cell numbers), ``kus_xbar_stage`` (cell reads and the
