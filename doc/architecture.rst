@@ -452,9 +452,10 @@ and receive FIFO take 9 cycles in front of the segment pipeline when the FIFO
 is empty. Only the total is measured, by ``top_latency`` and
 ``top_min_latency``, and it equals the sum. The crossbar's 8 cycles are the
 request, the arbiter's owner, the burst and the admission, then the header
-read, capture, packing and assembly. Its start register toward the queues is
-off this path, because a source reads the header entry in the cycle of the
-admission.
+read, capture, packing and assembly. Its start register toward the queues and
+its reservation stage, which adds the admission to the credit counts and the
+deficit a cycle later, are off this path, because a source reads the header
+entry in the cycle of the admission.
 
 At the ASAP7 slow corner a 32-bit add takes 1.1 ns of the 1.67 ns cycle, so
 each stage holds about one add or compare and its mux. Window compares, LCRC
