@@ -78,11 +78,12 @@ on ``i_beat``.
      - Header checks, credits of each new TLP, payload realignment into
        cells, ends and ECRC digests found.
    * - 3
-     - Overflow check, acceptance, header entry and tracker entry taken,
-       first bank chosen, cells queued to their banks.
+     - Overflow check, acceptance, header bank and first cell bank chosen,
+       cells claimed, credits counted.
    * - 4
-     - Route queue written, ``o_tl_ev`` pulses, cells written from the bank
-       queues.
+     - Header entry and tracker entry taken, route queue written, ``o_tl_ev``
+       pulses, cells written to a bank whose queue is empty and queued
+       otherwise.
    * - 5
      - ``o_rq_valid`` for the first TLP of an empty route queue.
 
@@ -175,8 +176,10 @@ cells of one bank are freed per cycle.
 
 Cells are written through a queue of 8 cells per bank, because a beat can
 hold more cells for one bank than a bank can write (a TLP that ends can
-complete two cells in its last segment). A cell takes its cell number when it
-is written, not when it is queued. A TLP's entry in the tracker collects its
+complete two cells in its last segment). When the queue of a bank is empty,
+the first cell for that bank is written in the cycle it arrives and only the
+others are queued, so the queue adds no cycle to an unloaded TLP. A cell takes
+its cell number when it is written, not when it is queued. A TLP's entry in the tracker collects its
 cell numbers and its digest. When the TLP has ended and all its cells are
 written, the tracker chooses it to leave. The choice is registered, and in the
 next cycle the tracker writes the complete header entry and a release record
@@ -226,7 +229,7 @@ TLPs in progress
 
 A TLP that continues past the beat in which it starts is shown on
 ``o_rx_busy``, ``o_rx_hid``, ``o_rx_cells`` and ``o_rx_cellmap`` of its slot
-from cycle 4 until it leaves the tracker. ``o_rx_cells`` counts the cells from
+from cycle 5 until it leaves the tracker. ``o_rx_cells`` counts the cells from
 cell 0 that are written, and ``o_rx_cellmap`` holds their numbers. If a slot
 has more than one such TLP in the tracker (the first one still waiting for a
 cell write), the oldest is shown. ``o_rx_end`` pulses in the cycle after the
@@ -556,9 +559,10 @@ Known limits
   bounded.
 * If a header bank has no free entry when a TLP is accepted, the header entry
   taken is not valid. Only an assertion reports it.
-* The tracker offers four free entries a cycle from a register, and leaves the
-  four entries of the current offer out of the next one. It therefore needs
-  eight free entries of its 32, and only an assertion checks that it has them.
+* The tracker keeps its free entries in a ring, in the order in which they
+  leave, and offers the first four from a registered head. A beat needs as
+  many free entries as it has accepted starts, and only an assertion checks
+  that the tracker has them.
 * ``NUM_SLOTS`` = 1 is linted but not simulated by the unit testbench.
 * The block misses 600 MHz at the slow corner. Synthesized on its own by
   ``make synth`` (unit ``kus_ing``), its worst setup slack is -183.8 ps, with

@@ -61,7 +61,6 @@ module kus_ing
     logic counted;
     logic overflow;
     logic malformed;
-    tc_t tc;
     logic [1:0] bank;
     cls_e cls;
     logic [DCR_W-1:0] dcr;
@@ -74,9 +73,7 @@ module kus_ing
   logic [ING_LANES-1:0] counted;
   logic [ING_LANES-1:0] keep;
   logic [ING_LANES-1:0][1:0] hdr_bank;
-  hid_t [ING_LANES-1:0] hid;
   logic [ING_LANES-1:0][1:0] first_bank;
-  tc_t [ING_LANES-1:0] tc;
   tc_t [ING_LANES-1:0] free_tc;
   logic [$clog2(TC_ENTRIES+1)-1:0] free_tc_count;
   ctx_t [STACK_SLOTS-1:0] ctx_r;
@@ -99,6 +96,7 @@ module kus_ing
 
   logic [PUSHES-1:0] push_valid;
   logic [PUSHES-1:0][1:0] push_bank;
+  ing_cell_t [PUSHES-1:0] push_cell;
   ing_cellq_t [PUSHES-1:0] push;
   ing_cell_done_t [3:0] done;
   logic [3:0][6:0] reserve;
@@ -108,13 +106,32 @@ module kus_ing
   logic cells_idle;
 
   logic [ING_LANES-1:0] end_valid;
-  tc_t [ING_LANES-1:0] end_tc;
   logic [ING_LANES-1:0] dig_valid;
+  tc_t [ING_LANES-1:0] end_tc;
   tc_t [ING_LANES-1:0] dig_tc;
-  logic [ING_LANES-1:0][31:0] dig;
-  logic [ING_LANES-1:0] end_null;
-  logic [ING_LANES-1:0] end_bad;
-  cell_cnt_t [ING_LANES-1:0] end_cells;
+
+  // Second stage: starts and lanes of the beat accepted in the cycle before
+  ing_tlp_t [ING_LANES-1:0] start_r;
+  logic [ING_LANES-1:0] keep_r;
+  logic [ING_LANES-1:0][1:0] hdr_bank_r;
+  logic [ING_LANES-1:0][1:0] first_bank_r;
+  logic [PUSHES-1:0] push_valid_r;
+  logic [PUSHES-1:0][1:0] push_bank_r;
+  ing_cell_t [PUSHES-1:0] push_cell_r;
+  logic [ING_LANES-1:0] lane_new_r;
+  logic [ING_LANES-1:0][1:0] lane_owner_r;
+  slot_t [ING_LANES-1:0] lane_slot_r;
+  logic [ING_LANES-1:0] end_valid_r;
+  logic [ING_LANES-1:0] end_null_r;
+  logic [ING_LANES-1:0] end_bad_r;
+  cell_cnt_t [ING_LANES-1:0] end_cells_r;
+  logic [ING_LANES-1:0] dig_valid_r;
+  logic [ING_LANES-1:0][31:0] dig_r;
+  logic second_busy_r;
+  tc_t [STACK_SLOTS-1:0] owner_tc_r;
+  tc_t [ING_LANES-1:0] tc;
+  tc_t [ING_LANES-1:0] lane_tc;
+  hid_t [ING_LANES-1:0] hid;
   ing_cr_t [ING_LANES-1:0] cr_return;
   ing_cr_t [ING_LANES-1:0] cr_uncount;
   ing_cr_t [ING_LANES-1:0] cr_uncount_r;
@@ -123,10 +140,7 @@ module kus_ing
   logic [STACK_SLOTS-1:0] ev_malformed;
   tl_ev_t [STACK_SLOTS-1:0] tl_ev_r;
 
-  logic [ING_LANES-1:0] rq_wr_valid;
   rq_entry_t [ING_LANES-1:0] rq_wr;
-  logic [ING_LANES-1:0] rq_wr_valid_r;
-  rq_entry_t [ING_LANES-1:0] rq_wr_r;
 
   logic free_valid_r;
   logic free_valid_r2;
@@ -205,7 +219,7 @@ module kus_ing
           logic [HCOUNT_W-1:0] count;
           count = hdr_class_count_r[c][b];
           for (int j = 0; j < ING_LANES; j++) begin
-            if (keep[j] && tlp[j].cls == cls_e'(c) && hdr_bank[j] == 2'(b)) begin
+            if (keep_r[j] && start_r[j].cls == cls_e'(c) && hdr_bank_r[j] == 2'(b)) begin
               count = count + 1'b1;
             end
           end
@@ -227,10 +241,16 @@ module kus_ing
       min_hdrs_r <= HCOUNT_W'(BANK_HDRS);
     end else begin
       logic [HCOUNT_W-1:0] least;
-      least = hlist_count[0];
+      logic [3:0][HCOUNT_W-1:0] unclaimed;
+      // Count the entries taken in this cycle as gone, so that the guard sees every start of
+      // the beat before, as the lists did when they were taken at acceptance
       for (int b = 0; b < 4; b++) begin
-        if (hlist_count[b] < least) begin
-          least = hlist_count[b];
+        unclaimed[b] = hlist_count[b] - HCOUNT_W'(hlist_pop[b]);
+      end
+      least = unclaimed[0];
+      for (int b = 0; b < 4; b++) begin
+        if (unclaimed[b] < least) begin
+          least = unclaimed[b];
         end
       end
       min_hdrs_r <= least;
@@ -273,15 +293,9 @@ module kus_ing
 
   // Accept the TLPs that start in this beat
   always_comb begin
-    hlist_pop = '0;
     for (int j = 0; j < ING_LANES; j++) begin
       counted[j] = tlp[j].cand && !overflow[j];
       keep[j] = counted[j] && !tlp[j].malformed && (tlp[j].multi || !tlp[j].end_bad);
-      hid[j] = hid_t'({hlist_idx[hdr_bank[j]], hdr_bank[j]});
-      if (keep[j]) begin
-        hlist_pop[hdr_bank[j]] = 1'b1;
-      end
-      tc[j] = free_tc[tlp[j].pos];
     end
   end
 
@@ -307,33 +321,24 @@ module kus_ing
     for (int k = 0; k < ING_LANES; k++) begin
       ctx_t owner;
       logic owner_keep;
-      tc_t owner_tc;
       logic [1:0] owner_bank;
       owner = ctx_r[lane[k].slot];
       if (lane[k].own_new) begin
         owner_keep = keep[lane[k].own_lane];
-        owner_tc   = tc[lane[k].own_lane];
         owner_bank = first_bank[lane[k].own_lane];
       end else begin
         owner_keep = owner.act && owner.keep;
-        owner_tc   = owner.tc;
         owner_bank = owner.bank;
       end
       for (int c = 0; c < 2; c++) begin
         push_valid[2*k+c] = lane[k].valid && lane[k].piece[c].valid && owner_keep;
-        push_bank[2*k+c] = owner_bank + lane[k].piece[c].idx[1:0];
-        push[2*k+c] = '{tc: owner_tc, idx: lane[k].piece[c].idx, data: lane[k].piece[c].data};
+        push_bank[2*k+c]  = owner_bank + lane[k].piece[c].idx[1:0];
+        push_cell[2*k+c]  = lane[k].piece[c];
       end
       dig_valid[k] = lane[k].dig_valid && owner_keep;
-      dig_tc[k] = owner_tc;
-      dig[k] = lane[k].dig;
 
       // End of a TLP carried from an earlier beat
       end_valid[k] = lane[k].end_valid && owner.act && owner.keep;
-      end_tc[k] = owner.tc;
-      end_null[k] = lane[k].end_null;
-      end_bad[k] = lane[k].end_bad;
-      end_cells[k] = lane[k].end_cells;
       if (lane[k].end_valid && owner.act) begin
         ctx_nxt[lane[k].slot].act = 1'b0;
         if (owner.counted && lane[k].end_null) begin
@@ -358,7 +363,6 @@ module kus_ing
             counted: counted[j],
             overflow: tlp[j].cand && overflow[j],
             malformed: tlp[j].malformed,
-            tc: tc[j],
             bank: first_bank[j],
             cls: tlp[j].cls,
             dcr: tlp[j].dcr
@@ -371,16 +375,13 @@ module kus_ing
         ev_overflow[tlp[j].slot] = ev_overflow[tlp[j].slot] || overflow[j];
         ev_malformed[tlp[j].slot] = ev_malformed[tlp[j].slot] || tlp[j].malformed || tlp[j].end_bad;
       end
-      rq_wr_valid[j] = keep[j];
-      rq_wr[j] = '{hid: hid[j], slot: tlp[j].slot, hdr: tlp[j].hdr};
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctx_r <= '0;
+      ctx_r   <= '0;
       tl_ev_r <= '0;
-      rq_wr_valid_r <= '0;
     end else begin
       ctx_r <= ctx_nxt;
       for (int s = 0; s < STACK_SLOTS; s++) begin
@@ -388,12 +389,86 @@ module kus_ing
         tl_ev_r[s].rx_overflow <= ev_overflow[s];
         tl_ev_r[s].malformed <= ev_malformed[s];
       end
-      rq_wr_valid_r <= rq_wr_valid;
+    end
+  end
+
+  // Register the accepted starts and the resolved lanes for the second stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_r <= '0;
+      push_valid_r <= '0;
+      end_valid_r <= '0;
+      dig_valid_r <= '0;
+      second_busy_r <= 1'b0;
+    end else begin
+      keep_r <= keep;
+      push_valid_r <= push_valid;
+      end_valid_r <= end_valid;
+      dig_valid_r <= dig_valid;
+      second_busy_r <= (keep != '0) || (push_valid != '0) || (end_valid != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rq_wr_r <= rq_wr;
+    start_r <= tlp;
+    hdr_bank_r <= hdr_bank;
+    first_bank_r <= first_bank;
+    push_bank_r <= push_bank;
+    push_cell_r <= push_cell;
+    for (int k = 0; k < ING_LANES; k++) begin
+      lane_new_r[k] <= lane[k].own_new;
+      lane_owner_r[k] <= lane[k].own_lane;
+      lane_slot_r[k] <= lane[k].slot;
+      end_null_r[k] <= lane[k].end_null;
+      end_bad_r[k] <= lane[k].end_bad;
+      end_cells_r[k] <= lane[k].end_cells;
+      dig_r[k] <= lane[k].dig;
+    end
+  end
+
+  // Give each kept start the next offered tracker entry and the head of its header bank
+  always_comb begin
+    logic [1:0] rank;
+    rank = '0;
+    hlist_pop = '0;
+    for (int j = 0; j < ING_LANES; j++) begin
+      tc[j]  = free_tc[rank];
+      hid[j] = hid_t'({hlist_idx[hdr_bank_r[j]], hdr_bank_r[j]});
+      if (keep_r[j]) begin
+        rank = rank + 2'd1;
+        hlist_pop[hdr_bank_r[j]] = 1'b1;
+      end
+      rq_wr[j] = '{hid: hid[j], slot: start_r[j].slot, hdr: start_r[j].hdr};
+    end
+  end
+
+  // Find the tracker entry of each lane's TLP. A TLP carried from an earlier beat has its entry
+  // in the slot's register, which a start of this beat overwrites only at the end of the cycle.
+  always_comb begin
+    for (int k = 0; k < ING_LANES; k++) begin
+      lane_tc[k] = lane_new_r[k] ? tc[lane_owner_r[k]] : owner_tc_r[lane_slot_r[k]];
+      end_tc[k]  = owner_tc_r[lane_slot_r[k]];
+      dig_tc[k]  = lane_tc[k];
+      for (int c = 0; c < 2; c++) begin
+        push[2*k+c] = '{
+            tc: lane_tc[k],
+            idx: push_cell_r[2*k+c].idx,
+            data: push_cell_r[2*k+c].data
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owner_tc_r <= '0;
+    end else begin
+      for (int j = 0; j < ING_LANES; j++) begin
+        if (keep_r[j] && start_r[j].multi) begin
+          owner_tc_r[start_r[j].slot] <= tc[j];
+        end
+      end
+    end
   end
 
   // Register the credits taken back from discarded TLPs, which resolve late in the cycle, before
@@ -414,8 +489,8 @@ module kus_ing
   ) u_cells (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_push_valid  (push_valid),
-      .i_push_bank   (push_bank),
+      .i_push_valid  (push_valid_r),
+      .i_push_bank   (push_bank_r),
       .i_push        (push),
       .o_done        (done),
       .i_reserve     (reserve),
@@ -436,22 +511,22 @@ module kus_ing
   ) u_track (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_alloc_valid(keep),
+      .i_alloc_valid(keep_r),
       .i_alloc_tc   (tc),
       .i_alloc_hid  (hid),
-      .i_alloc_tlp  (tlp),
-      .i_alloc_bank (first_bank),
+      .i_alloc_tlp  (start_r),
+      .i_alloc_bank (first_bank_r),
       .o_free_tc    (free_tc),
       .o_free_count (free_tc_count),
       .i_done       (done),
-      .i_end_valid  (end_valid),
+      .i_end_valid  (end_valid_r),
       .i_end_tc     (end_tc),
-      .i_end_null   (end_null),
-      .i_end_bad    (end_bad),
-      .i_end_cells  (end_cells),
-      .i_dig_valid  (dig_valid),
+      .i_end_null   (end_null_r),
+      .i_end_bad    (end_bad_r),
+      .i_end_cells  (end_cells_r),
+      .i_dig_valid  (dig_valid_r),
       .i_dig_tc     (dig_tc),
-      .i_dig        (dig),
+      .i_dig        (dig_r),
       .o_unreserve  (unreserve),
       .o_rx_busy    (o_rx_busy),
       .o_rx_hid     (o_rx_hid),
@@ -479,8 +554,8 @@ module kus_ing
   ) u_rq (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_wr_valid(rq_wr_valid_r),
-      .i_wr      (rq_wr_r),
+      .i_wr_valid(keep_r),
+      .i_wr      (rq_wr),
       .o_rq_valid(o_rq_valid),
       .o_rq      (o_rq),
       .i_rq_ready(i_rq_ready)
@@ -543,7 +618,7 @@ module kus_ing
       for (int b = 0; b < 4; b++) begin
         all_free = all_free && (hlist_count[b] == HCOUNT_W'(BANK_HDRS));
       end
-      empty_r <= all_free && !parse_busy && track_empty && cells_idle;
+      empty_r <= all_free && !parse_busy && !second_busy_r && track_empty && cells_idle;
     end
   end
 
@@ -563,7 +638,7 @@ module kus_ing
     cell_double_alloc = 1'b0;
     cell_double_free  = 1'b0;
     for (int j = 0; j < ING_LANES; j++) begin
-      if (keep[j] && hid_owned_r[hid[j]]) begin
+      if (keep_r[j] && hid_owned_r[hid[j]]) begin
         hid_double_alloc = 1'b1;
       end
     end
@@ -591,7 +666,7 @@ module kus_ing
         hid_owned_r[free_hid_r3] <= 1'b0;
       end
       for (int j = 0; j < ING_LANES; j++) begin
-        if (keep[j]) begin
+        if (keep_r[j]) begin
           hid_owned_r[hid[j]] <= 1'b1;
         end
       end

@@ -35,6 +35,8 @@ module kus_ing_cells
 
   logic [3:0][QUEUE_W-1:0] queue_count_r;
   logic [3:0] write;
+  logic [3:0] pushed;
+  ing_cellq_t [3:0] head;
   logic [3:0] list_avail;
   logic [3:0][LOCAL_W-1:0] list_idx;
   logic [3:0][COUNT_W-1:0] list_count;
@@ -47,7 +49,22 @@ module kus_ing_cells
   for (genvar b = 0; b < 4; b++) begin : g_bank
     ing_cellq_t [CELL_QUEUE_DEPTH-1:0] queue_r;
 
-    assign write[b] = (queue_count_r[b] != '0) && list_avail[b];
+    // Write the first pushed cell at once when the queue is empty, so that the queue costs no
+    // cycle on an unloaded bank
+    always_comb begin
+      pushed[b] = 1'b0;
+      head[b]   = queue_r[0];
+      for (int p = PUSHES - 1; p >= 0; p--) begin
+        if (i_push_valid[p] && i_push_bank[p] == 2'(b)) begin
+          pushed[b] = 1'b1;
+          if (queue_count_r[b] == '0) begin
+            head[b] = i_push[p];
+          end
+        end
+      end
+    end
+
+    assign write[b] = ((queue_count_r[b] != '0) || pushed[b]) && list_avail[b];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -71,6 +88,7 @@ module kus_ing_cells
           queue_r[i] <= queue_r[i+1];
         end
       end
+      // A cell written from the pushes takes place -1, which is dropped
       tail = queue_count_r[b] - QUEUE_W'(write[b]);
       for (int p = 0; p < PUSHES; p++) begin
         if (i_push_valid[p] && i_push_bank[p] == 2'(b)) begin
@@ -104,7 +122,7 @@ module kus_ing_cells
         .i_rst_n  (i_rst_n),
         .i_wr_en  (write[b]),
         .i_wr_addr(list_idx[b]),
-        .i_wr_data(queue_r[0].data),
+        .i_wr_data(head[b].data),
         .i_rd_en  (rd_en_r[b]),
         .i_rd_addr(rd_local_r[b]),
         .o_rd_data(o_rd_data[b])
@@ -120,8 +138,8 @@ module kus_ing_cells
     end
 
     always_ff @(posedge i_clk) begin
-      done_r[b].tc <= queue_r[0].tc;
-      done_r[b].idx <= queue_r[0].idx;
+      done_r[b].tc <= head[b].tc;
+      done_r[b].idx <= head[b].idx;
       done_r[b].number <= cell_t'({list_idx[b], 2'(b)});
     end
 

@@ -341,7 +341,6 @@ module kus_ing_parse
     for (int k = 0; k < ING_LANES; k++) begin
       tlp_hdr_t hdr;
       logic ends;
-      logic [1:0] pos;
       hdr = data1_r[k][159:32];
       if (!hdr_is_4dw(hdr)) begin
         hdr[127:96] = '0;
@@ -373,14 +372,7 @@ module kus_ing_parse
         end
       end
       tlp_nxt[k].multi = !ends;
-      tlp_nxt[k].cand = s1_r[k].sop && !(ends && tlp_nxt[k].end_null);
-
-      // Order of the start among this beat's starts
-      pos = '0;
-      for (int j = 0; j < k; j++) begin
-        pos = pos + 2'(s1_r[j].sop);
-      end
-      tlp_nxt[k].pos = pos;
+      tlp_nxt[k].cand  = s1_r[k].sop && !(ends && tlp_nxt[k].end_null);
     end
 
     // Sum credits of earlier starts of the same slot and class
@@ -436,7 +428,6 @@ module kus_ing_parse
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < ING_LANES; k++) begin
       tlp_r[k].slot <= tlp_nxt[k].slot;
-      tlp_r[k].pos <= tlp_nxt[k].pos;
       tlp_r[k].hdr <= tlp_nxt[k].hdr;
       tlp_r[k].cls <= tlp_nxt[k].cls;
       tlp_r[k].dcr <= tlp_nxt[k].dcr;

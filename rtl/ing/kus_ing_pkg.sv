@@ -21,7 +21,6 @@ package kus_ing_pkg;
   typedef struct packed {
     logic valid;
     slot_t slot;
-    logic [1:0] pos;
     tlp_hdr_t hdr;
     cls_e cls;
     logic [DCR_W-1:0] dcr;

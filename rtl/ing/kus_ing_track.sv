@@ -86,8 +86,11 @@ module kus_ing_track
   logic [3:0][TC_ENTRIES-1:0] retire_sel_r;
   logic [TC_ENTRIES-1:0][TC_ENTRIES-1:0] older_r;
   logic [3:0][TC_ENTRIES-1:0] bank_valid;
-  tc_t [ING_LANES-1:0] offer_r;
-  logic [TC_ENTRIES-1:0] offered;
+  tc_t [TC_ENTRIES-1:0] free_r;
+  tc_t free_head_r;
+  logic [FREE_W-1:0] free_count_r;
+  logic [2:0] alloc_count;
+  tc_t [3:0] retire_tc;
   entry_t [3:0] leaving_entry;
   logic [TC_ENTRIES-1:0] retiring;
   logic [TC_ENTRIES-1:0] allocating;
@@ -144,45 +147,53 @@ module kus_ing_track
     return (mask & need) == need;
   endfunction
 
-  // Count the free entries
+  // Keep the free entries in a ring in the order they retire. The offers are the first four
+  // places from a registered head, so taking entries needs no search of the entry flags.
   always_comb begin
-    o_free_count = '0;
-    for (int i = 0; i < TC_ENTRIES; i++) begin
-      o_free_count = o_free_count + FREE_W'(!tc_r[i].valid);
+    alloc_count = '0;
+    for (int j = 0; j < ING_LANES; j++) begin
+      alloc_count = alloc_count + 3'(i_alloc_valid[j]);
     end
   end
 
-  // Offer the lowest free entries from a register, a cycle ahead. The entries offered in this
-  // cycle are left out of the next offer, because any of them may be taken now.
   always_comb begin
-    offered = '0;
-    for (int n = 0; n < ING_LANES; n++) begin
-      offered[offer_r[n]] = 1'b1;
+    for (int b = 0; b < 4; b++) begin
+      retire_tc[b] = '0;
+      for (int i = 0; i < TC_ENTRIES; i++) begin
+        retire_tc[b] = retire_tc[b] | (tc_t'(i) & {TC_W{retire_sel_r[b][i]}});
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int n = 0; n < ING_LANES; n++) begin
-        offer_r[n] <= tc_t'(n);
-      end
-    end else begin
-      logic [FREE_W-1:0] seen;
-      seen = '0;
       for (int i = 0; i < TC_ENTRIES; i++) begin
-        if (!tc_r[i].valid && !offered[i]) begin
-          for (int n = 0; n < ING_LANES; n++) begin
-            if (seen == FREE_W'(n)) begin
-              offer_r[n] <= tc_t'(i);
-            end
-          end
-          seen = seen + 1'b1;
+        free_r[i] <= tc_t'(i);
+      end
+      free_head_r  <= '0;
+      free_count_r <= FREE_W'(TC_ENTRIES);
+    end else begin
+      tc_t tail;
+      logic [FREE_W-1:0] count;
+      tail  = free_head_r + tc_t'(free_count_r);
+      count = free_count_r - FREE_W'(alloc_count);
+      for (int b = 0; b < 4; b++) begin
+        if (retire_r[b]) begin
+          free_r[tail] <= retire_tc[b];
+          tail  = tail + 1'b1;
+          count = count + 1'b1;
         end
       end
+      free_head_r  <= free_head_r + tc_t'(alloc_count);
+      free_count_r <= count;
     end
   end
 
-  assign o_free_tc = offer_r;
+  for (genvar n = 0; n < ING_LANES; n++) begin : g_offer
+    assign o_free_tc[n] = free_r[free_head_r+tc_t'(n)];
+  end
+
+  assign o_free_count = free_count_r;
 
   // Find entries ready to leave: ended, every cell written, and first of their slot. An entry
   // chosen in the cycle before is still valid while it retires, so it is left out.
@@ -709,13 +720,39 @@ module kus_ing_track
   end
 
   // Assertions
-  for (genvar n = 0; n < ING_LANES; n++) begin : g_offer_checks
-    a_offer_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !tc_r[offer_r[n]].valid);
+  logic [FREE_W-1:0] idle_entries;
+  logic [ING_LANES-1:0][2:0] alloc_rank;
+
+  always_comb begin
+    idle_entries = '0;
+    for (int i = 0; i < TC_ENTRIES; i++) begin
+      idle_entries = idle_entries + FREE_W'(!tc_r[i].valid);
+    end
+    for (int j = 0; j < ING_LANES; j++) begin
+      alloc_rank[j] = '0;
+      for (int k = 0; k < j; k++) begin
+        alloc_rank[j] = alloc_rank[j] + 3'(i_alloc_valid[k]);
+      end
+    end
   end
 
-  a_offer_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(offered) == ING_LANES);
+  for (genvar n = 0; n < ING_LANES; n++) begin : g_offer_checks
+    a_offer_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        FREE_W'(n) < free_count_r |-> !tc_r[o_free_tc[n]].valid);
+  end
+
+  a_free_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r == idle_entries);
+
+  a_alloc_within_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) FREE_W'(alloc_count) <= free_count_r);
+
+  for (genvar j = 0; j < ING_LANES; j++) begin : g_take_checks
+    a_alloc_takes_offer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_alloc_valid[j] |-> i_alloc_tc[j] == o_free_tc[alloc_rank[j][1:0]]);
+  end
 
   a_bad_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_count_r <= BAD_W'(BAD_DEPTH));
