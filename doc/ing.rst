@@ -364,8 +364,9 @@ waiting, and passes when
   sum of those header credits plus 4 x ``GUARD_HDRS``.
 
 ``GUARD_CELLS`` and ``GUARD_HDRS`` are parameters of ``kus_ing_credit``, both
-4. The comparison is registered, and the sampled credits are advertised three
-cycles after the sample when the guard passes. The sample of a slot is
+4. The comparison loads the sampled credits of the slots that are up into a
+register, and they are advertised three cycles after the sample when the guard
+passes. The sample of a slot is
 cleared in every cycle in which the slot is down, because its waiting credits
 then go to ``o_fc_alloc`` directly. A slot that goes down and comes back up
 within one guard round therefore has nothing advertised twice.
@@ -427,9 +428,9 @@ exactly the claims of some value of *C*. The harness models:
 * the return guard of ``kus_ing_credit``: sample, sum, decide, then hold for
   three cycles, with ``GUARD_CELLS`` = 4 and the sum taken at the sample.
 
-The RTL's guard registers its comparison and so advertises a cycle after the
-harness's decision, from the same sums and least free space. The harness does
-not model that cycle yet.
+The RTL's guard registers the credits that its comparison passes and so
+advertises a cycle after the harness's decision, from the same sums and least
+free space. The harness does not model that cycle yet.
 
 Releases are freer than in the RTL, where a release frees the cells of one
 TLP and only after its cells are written, so the proof covers more cases than

@@ -75,8 +75,8 @@ module kus_ing_credit
   logic [STACK_SLOTS-1:0][SUM_W-1:0] slot_hdrs_r;
   logic [SUM_W-1:0] total_cells_r;
   logic [SUM_W-1:0] total_hdrs_r;
-  logic advertise;
-  logic pass_r;
+  logic pass;
+  fc_set_t [STACK_SLOTS-1:0] adv_r;
   ing_cr_t [ING_LANES-1:0] return_r;
   logic unused_csr;
 
@@ -141,15 +141,19 @@ module kus_ing_credit
   end
 
   // Guard sequence: sample the returns, sum what is outstanding, then decide
-  assign advertise = (guard_r == GUARD_DECIDE) && pass_r;
+  assign pass = ((SUM_W'(i_min_cells) << 3) >= total_cells_r + SUM_W'(8 * GUARD_CELLS))
+             && ((SUM_W'(i_min_hdrs) << 2) >= total_hdrs_r + SUM_W'(4 * GUARD_HDRS));
 
-  // Compare a cycle before the decision, on the sums of the sampled cycle as before
+  // Register the credits to advertise in the compare cycle, so that the decision adds a register
+  // to the counters instead of a select of every sample. A slot that is down in the compare cycle
+  // has its sample cleared, so it advertises nothing.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pass_r <= 1'b0;
+      adv_r <= '0;
     end else begin
-      pass_r <= ((SUM_W'(i_min_cells) << 3) >= total_cells_r + SUM_W'(8 * GUARD_CELLS))
-             && ((SUM_W'(i_min_hdrs) << 2) >= total_hdrs_r + SUM_W'(4 * GUARD_HDRS));
+      for (int s = 0; s < STACK_SLOTS; s++) begin
+        adv_r[s] <= (guard_r == GUARD_COMPARE && pass && slot_up_r[s]) ? snap_r[s] : '0;
+      end
     end
   end
 
@@ -284,7 +288,7 @@ module kus_ing_credit
             back.hdr  = back.hdr + 1'b1;
             back.data = back.data + FC_DATA_W'(i_release.dcr);
           end
-          adv = advertise ? snap_r[s][c] : '0;
+          adv = adv_r[s][c];
 
           free_now.hdr = share_r[s][c].hdr - held_r[s][c].hdr;
           free_now.data = share_r[s][c].data - held_r[s][c].data;
