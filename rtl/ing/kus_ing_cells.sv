@@ -33,7 +33,11 @@ module kus_ing_cells
 
   localparam int QUEUE_W = $clog2(CELL_QUEUE_DEPTH + 1);
 
+  localparam int SLOT_W = $clog2(CELL_QUEUE_DEPTH);
+
   logic [3:0][QUEUE_W-1:0] queue_count_r;
+  logic [3:0][SLOT_W-1:0] queue_head_r;
+  logic [3:0][SLOT_W-1:0] queue_tail_r;
   logic [3:0] write;
   logic [3:0] pushed;
   ing_cellq_t [3:0] head;
@@ -45,15 +49,16 @@ module kus_ing_cells
   logic [3:0][LOCAL_W-1:0] rd_local_r;
   ing_cell_done_t [3:0] done_r;
 
-  // Queue cells per bank, several pushes and one write a cycle
+  // Queue cells per bank in a ring, several pushes and one write a cycle. Pushes go to the places
+  // after the registered tail whatever the write does, so the write reaches no queue register.
   for (genvar b = 0; b < 4; b++) begin : g_bank
     ing_cellq_t [CELL_QUEUE_DEPTH-1:0] queue_r;
 
     // Write the first pushed cell at once when the queue is empty, so that the queue costs no
-    // cycle on an unloaded bank
+    // cycle on an unloaded bank. The cell also takes the head place, which the write passes.
     always_comb begin
       pushed[b] = 1'b0;
-      head[b]   = queue_r[0];
+      head[b]   = queue_r[queue_head_r[b]];
       for (int p = PUSHES - 1; p >= 0; p--) begin
         if (i_push_valid[p] && i_push_bank[p] == 2'(b)) begin
           pushed[b] = 1'b1;
@@ -69,32 +74,31 @@ module kus_ing_cells
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         queue_count_r[b] <= '0;
+        queue_head_r[b]  <= '0;
+        queue_tail_r[b]  <= '0;
       end else begin
         logic [QUEUE_W-1:0] count;
+        logic [ SLOT_W-1:0] tail;
         count = queue_count_r[b] - QUEUE_W'(write[b]);
+        tail  = queue_tail_r[b];
         for (int p = 0; p < PUSHES; p++) begin
           if (i_push_valid[p] && i_push_bank[p] == 2'(b)) begin
             count = count + 1'b1;
+            tail  = tail + 1'b1;
           end
         end
         queue_count_r[b] <= count;
+        queue_head_r[b]  <= queue_head_r[b] + SLOT_W'(write[b]);
+        queue_tail_r[b]  <= tail;
       end
     end
 
     always_ff @(posedge i_clk) begin
-      logic [QUEUE_W-1:0] tail;
-      if (write[b]) begin
-        for (int i = 0; i < CELL_QUEUE_DEPTH - 1; i++) begin
-          queue_r[i] <= queue_r[i+1];
-        end
-      end
-      // A cell written from the pushes takes place -1, which is dropped
-      tail = queue_count_r[b] - QUEUE_W'(write[b]);
+      logic [SLOT_W-1:0] tail;
+      tail = queue_tail_r[b];
       for (int p = 0; p < PUSHES; p++) begin
         if (i_push_valid[p] && i_push_bank[p] == 2'(b)) begin
-          if (tail < QUEUE_W'(CELL_QUEUE_DEPTH)) begin
-            queue_r[tail[$clog2(CELL_QUEUE_DEPTH)-1:0]] <= i_push[p];
-          end
+          queue_r[tail] <= i_push[p];
           tail = tail + 1'b1;
         end
       end

@@ -75,8 +75,10 @@ module kus_ing_freelist #(
     end
   end
 
-  // Pick the lowest free entry, skipping the one taken in the previous cycle
-  assign room = (ready_count_r < READY_W'(READY_DEPTH)) || i_pop;
+  // Pick the lowest free entry, skipping the one taken in the previous cycle. The room leaves the
+  // pop of this cycle out, so that the pop reaches no vector bit, and a full ready queue that is
+  // popped refills a cycle later.
+  assign room = ready_count_r < READY_W'(READY_DEPTH);
 
   always_comb begin
     pick     = 1'b0;

@@ -28,6 +28,8 @@ module kus_ing_rq
   logic [COUNT_W-1:0] ram_count_r;
   rq_entry_t pf_r[PF_DEPTH];
   logic [PF_W-1:0] pf_count_r;
+  logic [1:0] pf_head_r;
+  logic [1:0] pf_tail_r;
   logic inflight_r;
   logic [1:0] inflight_bank_r;
   logic pop;
@@ -131,35 +133,33 @@ module kus_ing_rq
     end
   end
 
-  // Fill the prefetch buffer from the RAM or from the bypass
+  // Fill the prefetch buffer from the RAM or from the bypass. The buffer is a ring, so that a pop
+  // moves only the head and the ready of the next unit reaches no entry register.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pf_count_r <= '0;
+      pf_head_r  <= '0;
+      pf_tail_r  <= '0;
     end else begin
       pf_count_r <= pf_count_r - PF_W'(pop) + PF_W'(inflight_r) + bypassed;
+      pf_head_r  <= pf_head_r + 2'(pop);
+      pf_tail_r  <= pf_tail_r + 2'(inflight_r) + 2'(bypassed);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    logic [PF_W-1:0] tail;
-    if (pop) begin
-      for (int i = 0; i < PF_DEPTH - 1; i++) begin
-        pf_r[i] <= pf_r[i+1];
-      end
-    end
-    tail = pf_count_r - PF_W'(pop);
     if (inflight_r) begin
-      pf_r[tail[1:0]] <= bank_rd[inflight_bank_r];
+      pf_r[pf_tail_r] <= bank_rd[inflight_bank_r];
     end
     for (int j = 0; j < ING_LANES; j++) begin
       if (to_pf[j]) begin
-        pf_r[2'(tail+order[j])] <= i_wr[j];
+        pf_r[2'(pf_tail_r+2'(order[j]))] <= i_wr[j];
       end
     end
   end
 
   assign o_rq_valid = (pf_count_r != '0);
-  assign o_rq = pf_r[0];
+  assign o_rq = pf_r[pf_head_r];
 
   // Assertions
   if (DEPTH % 4 != 0) begin : g_depth_check

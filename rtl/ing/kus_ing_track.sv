@@ -133,7 +133,11 @@ module kus_ing_track
   hid_t rel_go_hid_r;
   logic [3:0] retired_released_r;
   hid_t [HELD_DEPTH-1:0] held_r;
+  logic [$clog2(HELD_DEPTH)-1:0] held_head_r;
+  logic [$clog2(HELD_DEPTH)-1:0] held_tail_r;
   logic [HELD_W-1:0] held_count_r;
+  logic rel_cmp_en_r;
+  hid_t rel_cmp_hid_r;
   logic held_pop;
   logic rel_valid;
   hid_t rel_hid;
@@ -399,10 +403,12 @@ module kus_ing_track
     if (!i_rst_n) begin
       hdr_rd_en_r  <= 1'b0;
       rel_rd_en_r  <= 1'b0;
+      rel_cmp_en_r <= 1'b0;
       bypass_hit_r <= 1'b0;
     end else begin
       hdr_rd_en_r  <= i_hdr_rd_en;
       rel_rd_en_r  <= rel_valid;
+      rel_cmp_en_r <= rel_valid;
       bypass_hit_r <= 1'b0;
       for (int i = 0; i < TC_ENTRIES; i++) begin
         if (hdr_rd_en_r && tc_r[i].valid && tc_r[i].hid == hdr_rd_hid_r) begin
@@ -413,10 +419,13 @@ module kus_ing_track
   end
 
   always_ff @(posedge i_clk) begin
-    hdr_rd_hid_r <= i_hdr_rd_hid;
-    rel_rd_hid_r <= rel_hid;
-    hdr_bank_r2  <= hdr_rd_hid_r[1:0];
-    rel_bank_r2  <= rel_rd_hid_r[1:0];
+    hdr_rd_hid_r  <= i_hdr_rd_hid;
+    rel_rd_hid_r  <= rel_hid;
+    // Keep a copy of the release for the tracker compare, apart from the one that drives the RAM
+    // address pins, whose load slows the compare
+    rel_cmp_hid_r <= rel_hid;
+    hdr_bank_r2   <= hdr_rd_hid_r[1:0];
+    rel_bank_r2   <= rel_rd_hid_r[1:0];
     for (int i = 0; i < TC_ENTRIES; i++) begin
       if (tc_r[i].valid && tc_r[i].hid == hdr_rd_hid_r) begin
         bypass_r <= '{
@@ -435,7 +444,7 @@ module kus_ing_track
   // Take releases from the queues first, and held releases in cycles without one
   assign held_pop = (held_count_r != '0) && !i_rel_rd_en;
   assign rel_valid = i_rel_rd_en || (held_count_r != '0);
-  assign rel_hid = i_rel_rd_en ? i_rel_rd_hid : held_r[0];
+  assign rel_hid = i_rel_rd_en ? i_rel_rd_hid : held_r[held_head_r];
 
   assign o_rel_valid = rel_valid;
   assign o_rel_hid = rel_hid;
@@ -448,7 +457,7 @@ module kus_ing_track
   // the cycle of the compare or in the cycle after.
   always_comb begin
     for (int i = 0; i < TC_ENTRIES; i++) begin
-      rel_hit[i] = rel_rd_en_r && tc_r[i].valid && tc_r[i].hid == rel_rd_hid_r;
+      rel_hit[i] = rel_cmp_en_r && tc_r[i].valid && tc_r[i].hid == rel_cmp_hid_r;
     end
   end
 
@@ -658,35 +667,36 @@ module kus_ing_track
   assign o_bad_valid = bad_valid_r;
   assign o_bad_hid   = bad_hid_r;
 
-  // Queue the held releases of retired TLPs
+  // Queue the held releases of retired TLPs in a ring, so that a release from the queues moves
+  // only the head and never the stored entries
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      held_head_r  <= '0;
+      held_tail_r  <= '0;
       held_count_r <= '0;
     end else begin
       logic [HELD_W-1:0] count;
+      logic [$clog2(HELD_DEPTH)-1:0] tail;
       count = held_count_r - HELD_W'(held_pop);
+      tail  = held_tail_r;
       for (int b = 0; b < 4; b++) begin
         if (retired_r[b] && (retired_released_r[b] || late_release[b])) begin
           count = count + 1'b1;
+          tail  = tail + 1'b1;
         end
       end
+      held_head_r  <= held_head_r + $clog2(HELD_DEPTH)'(held_pop);
+      held_tail_r  <= tail;
       held_count_r <= count;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    logic [HELD_W-1:0] tail;
-    if (held_pop) begin
-      for (int i = 0; i < HELD_DEPTH - 1; i++) begin
-        held_r[i] <= held_r[i+1];
-      end
-    end
-    tail = held_count_r - HELD_W'(held_pop);
+    logic [$clog2(HELD_DEPTH)-1:0] tail;
+    tail = held_tail_r;
     for (int b = 0; b < 4; b++) begin
       if (retired_r[b] && (retired_released_r[b] || late_release[b])) begin
-        if (tail < HELD_W'(HELD_DEPTH)) begin
-          held_r[tail[$clog2(HELD_DEPTH)-1:0]] <= retired_hid_r[b];
-        end
+        held_r[tail] <= retired_hid_r[b];
         tail = tail + 1'b1;
       end
     end
