@@ -78,11 +78,12 @@ on ``i_beat``.
      - Header checks, credits of each new TLP, payload realignment into
        cells, ends and ECRC digests found.
    * - 3
-     - Overflow check, acceptance, header entry and tracker entry taken,
-       first bank chosen, cells queued to their banks.
+     - Overflow check, acceptance, header bank and first cell bank chosen,
+       cells claimed, credits counted.
    * - 4
-     - Route queue written, ``o_tl_ev`` pulses, cells written from the bank
-       queues.
+     - Header entry and tracker entry taken, route queue written, ``o_tl_ev``
+       pulses, cells written to a bank whose queue is empty and queued
+       otherwise.
    * - 5
      - ``o_rq_valid`` for the first TLP of an empty route queue.
 
@@ -175,8 +176,10 @@ cells of one bank are freed per cycle.
 
 Cells are written through a queue of 8 cells per bank, because a beat can
 hold more cells for one bank than a bank can write (a TLP that ends can
-complete two cells in its last segment). A cell takes its cell number when it
-is written, not when it is queued. A TLP's entry in the tracker collects its
+complete two cells in its last segment). When the queue of a bank is empty,
+the first cell for that bank is written in the cycle it arrives and only the
+others are queued, so the queue adds no cycle to an unloaded TLP. A cell takes
+its cell number when it is written, not when it is queued. A TLP's entry in the tracker collects its
 cell numbers and its digest. When the TLP has ended and all its cells are
 written, the tracker chooses it to leave. The choice is registered, and in the
 next cycle the tracker writes the complete header entry and a release record
@@ -226,7 +229,7 @@ TLPs in progress
 
 A TLP that continues past the beat in which it starts is shown on
 ``o_rx_busy``, ``o_rx_hid``, ``o_rx_cells`` and ``o_rx_cellmap`` of its slot
-from cycle 4 until it leaves the tracker. ``o_rx_cells`` counts the cells from
+from cycle 5 until it leaves the tracker. ``o_rx_cells`` counts the cells from
 cell 0 that are written, and ``o_rx_cellmap`` holds their numbers. If a slot
 has more than one such TLP in the tracker (the first one still waiting for a
 cell write), the oldest is shown. ``o_rx_end`` pulses in the cycle after the
@@ -361,8 +364,9 @@ waiting, and passes when
   sum of those header credits plus 4 x ``GUARD_HDRS``.
 
 ``GUARD_CELLS`` and ``GUARD_HDRS`` are parameters of ``kus_ing_credit``, both
-4. The comparison is registered, and the sampled credits are advertised three
-cycles after the sample when the guard passes. The sample of a slot is
+4. The comparison loads the sampled credits of the slots that are up into a
+register, and they are advertised three cycles after the sample when the guard
+passes. The sample of a slot is
 cleared in every cycle in which the slot is down, because its waiting credits
 then go to ``o_fc_alloc`` directly. A slot that goes down and comes back up
 within one guard round therefore has nothing advertised twice.
@@ -424,9 +428,9 @@ exactly the claims of some value of *C*. The harness models:
 * the return guard of ``kus_ing_credit``: sample, sum, decide, then hold for
   three cycles, with ``GUARD_CELLS`` = 4 and the sum taken at the sample.
 
-The RTL's guard registers its comparison and so advertises a cycle after the
-harness's decision, from the same sums and least free space. The harness does
-not model that cycle yet.
+The RTL's guard registers the credits that its comparison passes and so
+advertises a cycle after the harness's decision, from the same sums and least
+free space. The harness does not model that cycle yet.
 
 Releases are freer than in the RTL, where a release frees the cells of one
 TLP and only after its cells are written, so the proof covers more cases than
@@ -556,9 +560,10 @@ Known limits
   bounded.
 * If a header bank has no free entry when a TLP is accepted, the header entry
   taken is not valid. Only an assertion reports it.
-* The tracker offers four free entries a cycle from a register, and leaves the
-  four entries of the current offer out of the next one. It therefore needs
-  eight free entries of its 32, and only an assertion checks that it has them.
+* The tracker keeps its free entries in a ring, in the order in which they
+  leave, and offers the first four from a registered head. A beat needs as
+  many free entries as it has accepted starts, and only an assertion checks
+  that the tracker has them.
 * ``NUM_SLOTS`` = 1 is linted but not simulated by the unit testbench.
 * The block misses 600 MHz at the slow corner. Synthesized on its own by
   ``make synth`` (unit ``kus_ing``), its worst setup slack is -183.8 ps, with

@@ -86,8 +86,11 @@ module kus_ing_track
   logic [3:0][TC_ENTRIES-1:0] retire_sel_r;
   logic [TC_ENTRIES-1:0][TC_ENTRIES-1:0] older_r;
   logic [3:0][TC_ENTRIES-1:0] bank_valid;
-  tc_t [ING_LANES-1:0] offer_r;
-  logic [TC_ENTRIES-1:0] offered;
+  tc_t [TC_ENTRIES-1:0] free_r;
+  tc_t free_head_r;
+  logic [FREE_W-1:0] free_count_r;
+  logic [2:0] alloc_count;
+  tc_t [3:0] retire_tc;
   entry_t [3:0] leaving_entry;
   logic [TC_ENTRIES-1:0] retiring;
   logic [TC_ENTRIES-1:0] allocating;
@@ -130,7 +133,11 @@ module kus_ing_track
   hid_t rel_go_hid_r;
   logic [3:0] retired_released_r;
   hid_t [HELD_DEPTH-1:0] held_r;
+  logic [$clog2(HELD_DEPTH)-1:0] held_head_r;
+  logic [$clog2(HELD_DEPTH)-1:0] held_tail_r;
   logic [HELD_W-1:0] held_count_r;
+  logic rel_cmp_en_r;
+  hid_t rel_cmp_hid_r;
   logic held_pop;
   logic rel_valid;
   hid_t rel_hid;
@@ -144,45 +151,53 @@ module kus_ing_track
     return (mask & need) == need;
   endfunction
 
-  // Count the free entries
+  // Keep the free entries in a ring in the order they retire. The offers are the first four
+  // places from a registered head, so taking entries needs no search of the entry flags.
   always_comb begin
-    o_free_count = '0;
-    for (int i = 0; i < TC_ENTRIES; i++) begin
-      o_free_count = o_free_count + FREE_W'(!tc_r[i].valid);
+    alloc_count = '0;
+    for (int j = 0; j < ING_LANES; j++) begin
+      alloc_count = alloc_count + 3'(i_alloc_valid[j]);
     end
   end
 
-  // Offer the lowest free entries from a register, a cycle ahead. The entries offered in this
-  // cycle are left out of the next offer, because any of them may be taken now.
   always_comb begin
-    offered = '0;
-    for (int n = 0; n < ING_LANES; n++) begin
-      offered[offer_r[n]] = 1'b1;
+    for (int b = 0; b < 4; b++) begin
+      retire_tc[b] = '0;
+      for (int i = 0; i < TC_ENTRIES; i++) begin
+        retire_tc[b] = retire_tc[b] | (tc_t'(i) & {TC_W{retire_sel_r[b][i]}});
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int n = 0; n < ING_LANES; n++) begin
-        offer_r[n] <= tc_t'(n);
-      end
-    end else begin
-      logic [FREE_W-1:0] seen;
-      seen = '0;
       for (int i = 0; i < TC_ENTRIES; i++) begin
-        if (!tc_r[i].valid && !offered[i]) begin
-          for (int n = 0; n < ING_LANES; n++) begin
-            if (seen == FREE_W'(n)) begin
-              offer_r[n] <= tc_t'(i);
-            end
-          end
-          seen = seen + 1'b1;
+        free_r[i] <= tc_t'(i);
+      end
+      free_head_r  <= '0;
+      free_count_r <= FREE_W'(TC_ENTRIES);
+    end else begin
+      tc_t tail;
+      logic [FREE_W-1:0] count;
+      tail  = free_head_r + tc_t'(free_count_r);
+      count = free_count_r - FREE_W'(alloc_count);
+      for (int b = 0; b < 4; b++) begin
+        if (retire_r[b]) begin
+          free_r[tail] <= retire_tc[b];
+          tail  = tail + 1'b1;
+          count = count + 1'b1;
         end
       end
+      free_head_r  <= free_head_r + tc_t'(alloc_count);
+      free_count_r <= count;
     end
   end
 
-  assign o_free_tc = offer_r;
+  for (genvar n = 0; n < ING_LANES; n++) begin : g_offer
+    assign o_free_tc[n] = free_r[free_head_r+tc_t'(n)];
+  end
+
+  assign o_free_count = free_count_r;
 
   // Find entries ready to leave: ended, every cell written, and first of their slot. An entry
   // chosen in the cycle before is still valid while it retires, so it is left out.
@@ -388,10 +403,12 @@ module kus_ing_track
     if (!i_rst_n) begin
       hdr_rd_en_r  <= 1'b0;
       rel_rd_en_r  <= 1'b0;
+      rel_cmp_en_r <= 1'b0;
       bypass_hit_r <= 1'b0;
     end else begin
       hdr_rd_en_r  <= i_hdr_rd_en;
       rel_rd_en_r  <= rel_valid;
+      rel_cmp_en_r <= rel_valid;
       bypass_hit_r <= 1'b0;
       for (int i = 0; i < TC_ENTRIES; i++) begin
         if (hdr_rd_en_r && tc_r[i].valid && tc_r[i].hid == hdr_rd_hid_r) begin
@@ -402,10 +419,13 @@ module kus_ing_track
   end
 
   always_ff @(posedge i_clk) begin
-    hdr_rd_hid_r <= i_hdr_rd_hid;
-    rel_rd_hid_r <= rel_hid;
-    hdr_bank_r2  <= hdr_rd_hid_r[1:0];
-    rel_bank_r2  <= rel_rd_hid_r[1:0];
+    hdr_rd_hid_r  <= i_hdr_rd_hid;
+    rel_rd_hid_r  <= rel_hid;
+    // Keep a copy of the release for the tracker compare, apart from the one that drives the RAM
+    // address pins, whose load slows the compare
+    rel_cmp_hid_r <= rel_hid;
+    hdr_bank_r2   <= hdr_rd_hid_r[1:0];
+    rel_bank_r2   <= rel_rd_hid_r[1:0];
     for (int i = 0; i < TC_ENTRIES; i++) begin
       if (tc_r[i].valid && tc_r[i].hid == hdr_rd_hid_r) begin
         bypass_r <= '{
@@ -424,7 +444,7 @@ module kus_ing_track
   // Take releases from the queues first, and held releases in cycles without one
   assign held_pop = (held_count_r != '0) && !i_rel_rd_en;
   assign rel_valid = i_rel_rd_en || (held_count_r != '0);
-  assign rel_hid = i_rel_rd_en ? i_rel_rd_hid : held_r[0];
+  assign rel_hid = i_rel_rd_en ? i_rel_rd_hid : held_r[held_head_r];
 
   assign o_rel_valid = rel_valid;
   assign o_rel_hid = rel_hid;
@@ -437,7 +457,7 @@ module kus_ing_track
   // the cycle of the compare or in the cycle after.
   always_comb begin
     for (int i = 0; i < TC_ENTRIES; i++) begin
-      rel_hit[i] = rel_rd_en_r && tc_r[i].valid && tc_r[i].hid == rel_rd_hid_r;
+      rel_hit[i] = rel_cmp_en_r && tc_r[i].valid && tc_r[i].hid == rel_cmp_hid_r;
     end
   end
 
@@ -647,35 +667,36 @@ module kus_ing_track
   assign o_bad_valid = bad_valid_r;
   assign o_bad_hid   = bad_hid_r;
 
-  // Queue the held releases of retired TLPs
+  // Queue the held releases of retired TLPs in a ring, so that a release from the queues moves
+  // only the head and never the stored entries
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      held_head_r  <= '0;
+      held_tail_r  <= '0;
       held_count_r <= '0;
     end else begin
       logic [HELD_W-1:0] count;
+      logic [$clog2(HELD_DEPTH)-1:0] tail;
       count = held_count_r - HELD_W'(held_pop);
+      tail  = held_tail_r;
       for (int b = 0; b < 4; b++) begin
         if (retired_r[b] && (retired_released_r[b] || late_release[b])) begin
           count = count + 1'b1;
+          tail  = tail + 1'b1;
         end
       end
+      held_head_r  <= held_head_r + $clog2(HELD_DEPTH)'(held_pop);
+      held_tail_r  <= tail;
       held_count_r <= count;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    logic [HELD_W-1:0] tail;
-    if (held_pop) begin
-      for (int i = 0; i < HELD_DEPTH - 1; i++) begin
-        held_r[i] <= held_r[i+1];
-      end
-    end
-    tail = held_count_r - HELD_W'(held_pop);
+    logic [$clog2(HELD_DEPTH)-1:0] tail;
+    tail = held_tail_r;
     for (int b = 0; b < 4; b++) begin
       if (retired_r[b] && (retired_released_r[b] || late_release[b])) begin
-        if (tail < HELD_W'(HELD_DEPTH)) begin
-          held_r[tail[$clog2(HELD_DEPTH)-1:0]] <= retired_hid_r[b];
-        end
+        held_r[tail] <= retired_hid_r[b];
         tail = tail + 1'b1;
       end
     end
@@ -709,13 +730,39 @@ module kus_ing_track
   end
 
   // Assertions
-  for (genvar n = 0; n < ING_LANES; n++) begin : g_offer_checks
-    a_offer_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !tc_r[offer_r[n]].valid);
+  logic [FREE_W-1:0] idle_entries;
+  logic [ING_LANES-1:0][2:0] alloc_rank;
+
+  always_comb begin
+    idle_entries = '0;
+    for (int i = 0; i < TC_ENTRIES; i++) begin
+      idle_entries = idle_entries + FREE_W'(!tc_r[i].valid);
+    end
+    for (int j = 0; j < ING_LANES; j++) begin
+      alloc_rank[j] = '0;
+      for (int k = 0; k < j; k++) begin
+        alloc_rank[j] = alloc_rank[j] + 3'(i_alloc_valid[k]);
+      end
+    end
   end
 
-  a_offer_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(offered) == ING_LANES);
+  for (genvar n = 0; n < ING_LANES; n++) begin : g_offer_checks
+    a_offer_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        FREE_W'(n) < free_count_r |-> !tc_r[o_free_tc[n]].valid);
+  end
+
+  a_free_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r == idle_entries);
+
+  a_alloc_within_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) FREE_W'(alloc_count) <= free_count_r);
+
+  for (genvar j = 0; j < ING_LANES; j++) begin : g_take_checks
+    a_alloc_takes_offer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_alloc_valid[j] |-> i_alloc_tc[j] == o_free_tc[alloc_rank[j][1:0]]);
+  end
 
   a_bad_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_count_r <= BAD_W'(BAD_DEPTH));
