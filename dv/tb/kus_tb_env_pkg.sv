@@ -202,6 +202,8 @@ package kus_tb_env_pkg;
     logic [63:0] addr;
     int dws;
     byte unsigned expected[$];
+    byte unsigned later[$];  // the read's bytes after each later write to them, one image each
+    int later_images;
     bit expect_ur;
     bit expect_ca;
     bit check_data;
@@ -237,6 +239,7 @@ package kus_tb_env_pkg;
     int reads_done;
     int writes_issued;
     int completions_bad;
+    int reads_passed;  // reads whose data show a later write that passed them
 
     // Random traffic
     bit gen_enable;
@@ -298,6 +301,7 @@ package kus_tb_env_pkg;
       reads_done = 0;
       writes_issued = 0;
       completions_bad = 0;
+      reads_passed = 0;
       gen_enable = 0;
       gen_pct = 50;
       read_pct = 40;
@@ -398,7 +402,32 @@ package kus_tb_env_pkg;
       end
       env.e2e.expect_write(kus_tb_e2e::key_of(tlp.header(), bytes), dest_port);
       writes_issued++;
+      note_later_write(addr, dws);
       send(tlp);
+    endfunction
+
+    // A write may pass an earlier read on its path, so an open read of the same bytes may return
+    // them as they are after this write. Keep that image of the read's bytes as a second outcome.
+    function void note_later_write(logic [63:0] addr, int dws);
+      foreach (outstanding[tag]) begin
+        kus_tb_request req = outstanding[tag];
+        if (req.is_cfg || req.dws == 0 || !req.check_data) continue;
+        if (addr >= req.addr + 64'(4 * req.dws) || req.addr >= addr + 64'(4 * dws)) continue;
+        for (int i = 0; i < 4 * req.dws; i++) begin
+          req.later.push_back(shadow.exists(req.addr + i) ? shadow[req.addr+i] :
+                              pattern(req.addr + i));
+        end
+        req.later_images++;
+      end
+    endfunction
+
+    // First byte at which a completion differs from one image of the read, or -1
+    function int first_difference(const ref byte unsigned payload[$],
+                                  const ref byte unsigned image[$], input int offset);
+      for (int i = 0; i < payload.size(); i++) begin
+        if (payload[i] != image[offset+i]) return i;
+      end
+      return -1;
     endfunction
 
     // Memory read; the expected data come from this requester's own writes or the pattern
@@ -710,15 +739,22 @@ package kus_tb_env_pkg;
       if (byte_count != 4 * req.dws) begin
         kus_tb_log::error($sformatf("%s: completion byte count wrong for %h", name, req.addr));
       end
+      // The data must be the read's bytes at its issue, or after one of the later writes to them
       if (req.check_data) begin
-        foreach (req.expected[i]) begin
-          if (payload[i] != req.expected[i]) begin
-            kus_tb_log::error($sformatf("%s: read of %h from port %0d: byte %0d is %02h, expected %02h",
-                                        name, req.addr, req.dest_port, i, payload[i],
-                                        req.expected[i]));
-            completions_bad++;
-            break;
+        int diff = first_difference(payload, req.expected, 0);
+        bit matched = diff < 0;
+        for (int k = 0; k < req.later_images && !matched; k++) begin
+          if (first_difference(payload, req.later, 4 * req.dws * k) < 0) begin
+            matched = 1;
+            reads_passed++;
           end
+        end
+        if (!matched) begin
+          kus_tb_log::error($sformatf({"%s: read of %h from port %0d: byte %0d is %02h, expected ",
+                                       "%02h, and it matches none of the %0d later writes to it"},
+                                      name, req.addr, req.dest_port, diff, payload[diff],
+                                      req.expected[diff], req.later_images));
+          completions_bad++;
         end
       end
     endfunction

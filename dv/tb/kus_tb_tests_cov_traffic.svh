@@ -60,18 +60,33 @@ task automatic cov_timer_replay(int port);
 endtask
 
 // A replay after a Nak of the partner: a retrain cuts a TLP from the switch, which the partner
-// then sees with a bad LCRC
+// then sees with a bad LCRC. The retrain is asked for once the partner's PHY is inside a 512-byte
+// write from the switch, so that the recovery starts in the middle of its frame.
 task automatic cov_nak_replay(int port);
+  int src = (port == 0) ? 1 : 0;
+  logic [63:0] base = node[port].slice_base(src, 0) + 64'hC000;
   int naks = agent[port].dl.naks_sent;
+  int cut_before = agent[port].mon.replay_starts;
   int tries = 0;
+  int cuts = 0;
   phy[port].corrupt_tx_in_flight = 1;
   while (agent[port].dl.naks_sent == naks && tries < 8) begin
-    for (int n = 0; n < 6; n++) begin
-      cov_room((port == 0) ? 1 : 0);
-      cov_send_toward(port, 1);
+    int waited = 0;
+    int retrains = phy[port].retrains;
+
+    // Queue two long writes and wait for the first frame on the transmit stream
+    cov_room(src);
+    node[src].write_mem(base + 64'(1024 * (tries % 8)), 128, port);
+    node[src].write_mem(base + 64'(1024 * (tries % 8)) + 64'd512, 128, port);
+    while (!phy[port].assembler.in_packet && waited < 4000) begin
+      wait_cycles(1);
+      waited++;
     end
-    wait_cycles(4 + tries);
+
+    // Retrain in the middle of the frame and wait for L0
     phy[port].request_retrain(phy[port].lanes, phy[port].speed);
+    while (phy[port].retrains == retrains) wait_cycles(1);
+    if (phy[port].tx_corrupt) cuts++;
     while (phy[port].state != PHY_L0) wait_cycles(1);
     wait_cycles(300);
     tries++;
@@ -80,8 +95,12 @@ task automatic cov_nak_replay(int port);
   wait_idle();
   if (agent[port].dl.naks_sent == naks) begin
     kus_tb_log::error($sformatf("port %0d: no retrain cut a TLP in %0d tries", port, tries));
+  end else if (agent[port].mon.replay_starts == cut_before) begin
+    kus_tb_log::error($sformatf("port %0d: the partner sent a Nak and the switch did not replay",
+                                port));
   end else begin
-    kus_tb_log::info($sformatf("port %0d: partner sent a Nak after %0d retrains", port, tries));
+    kus_tb_log::info($sformatf("port %0d: %0d of %0d retrains cut a TLP, partner sent a Nak",
+                               port, cuts, tries));
   end
 endtask
 
@@ -150,7 +169,11 @@ task automatic test_cov_traffic();
 
   // Credits of every class exhausted and refilled, on both sides
   cov_exhaust_switch_credits(ports[0]);
+  // Exhaust the lean partner's credits. Every block is written again eight iterations later, and
+  // that write may pass the read still waiting for the partner's non-posted credits, so the read
+  // may return either image of its block.
   if (port_present(lean_port)) begin
+    int passed_before = node[0].reads_passed;
     for (int n = 0; n < 16; n++) begin
       cov_room(0);
       node[0].write_mem(node[lean_port].slice_base(0, 0) + 64'(512 * (n % 8)), 64, lean_port);
@@ -160,6 +183,8 @@ task automatic test_cov_traffic();
       void'(node[lean_port].read_mem(node[0].slice_base(lean_port, 0) + 64'(512 * (n % 8)), 64, 0));
     end
     wait_idle();
+    kus_tb_log::info($sformatf("port %0d: %0d host reads returned the data of a later write that passed them",
+                               lean_port, node[0].reads_passed - passed_before));
   end
   check_credits_idle();
 endtask
