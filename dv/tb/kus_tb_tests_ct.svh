@@ -40,6 +40,54 @@ function int check_nullified(int trial, int count_before, int frame_dw);
   return copies;
 endfunction
 
+// With +expect=ct_all the copy of an unloaded write must reach port 0 before the write's last DW
+// has left the source's PHY, or no event can meet a copy in progress on both links
+function void ct_check_reachable(string expect_mode, int copy_start, int copy_end, int margin);
+  if (expect_mode == "ct_all" && !(copy_start >= 0 && copy_start < copy_end)) begin
+    kus_tb_log::error($sformatf({"CT_MARGIN %0d: the copy of an unloaded write leaves port 0 %0d ",
+                                 "cycles after the write's first beat, not before its last DW at ",
+                                 "%0d, so no event can meet a copy in progress on both links"},
+                                margin, copy_start, copy_end));
+  end
+endfunction
+
+// Send one write unloaded and measure, from its first beat, when its copy reaches port 0's partner
+// and when its last DW left the source's PHY
+task automatic ct_unloaded_copy(int src, int index, output int copy_start, output int copy_end);
+  string key;
+  int nullified_before = agent[0].dl.nullified_received;
+  int frame;
+  int id = queue_long_write(src, index, key, frame);
+  bit started;
+  longint first_out;
+  longint last_in = -1;
+  copy_start = -1;
+  copy_end = -1;
+  node[0].log_order = 1;
+  node[0].order_log.delete();
+  wait_started(src, id, 2000, started);
+  while (started && last_in < 0) begin
+    wait_cycles(1);
+    if (phy[src].rx_dws.size() == 0) last_in = cycle;
+  end
+  wait_idle();
+  first_out = (node[0].order_log.size() > 0) ? node[0].order_log[0].first_cycle : -1;
+  if (started && first_out >= 0) begin
+    copy_start = int'(first_out - agent[src].start_cycle[id]);
+    copy_end = int'(last_in - agent[src].start_cycle[id]);
+  end
+  kus_tb_log::info($sformatf({"unloaded 512-byte write from port %0d: first segment in at %0d, ",
+                              "last at %0d, out at %0d, %0d cycles after the first in, %0d ",
+                              "nullified copies"},
+                             src, agent[src].start_cycle[id], last_in, first_out, copy_start,
+                             agent[0].dl.nullified_received - nullified_before));
+  if (agent[0].dl.nullified_received != nullified_before) begin
+    kus_tb_log::error("the copy of an unloaded write ran out of cells and was sent again");
+  end
+  node[0].log_order = 0;
+  node[0].order_log.delete();
+endtask
+
 // The source link drops in the middle of a 512-byte write to port 0 (+case=drop), or the write
 // ends with a bad LCRC after its header waited behind a stalled port 0 (+case=badlcrc). +src picks
 // the source port, the modes of +modes set its width and +speed its link speed (1 to 5 for 2.5 to
@@ -94,46 +142,13 @@ task automatic test_ct_corner();
                              phy[0].speed, trials,
                              phy[src].rx_paced_any_dw ? ", TLPs starting at any DW" : ""));
 
-  // Unloaded write: when its copy starts at port 0 and when its last DW left the source's PHY,
-  // both counted from its first beat. A copy that ran out of cells would reach port 0 nullified
-  // before the good one.
-  begin
-    string key;
-    int nullified_before = agent[0].dl.nullified_received;
-    int id = queue_long_write(src, 200, key, frame_dw);
-    bit started;
-    longint first_out;
-    longint last_in = -1;
-    node[0].log_order = 1;
-    node[0].order_log.delete();
-    wait_started(src, id, 2000, started);
-    while (started && last_in < 0) begin
-      wait_cycles(1);
-      if (phy[src].rx_dws.size() == 0) last_in = cycle;
-    end
-    wait_idle();
-    first_out = (node[0].order_log.size() > 0) ? node[0].order_log[0].first_cycle : -1;
-    if (started && first_out >= 0) begin
-      copy_start = int'(first_out - agent[src].start_cycle[id]);
-      copy_end = int'(last_in - agent[src].start_cycle[id]);
-    end
-    kus_tb_log::info($sformatf({"unloaded 512-byte write from port %0d: first segment in at %0d, ",
-                                "last at %0d, out at %0d, %0d cycles after the first in, %0d ",
-                                "nullified copies"},
-                               src, agent[src].start_cycle[id], last_in, first_out, copy_start,
-                               agent[0].dl.nullified_received - nullified_before));
-    if (agent[0].dl.nullified_received != nullified_before) begin
-      kus_tb_log::error("the copy of an unloaded write ran out of cells and was sent again");
-    end
-    if (expect_mode == "ct_all" && !(copy_start >= 0 && copy_start < copy_end)) begin
-      kus_tb_log::error($sformatf({"the copy of an unloaded write leaves port 0 %0d cycles after ",
-                                   "the write's first beat, not before its last DW at %0d, so ",
-                                   "no event can meet a copy in progress on both links"},
-                                  copy_start, copy_end));
-    end
-    node[0].log_order = 0;
-    node[0].order_log.delete();
-  end
+  // Unloaded write at the reset CT_MARGIN of 1
+  ct_unloaded_copy(src, 200, copy_start, copy_end);
+  ct_check_reachable(expect_mode, copy_start, copy_end, 1);
+
+  // Acknowledge every accepted TLP at once, so that the source's partner sees which writes the
+  // data link layer had accepted when its link dropped
+  apb.write(16'h0024, 32'd1);
 
   // Each offset twice: with the reset CT_MARGIN of 1 and with 0
   for (int t = 0; t < 2 * trials; t++) begin
@@ -145,18 +160,24 @@ task automatic test_ct_corner();
     bit reached;
     bit copy_before;
     bit window;
-    int nullified_before = agent[0].dl.nullified_received;
-    int writes_before = node[0].writes_seen;
+    int nullified_before;
+    int writes_before;
     int offset = t % trials;
     longint arrived = -1;
     longint drop_at = -1;
     longint began;
+    bit acked;
+    bit delivered;
     // The last three drops fall well after the write has fully arrived
     if (which == "drop" && offset >= trials - 3) offset = 8 * (offset - trials + 5) + trials;
     if (t == trials) begin
       apb.write(16'h0010, 32'h0000_0007);
       kus_tb_log::info("CT_MARGIN 0");
+      ct_unloaded_copy(src, 201, copy_start, copy_end);
+      ct_check_reachable(expect_mode, copy_start, copy_end, 0);
     end
+    nullified_before = agent[0].dl.nullified_received;
+    writes_before = node[0].writes_seen;
 
     if (which == "drop") begin
       // Drop the source link t cycles after the write started toward the switch
@@ -175,27 +196,34 @@ task automatic test_ct_corner();
       truncated = phy[src].rx_dws.size() > 0;
       drop_at = cycle;
       copy_before = agent[0].tlp_frame_first >= began && agent[0].tlp_frame_first <= drop_at;
+      acked = !agent[src].sent_tlps.exists(id);
       phy[src].card_enable = 0;
       wait_cycles(300);
       phy[src].card_enable = 1;
       wait_active('{src});
       wait_idle(40000);
       trial_copies = check_nullified(t, nullified_before, frame_dw);
-      if (!truncated && !(e2e.delivered.exists(key) && e2e.delivered[key] != 0)) begin
+      delivered = e2e.delivered.exists(key) && e2e.delivered[key] != 0;
+
+      // A write is received once the data link layer accepts it, which the Ack shows. One the
+      // switch acknowledged before the drop must be forwarded. One still in the receive path
+      // at DL_Down is arriving and is aborted, even after its last DW has left the PHY.
+      if (acked && !delivered) begin
+        kus_tb_log::error($sformatf({"trial %0d: a write acknowledged before its link dropped ",
+                                     "was not forwarded"}, t));
+      end
+      if (!truncated && !delivered) begin
         whole_lost++;
-        // A write whose last segment went in well before its link dropped had fully arrived
-        if (drop_at - arrived >= 16) begin
-          kus_tb_log::error($sformatf({"trial %0d: a write that had fully arrived %0d cycles ",
-                                       "before its link dropped was not forwarded"}, t,
-                                      drop_at - arrived));
-        end
+        kus_tb_log::info($sformatf({"trial %0d: write not acknowledged and not forwarded, its ",
+                                    "last DW left the PHY %0d cycles before the drop"}, t,
+                                   drop_at - arrived));
       end
       // The copy of a write that its link drop cut at the ingress is nullified, and the write is
       // not forwarded, whether or not its last beat had left the PHY
-      reached = trial_copies > 0 && !(e2e.delivered.exists(key) && e2e.delivered[key] != 0);
+      reached = trial_copies > 0 && !delivered;
       if (truncated) begin
         cut++;
-        if (e2e.delivered.exists(key) && e2e.delivered[key] != 0) begin
+        if (delivered) begin
           kus_tb_log::error($sformatf("trial %0d: a write cut short by its link drop was delivered",
                                       t));
           delivered_bad++;
@@ -260,10 +288,11 @@ task automatic test_ct_corner();
                            which, src, phy[src].lanes, phy[src].speed, phy[0].speed, cut, copies,
                            corner, missed, in_window));
   if (which == "drop") begin
-    kus_tb_log::info($sformatf("%0d writes whose last segment arrived before the drop were not delivered",
-                               whole_lost));
+    kus_tb_log::info($sformatf({"%0d writes whose last segment left the PHY before the drop ",
+                                "were neither acknowledged nor delivered"}, whole_lost));
   end
   apb.write(16'h0010, en_acs ? 32'h0000_0107 : 32'h0000_0101);
+  apb.write(16'h0024, 32'd60);
   if (cut == 0) kus_tb_log::error("no trial hit the write in mid-packet");
   if ((expect_mode == "ct" || expect_mode == "ct_all") && corner == 0) begin
     kus_tb_log::error("no trial cut a write whose copy had started, so the corner case was not reached");
