@@ -75,6 +75,9 @@ testbench keeps its own record of every write, request and completion, apart
 from the reference model: every write must arrive exactly once at the port
 that owns its address, every read must return the bytes that its requester
 wrote or the target's initial pattern, and every request must complete. A
+posted write may pass an earlier read on its path, so a read whose bytes
+its requester writes again before the completion arrives may return them as
+they were at its issue or after any one of those later writes. A
 write or request that was on a link when the link went down may or may not
 have been accepted, so it is then allowed to be missing.
 
@@ -119,8 +122,10 @@ The address plan that the host programs is:
      - 0x1_0000_0000 to 0x1_FFFF_FFFF, outside every window.
 
 Each requester writes and reads only its own 64 KB slice of each target, and
-never writes a 512-byte block that one of its reads still covers, so every
-read has exactly one correct answer under the ordering rules.
+the random traffic never writes a 512-byte block that one of its reads still
+covers, so every read has exactly one correct answer under the ordering
+rules. Directed steps that rewrite a block under an open read use the rule
+above.
 
 Stimulus
 ========
@@ -419,11 +424,16 @@ counters:
      - Every TLP kind of ``cg_tlp`` and every payload size bin in both
        directions of every present downstream port, broadcasts from the host,
        a replay by REPLAY_TIMER and a replay after a partner's Nak on every
-       port (a retrain cuts a TLP from the switch), and every credit class
-       exhausted and refilled on both sides (a stalled host link, and a
-       partner that offers 4 headers and 64 data credits and returns them
-       late). The partner of port 3 takes no part in DL_Feature, so the
-       switch must leave DL_Feature when its InitFC1 arrives.
+       port, and every credit class exhausted and refilled on both sides (a
+       stalled host link, and a partner that offers 4 headers and 64 data
+       credits and returns them late). For the Nak, the retrain is asked for
+       once the partner's PHY is inside a 512-byte write from the switch, so
+       the partner receives that frame with a bad LCRC. The partner of port 3
+       takes no part in DL_Feature, so the switch must leave DL_Feature when
+       its InitFC1 arrives. The host rewrites each block of port 7 while its
+       read may still wait for the partner's two non-posted credits, and a
+       posted write may pass that read, so each read must return its bytes as
+       they were at its issue or after one of the later writes to them.
    * - ``top_cov_hp_4x4``
      - Containment of port 2 and of port 8 by each trigger in turn (software,
        surprise down, presence detect lost and an uncorrectable error), each
@@ -1142,8 +1152,10 @@ and x4, in both simulators.
      - Port 1's partner keeps its queue full of 36-byte writes to port 5, so
        it spends every posted credit as soon as an UpdateFC returns it. Port
        5's egress is stalled for 1,200 cycles and then ready in 10%, 25%,
-       50%, 75% and 100% of cycles for 600 cycles each. Some posted credit
-       must come back while port 1's receive FIFO holds data, and the FIFO
+       50%, 75% and 100% of cycles for 600 cycles each, and then the
+       partner sends writes of 21 DW (104-byte frames) to the running egress
+       for 2,000 cycles. Some posted credit must come back while port 1's
+       receive FIFO holds data, and the FIFO
        peak must stay within one beat plus 11.32 bytes per posted header
        credit offered plus the 256 bytes the PHY model banks, and within the
        bound of ``doc/dll.rst``. Every write is then delivered once and the
@@ -1176,10 +1188,13 @@ of the Nak loop) to its last queued write.
        credit-release guard this tree gave 12 Naks, 12,060 bytes in 632
        cycles (18.2%) and a peak of 4,320 bytes.
    * - ``top_rx_release_guard_x16``, ``_x8``, ``_x4``
-     - FIFO peaks 3,816, 2,016 and 1,144 bytes, at most 289, 144 and 72
-       writes in one busy period of the FIFO, and 24, 296 and 259 posted
-       credits returned while the FIFO held data. A copy with the guard
-       input tied low gave 4,320, 3,276 and 1,692 bytes and failed.
+     - FIFO peaks 3,816, 2,016 and 1,240 bytes, and 1,368, 404 and 238
+       posted credits returned while the FIFO held data, of which 0, 324 and
+       203 in the 36-byte storm and the rest with 104-byte frames. The x4
+       row fails (listed): its peak exceeds one beat plus 80 x 11.32 bytes
+       plus the 256 banked bytes (1,194) when the 104-byte frames follow the
+       storm. Before the 104-byte phase a copy with the guard input tied low
+       gave 4,320, 3,276 and 1,692 bytes and failed.
    * - ``top_rx_null_phase``
      - 1,024 writes behind nullified copies, 32 nullified starts at every DW
        and 31 or 32 good TLPs right behind one at every DW (x4: 64 writes, 7
@@ -1295,22 +1310,44 @@ Cut-through corners
 ``ct_corner`` (rows ``top_ct_*`` of ``dv/suites/top_ports.tsv``) sends
 512-byte writes from port 1 to the host one at a time. The source trains at
 ``+speed`` and port 0 at ``+dst_speed``, by default the source's speed, and
-the source's PHY is paced (``rx_paced``). It first sends one write unloaded
-and prints when its copy starts at port 0 and when its last DW left the
-source's PHY. Each trial then drops the source's link (``+case=drop``) or
-corrupts the write's LCRC behind a stalled port 0 and frees port 0
-(``+case=badlcrc``), one cycle later than the trial before, over the whole
-write and past it, at ``CT_MARGIN`` 1 and then 0. In every trial a
-nullified copy must run to the write's frame length with an inverted LCRC
-(the partner's data link layer checks both), a write cut by its link drop
-must never arrive, a write that had arrived must arrive once, a copy that
-had started at port 0 before the drop of a write still arriving must end
-nullified, and a bad-LCRC write must arrive exactly once by its replay.
+the source's PHY is paced (``rx_paced``). At each ``CT_MARGIN``, 1 and then
+0, it first sends one write unloaded and prints when its copy starts at port
+0 and when its last DW left the source's PHY. Each trial then drops the
+source's link (``+case=drop``) or corrupts the write's LCRC behind a stalled
+port 0 and frees port 0 (``+case=badlcrc``), one cycle later than the trial
+before, over the whole write and past it. In every trial a nullified copy
+must run to the write's frame length with an inverted LCRC (the partner's
+data link layer checks both), a write cut by its link drop must never
+arrive, a copy that had started at port 0 before the drop of a write still
+arriving must end nullified, and a bad-LCRC write must arrive exactly once
+by its replay.
+
+A write counts as received once the data link layer has accepted it, and
+only then must it be forwarded after a DL_Down (``doc/interface.rst``, DL_Down
+of a downstream port). Acceptance is seen at the port by the Ack, so the drop
+trials set ``ACKNAK_LATENCY`` to 1 and require that every write whose Ack
+reached the partner before the drop arrive. A write whose last DW had left
+the PHY but which was not yet acknowledged may still be in the receive path
+(filter, receive FIFO and sequence stage, at least 15 cycles), and is then
+aborted. The test prints how long before the drop each such write left the
+PHY.
+
 ``+expect=ct`` asks for the corner in some trial, ``+expect=ct_all`` asks
 that the unloaded copy start before the write has left the source's PHY and
 that every trial between the two reach the corner, and ``+expect=store``
 that no copy ever starts early. Rows ending in ``_anydw`` set
 ``+paced_any_dw``.
+
+The corner cannot be reached from a x16 slot. The start rule counts whole
+beats, so such a slot can start a 512-byte write only with one beat to come,
+which needs a link of 8 GT/s or faster, where the write arrives in about 20
+cycles, and its header needs 32 cycles from the PHY to its admission (the
+latency table of ``doc/architecture.rst``). At 5 GT/s and below the write is
+forwarded only once it is complete. ``top_ct_drop_x16`` and
+``top_ct_badlcrc_x16`` (8 GT/s, ``+expect=ct_all``) therefore fail and are
+listed, and ``top_ct_drop_x16_2g5`` and ``top_ct_badlcrc_x16_2g5`` check the
+store-and-forward outcome at 2.5 GT/s, where a write lasts 80 cycles on the
+link.
 
 Admission hazards
 =================

@@ -562,19 +562,50 @@ task automatic rx_guard_feed(int src, int dst, int cycles, ref int index, ref rx
   end
 endtask
 
+// Keep the partner's queue full of writes of 21 DW (104-byte frames) for a number of cycles, and
+// count as rx_guard_feed does. Such a frame takes four segments and arrives just faster than the
+// FIFO drains four segments, so a busy period lasts tens of cycles while the crossbar keeps up,
+// and UpdateFCs come back during it.
+task automatic rx_guard_feed_long(int src, int dst, int cycles, ref int index,
+                                  ref rx_busy_t busy);
+  kus_dl_ref dl = agent[src].dl;
+  longint limit_before;
+  longint spent_before;
+  repeat (cycles) begin
+    while (dl.tx_queue.size() < 16) begin
+      node[src].write_mem(node[dst].slice_base(src, 0) + 64'(128 * (index % 512)), 21, dst);
+      index++;
+    end
+    limit_before = dl.limit[CLS_P].hdr;
+    spent_before = dl.consumed[CLS_P].hdr;
+    wait_cycles(1);
+    if (phy[src].vif.rx_fifo_level > 0) begin
+      busy.returned += dl.limit[CLS_P].hdr - limit_before;
+      busy.spent += dl.consumed[CLS_P].hdr - spent_before;
+      if (busy.spent > busy.spent_most) busy.spent_most = busy.spent;
+    end else begin
+      busy.spent = 0;
+    end
+  end
+endtask
+
 // A storm of 36-byte writes from port 1 to port 5 against an egress that is stalled and then
 // released in steps. The partner keeps its queue full, so it spends every posted credit the
 // moment an UpdateFC returns it, also while the receive FIFO still drains a backlog. The FIFO
 // peak is checked against the premise of the credit guard, one beat plus 11.32 bytes for each
 // posted header credit offered, with 256 bytes added for the line budget that the PHY model
-// banks while the link is quiet, and against the bound of doc/dll.rst.
+// banks while the link is quiet, and against the bound of doc/dll.rst. A last phase sends 104-byte
+// frames to the running egress, where the FIFO holds data for long stretches while credits come
+// back.
 task automatic test_rx_release_guard();
   localparam int SRC = 1;
   localparam int DST = 5;
   localparam int STALL_CYCLES = 1200;
   localparam int STEP_CYCLES = 600;
   localparam int PHY_BANK_BYTES = 256;
+  localparam int LONG_CYCLES = 2000;
   int ready_steps[$] = '{10, 25, 50, 75, 100};
+  longint returned_storm;
   kus_dl_ref dl = agent[SRC].dl;
   rx_busy_t busy = '{0, 0, 0};
   int index = 0;
@@ -614,10 +645,18 @@ task automatic test_rx_release_guard();
                                4 * phy[SRC].rx_fifo_peak));
   end
 
+  // Frames of four segments to the running egress
+  returned_storm = busy.returned;
+  rx_guard_feed_long(SRC, DST, LONG_CYCLES, index, busy);
+  kus_tb_log::info($sformatf("104-byte frames: %0d writes sent, %0d posted credits returned while the FIFO held data, FIFO peak %0d bytes",
+                             dl.consumed[CLS_P].hdr - spent_before, busy.returned - returned_storm,
+                             4 * phy[SRC].rx_fifo_peak));
+
   // Report the peak against the premise and the bound
   peak_bytes = 4 * phy[SRC].rx_fifo_peak;
-  $display("RELEASE_GUARD x%0d: %0d writes, %0d posted credits returned while the FIFO held data, at most %0d writes in one busy period",
-           width, dl.consumed[CLS_P].hdr - spent_before, busy.returned, busy.spent_most);
+  $display("RELEASE_GUARD x%0d: %0d writes, %0d posted credits returned while the FIFO held data (%0d in the storm, %0d with 104-byte frames), at most %0d writes in one busy period",
+           width, dl.consumed[CLS_P].hdr - spent_before, busy.returned, returned_storm,
+           busy.returned - returned_storm, busy.spent_most);
   $display("RELEASE_GUARD x%0d: FIFO peak %0d bytes, premise %0d bytes (one beat plus %0d credits of 11.32 bytes), bound %0d bytes",
            width, peak_bytes, premise_bytes, hdr_credits, bound);
   if (busy.returned == 0) begin
