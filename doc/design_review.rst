@@ -203,9 +203,9 @@ crossbar, and M-1 from the protocol models.
      - Directed test: bad LCRC at the end of a cut-through TLP whose header
        is queued behind a stalled egress, nothing lost or duplicated
        afterwards. ``voq_unit`` has the directed unlink case and
-       ``ing_unit`` checks every bad report. ``top_ct_badlcrc_x4`` does it
-       at the top level. ``top_ct_badlcrc_x16`` runs it from a x16 source at
-       8 GT/s but does not reach it (README, Known issues).
+       ``ing_unit`` checks every bad report. ``top_ct_badlcrc_x4`` and
+       ``top_ct_badlcrc_x16`` run it at the top level but reach no started
+       copy on this tree (README, Known issues).
    * - R2-3
      - After the per-path Requester ID table overflowed, an IDO completion
        could pass a write from its own completer that was not recorded.
@@ -231,10 +231,10 @@ crossbar, and M-1 from the protocol models.
        and only then ends with the inverted LCRC and the nullify marker.
      - ``xbar_unit`` ends a TLP bad in mid-transfer and checks that the
        nullified copy is filled to its length, and ``dll_nullify_tx_w4``
-       checks the inverted LCRC on the link. ``top_ct_drop_x4`` drops the
-       source link while a copy is in progress at the top level;
-       ``top_ct_drop_x16`` runs it from a x16 source at 8 GT/s but does not
-       reach it (README, Known issues).
+       checks the inverted LCRC on the link. ``top_ct_drop_x4`` and
+       ``top_ct_drop_x16`` drop the source link over every cycle of a write
+       at the top level but meet no started copy on this tree (README,
+       Known issues).
    * - R2-6
      - A payload bank overflowed while the guard was satisfied. 64 one-cell
        NP writes blocked 32, 16, 16 and 0 cells in the four banks (free

@@ -1417,16 +1417,16 @@ Not covered yet
 
 These parts of the specification have no passing top-level test:
 
-* The source-drop and bad-LCRC cut-through corner cases from a x16 source.
-  ``top_ct_drop_x16`` and ``top_ct_badlcrc_x16`` train the source and port 0
-  at 8 GT/s, the source's PHY handing over beats at that rate, and ask that
-  the copy of an unloaded write start at port 0 before the write has left
-  the source's PHY and that every trial between the two reach the corner.
-  The copy leaves 67 cycles after the write's first beat and the write's
-  last DW at 20, so they fail. The 32 GT/s rows ``top_ct_drop_x16_32g`` and
-  ``top_ct_badlcrc_x16_32g`` check the store-and-forward outcome instead.
-  From a x4 source both corners are reached, and ``top_ct_drop_x4`` and
-  ``top_ct_badlcrc_x4`` assert it in some trial.
+* The source-drop and bad-LCRC cut-through corner cases. From a x16 source
+  the corner cannot be reached under the start rule and the header latency
+  (see Cut-through corners), so ``top_ct_drop_x16`` and
+  ``top_ct_badlcrc_x16`` fail, and ``top_ct_drop_x16_2g5``,
+  ``top_ct_badlcrc_x16_2g5`` and the 32 GT/s rows check the
+  store-and-forward outcome instead. From a x4 source at 32 GT/s the
+  unloaded copy leaves port 0 77 to 80 cycles after the write's first beat,
+  well after its last DW left the PHY (32 to 34 cycles), and no trial of
+  ``top_ct_drop_x4``, ``top_ct_badlcrc_x4`` or their ``_anydw`` rows met a
+  started copy, so they fail too.
 * Scaled FC with more than 127 headers offered to a partner without it.
 * DR-9, DR-10 at maximum size, R2-3 and R2-6 at the top level (several have
   unit tests, see ``doc/design_review.rst``).

@@ -148,7 +148,7 @@ task automatic test_ct_corner();
 
   // Acknowledge every accepted TLP at once, so that the source's partner sees which writes the
   // data link layer had accepted when its link dropped
-  apb.write(16'h0024, 32'd1);
+  if (which == "drop") apb.write(16'h0024, 32'd1);
 
   // Each offset twice: with the reset CT_MARGIN of 1 and with 0
   for (int t = 0; t < 2 * trials; t++) begin
