@@ -37,7 +37,8 @@ if [[ -f dv/known_failures.txt ]]; then
 fi
 
 # Start every proof, up to FORMAL_JOBS at once, each from its own folder so that its file paths
-# are relative to it; each run records its exit status and time
+# are relative to it; each run records its exit status, its wall time and its processor time (user
+# and system, over sby and its solvers)
 max_jobs=${FORMAL_JOBS:-3}
 names=()
 while read -r name _; do
@@ -51,13 +52,19 @@ while read -r name _; do
   echo "formal: running $name"
   (
     start=$SECONDS
-    cd dv/formal && sby -f "$name.sby" -d "../../$build/$name" >"../../$build/$name.log" 2>&1
-    echo "$? $((SECONDS - start))" >"../../$build/$name.rc"
+    TIMEFORMAT='%U %S'
+    cd dv/formal || exit 1
+    { time sby -f "$name.sby" -d "../../$build/$name" >"../../$build/$name.log" 2>&1; } \
+      2>"../../$build/$name.cpu"
+    status=$?
+    cpu=$(awk '{ printf "%.0f", $1 + $2 }' "../../$build/$name.cpu" 2>/dev/null)
+    echo "$status $((SECONDS - start)) ${cpu:-?}" >"../../$build/$name.rc"
   ) &
 done <"$list"
 wait
 
 proofs=0
+cpu_total=0
 failures=0
 known_failing=0
 for name in "${names[@]}"; do
@@ -72,7 +79,9 @@ for name in "${names[@]}"; do
 
   rc=1
   elapsed=0
-  read -r rc elapsed <"$build/$name.rc" 2>/dev/null || echo "formal: $name left no exit status"
+  cpu='?'
+  read -r rc elapsed cpu <"$build/$name.rc" 2>/dev/null || echo "formal: $name left no exit status"
+  [[ "$cpu" =~ ^[0-9]+$ ]] && cpu_total=$((cpu_total + cpu))
   status=$(awk '{print $1}' "$work/status" 2>/dev/null)
   status=${status:-NONE}
 
@@ -89,15 +98,16 @@ for name in "${names[@]}"; do
   fi
 
   if [[ $rc -eq 0 && "$status" == PASS ]]; then
-    echo "formal: pass   $name, $reach, $elapsed s"
+    echo "formal: pass   $name, $reach, $elapsed s ($cpu s processor)"
     [[ -n "${known[$name]+set}" ]] && echo "formal: known failure now passes: formal_$name"
   elif [[ -n "${known[$name]+set}" ]]; then
-    echo "formal: KNOWN  $name, result $status (sby exit $rc), $mode with $engine, $elapsed s:" \
+    echo "formal: KNOWN  $name, result $status (sby exit $rc), $mode with $engine, $elapsed s" \
+      "($cpu s processor):" \
       "${known[$name]}"
     known_failing=$((known_failing + 1))
   else
-    echo "formal: FAIL   $name, result $status (sby exit $rc), $mode with $engine, $elapsed s," \
-      "see $build/$name.log"
+    echo "formal: FAIL   $name, result $status (sby exit $rc), $mode with $engine, $elapsed s" \
+      "($cpu s processor), see $build/$name.log"
     grep -E 'summary|failed assertion|ERROR' "$build/$name.log" | tail -n 5
     failures=$((failures + 1))
   fi
@@ -107,5 +117,6 @@ if ((proofs == 0)); then
   echo "formal: $list names no proof"
   exit 1
 fi
+echo "formal: processor time of the proofs ${cpu_total} s"
 echo "formal: $((proofs - failures - known_failing)) of $proofs proofs passed, $known_failing known failing"
 ((failures == 0))
