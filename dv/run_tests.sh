@@ -5,8 +5,8 @@ set -u -o pipefail
 
 usage() {
   cat <<'END'
-usage: dv/run_tests.sh [-j JOBS] [-k NAME_REGEX] [--sim verilator|sim] [--seeds first|all]
-                        [--coverage] [SUITE.tsv ...]
+usage: dv/run_tests.sh [-j JOBS] [--jobs-file FILE] [-k NAME_REGEX] [--sim verilator|sim]
+                        [--seeds first|all] [--coverage] [SUITE.tsv ...]
 
 Runs every row of dv/suites/*.tsv, or of the suites named. A row holds tab-separated fields: name,
 simulators (verilator, sim, both, or script for a row whose file list field names a script that
@@ -17,6 +17,9 @@ exits with status 0 and its last TEST PASSED or TEST FAILED line reads TEST PASS
 dv/known_failures.txt still run, and do not fail the whole run. The summary at the end gives the
 wall time, the ten longest runs, their run time summed, and the processor time (user and system)
 of the runs and of the Verilator model builds.
+
+--jobs-file names a file whose number, read again before each start, replaces -j once it holds
+one, so that a caller can give the runner more cores as other work ends.
 
 --seeds first runs each row with its first seed only (the CI set), and --seeds all (the default)
 with every seed. --coverage builds the Verilator models with line, branch and covergroup coverage,
@@ -34,6 +37,7 @@ END
 cd "$(dirname "$0")/.." || exit 1
 
 jobs_max=$(nproc)
+jobs_file=''
 name_filter=''
 sim_filter=''
 seed_mode=all
@@ -46,6 +50,10 @@ while (($# > 0)); do
   case "$1" in
     -j)
       jobs_max=$2
+      shift 2
+      ;;
+    --jobs-file)
+      jobs_file=$2
       shift 2
       ;;
     -k)
@@ -441,6 +449,11 @@ while ((${#waiting[@]} > 0 || ${#running_width[@]} > 0)); do
     builder=''
     used=$((used - builder_width))
   fi
+  jobs_now=$jobs_max
+  if [[ -n "$jobs_file" ]] && read -r count <"$jobs_file" 2>/dev/null &&
+    [[ "$count" =~ ^[1-9][0-9]*$ ]]; then
+    jobs_now=$count
+  fi
   still=()
   for t in "${waiting[@]}"; do
     width=1
@@ -453,7 +466,7 @@ while ((${#waiting[@]} > 0 || ${#running_width[@]} > 0)); do
         ready=0
       fi
     fi
-    if ((ready && (used + width <= jobs_max || used == 0))); then
+    if ((ready && (used + width <= jobs_now || used == 0))); then
       if [[ "${task_kind[$t]}" == batch ]]; then
         timed_task "$t" run_batch "${task_id[$t]}" &
       else
