@@ -321,7 +321,9 @@ jobs never outnumber the cores:
 #. Beside it, ``make lint``, ``make elab`` and ``make formal`` run one after
    another on the other two cores. Each keeps two processes busy: a linter or
    the elaboration check on the default and the minimum build at once, or two
-   proofs (``FORMAL_JOBS=2``).
+   proofs (``FORMAL_JOBS=2``). When they end, CI writes the number of cores
+   into ``build/ci-test-jobs``, which the test runner reads before each start
+   (``--jobs-file``), so the test stage takes their cores.
 #. Once the tests end, ``make coverage COVERAGE_ARGS="--from build/test"``
    merges the coverage files of the test stage and prints the summary
    described under Coverage, without building or running anything again.
