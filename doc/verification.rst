@@ -356,6 +356,55 @@ lines name the failed steps and repeat the runner's closing line
 ``N passed, N failed``. A stage fails CI when it exits with an error or writes
 no status, and a missing tool stops CI before any stage starts.
 
+The processor time of each stage, user and system summed over its
+processes, was measured on this tree on the eight-core machine that CI runs
+on, while other work kept its load average between 30 and 60. The processor
+times are therefore a little high and the wall times far too high, and only
+the processor times are given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Stage
+     - Processor time
+     - How it was measured
+   * - lint
+     - 299 s
+     - ``/usr/bin/time`` around each of the four commands of ``make lint``:
+       Verilator 146 s for the default build and 136 s for the minimum
+       build, slang 9 s and 8 s.
+   * - elab
+     - 17 s
+     - ``/usr/bin/time`` around the elaboration check of each build
+       (8 s and 9 s).
+   * - formal
+     - 687 s
+     - The figure that ``make formal`` prints, one proof at a time. The
+       longest proof is ``dll_replay`` (368 s).
+   * - mutants
+     - 3,485 s
+     - ``/usr/bin/time`` around ``make mutants MUTANT_JOBS=2`` (the script
+       itself) over the whole table, with its 16 baselines run by the script. The baselines took about a
+       quarter of the wall time, and CI takes them from the test stage. m30
+       was stopped at the old limit of 1,200 s in that run, and proved in
+       556 s of processor time on its own.
+   * - test
+     - not measured
+     - The whole test stage was not run on this tree. The runner now prints
+       its processor time (``Processor time of the runs`` and ``of the
+       Verilator model builds``). The last CI run, on an earlier tree, summed
+       21,848 s of run wall time and built the top level in 1,496 s of wall
+       time.
+   * - coverage
+     - not measured
+     - It merges the coverage files of the test stage, which were not
+       written on this tree.
+
+Lint, elab and formal together need about 1,000 s of processor time, so on
+their two cores they end within the first ten minutes of the test stage,
+whose length sets the length of the run.
+
 Only the default build of the top level is built in Verilator in CI, because
 the 45 rows of the minimum build and 84 of the 144 rows of the default build
 are marked ``sim`` in their suites. Each of those rows would add a Verilator
