@@ -357,8 +357,8 @@ lines name the failed steps and repeat the runner's closing line
 no status, and a missing tool stops CI before any stage starts.
 
 The processor time of each stage, user and system summed over its
-processes, was measured on this tree on the eight-core machine that CI runs
-on, while other work kept its load average between 30 and 60. The processor
+processes, was measured on this tree on an eight-core machine of the kind
+that CI runs on, while other work kept its load average between 30 and 60. The processor
 times are therefore a little high and the wall times far too high, and only
 the processor times are given.
 
