@@ -393,9 +393,11 @@ the processor times are given.
      - not measured
      - The whole test stage was not run on this tree. The runner now prints
        its processor time (``Processor time of the runs`` and ``of the
-       Verilator model builds``). The last CI run, on an earlier tree, summed
-       21,848 s of run wall time and built the top level in 1,496 s of wall
-       time.
+       Verilator model builds``). One simulator batch of four top-level rows
+       (``top_link_errors``, ``top_bif_2x8``, ``top_enum`` and
+       ``top_x16_basic``, seed 1) took 472 s, or 118 s a row with its share
+       of the compile. The last CI run, on an earlier tree, summed 21,848 s of
+       run wall time and built the top level in 1,496 s of wall time.
    * - coverage
      - not measured
      - It merges the coverage files of the test stage, which were not
