@@ -326,7 +326,9 @@ jobs never outnumber the cores:
 #. Beside it, ``make lint``, ``make elab`` and ``make formal`` run one after
    another on the other two cores. Each keeps two processes busy: a linter or
    the elaboration check on the default and the minimum build at once, or two
-   proofs (``FORMAL_JOBS=2``).
+   proofs (``FORMAL_JOBS=2``). When they end, CI writes the number of cores
+   into ``build/ci-test-jobs``, which the test runner reads before each start
+   (``--jobs-file``), so the test stage takes their cores.
 #. Once the tests end, ``make coverage COVERAGE_ARGS="--from build/test"``
    merges the coverage files of the test stage and prints the summary
    described under Coverage, without building or running anything again.
@@ -358,6 +360,57 @@ proved or listed as a known survivor, with its result and reason. The last
 lines name the failed steps and repeat the runner's closing line
 ``N passed, N failed``. A stage fails CI when it exits with an error or writes
 no status, and a missing tool stops CI before any stage starts.
+
+The processor time of each stage, user and system summed over its
+processes, was measured on this tree on an eight-core machine of the kind
+that CI runs on, while other work kept its load average between 30 and 60. The processor
+times are therefore a little high and the wall times far too high, and only
+the processor times are given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Stage
+     - Processor time
+     - How it was measured
+   * - lint
+     - 299 s
+     - ``/usr/bin/time`` around each of the four commands of ``make lint``:
+       Verilator 146 s for the default build and 136 s for the minimum
+       build, slang 9 s and 8 s.
+   * - elab
+     - 17 s
+     - ``/usr/bin/time`` around the elaboration check of each build
+       (8 s and 9 s).
+   * - formal
+     - 687 s
+     - The figure that ``make formal`` prints, one proof at a time. The
+       longest proof is ``dll_replay`` (368 s).
+   * - mutants
+     - 3,485 s
+     - ``/usr/bin/time`` around ``make mutants MUTANT_JOBS=2`` (the script
+       itself) over the whole table, with its 16 baselines run by the script. The baselines took about a
+       quarter of the wall time, and CI takes them from the test stage. m30
+       was stopped at the old limit of 1,200 s in that run, and proved in
+       556 s of processor time on its own.
+   * - test
+     - not measured
+     - The whole test stage was not run on this tree. The runner now prints
+       its processor time (``Processor time of the runs`` and ``of the
+       Verilator model builds``). One simulator batch of four top-level rows
+       (``top_link_errors``, ``top_bif_2x8``, ``top_enum`` and
+       ``top_x16_basic``, seed 1) took 472 s, or 118 s a row with its share
+       of the compile. The last CI run, on an earlier tree, summed 21,848 s of
+       run wall time and built the top level in 1,496 s of wall time.
+   * - coverage
+     - not measured
+     - It merges the coverage files of the test stage, which were not
+       written on this tree.
+
+Lint, elab and formal together need about 1,000 s of processor time, so on
+their two cores they end within the first ten minutes of the test stage,
+whose length sets the length of the run.
 
 Only the default build of the top level is built in Verilator in CI, because
 the 45 rows of the minimum build and 84 of the 144 rows of the default build
