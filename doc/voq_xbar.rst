@@ -923,7 +923,8 @@ and run by ``dv/run_tests.sh``.
        non-posted requests moved to UR, bad TLP unlink, bad TLPs at each
        depth from the second to the sixth entry of a queue of eight (two at
        a time where they fit), consecutive pops of
-       one queue (one start per cycle), a retry with several open transfers
+       one queue (one start per cycle, for writes, for reads, and for reads
+       with held writes queued behind them on their path), a retry with several open transfers
        of one queue and of several queues (rollback order), a bad report for
        a queued entry next to an open one, a read held while 3,000 posted
        writes pass it and then passing four writes queued after it (a wrap of

@@ -1211,19 +1211,24 @@ module tb_kus_voq #(
       drain("bad unlink at depth");
     end
 
-    // One queue pops in consecutive cycles: a burst of posted writes, then of reads
-    for (int k = 0; k < 2; k++) begin
+    // One queue pops in consecutive cycles: a burst of posted writes, then of reads, then of
+    // reads with held writes queued behind them on their path, which pass as a clear prefix
+    for (int k = 0; k < 3; k++) begin
       cls_e bc;
       int   first;
       int   last;
       int   seen;
       bc = (k == 0) ? CLS_P : CLS_NP;
-      $display("[%0d] directed: consecutive pops of one queue (class %0d)", cycle, bc);
+      $display("[%0d] directed: consecutive pops of one queue (class %0d%0s)", cycle, bc,
+               (k == 2) ? ", writes held behind" : "");
       block_all(1'b1);
       block_enable = 1'b1;
       start_enable = 1'b1;
       end_hold     = 1'b1;
       for (int n = 0; n < XFER_OPEN_MAX; n++) push(1 % SLOTS, 2, bc, 0, 0, 'h700, 0);
+      if (k == 2) begin
+        for (int n = 0; n < 2; n++) push(1 % SLOTS, 2, CLS_P, 0, 0, 'h701, 0);
+      end
       run(5);
       start_percent = 100;
       burst_percent = 100;
