@@ -586,9 +586,10 @@ queue full and spends every credit as soon as an UpdateFC returns it. A last
 phase of 2,000 cycles sends writes of 21 DW (104-byte frames, four segments)
 to the running egress. They arrive just faster than the FIFO drains them and
 no faster than routing takes them, so the FIFO stays busy for tens of cycles
-while UpdateFCs return credits. At x16 the 36-byte storm seldom reaches that
-case, because its credits come back in small batches whose TLPs leave the
-FIFO within a few cycles. The tests fail when the FIFO peak exceeds the bound of the table below, or one
+while UpdateFCs return credits. At x16 the 36-byte storm alone seldom reaches
+that case: in ``top_rx_release_guard_x16`` (seed 1) it returned no posted
+credit while the FIFO held data in the simulator and 24 in Verilator, and the
+104-byte phase 1,368 and 1,968. The tests fail when the FIFO peak exceeds the bound of the table below, or one
 beat plus ``H * 11.32`` bytes plus the 256 bytes of line budget that the PHY
 model can bank while the link is quiet. They also fail when no credit came
 back while the FIFO held data. The same tests were run once on a copy of the
