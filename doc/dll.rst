@@ -619,6 +619,12 @@ design with the guard input tied low, which gave the first column.
      - 938
      - 2,025
 
+The table gives the 36-byte storm. With the 104-byte phase after it the x4
+peak rises to 1,240 bytes, above one beat plus ``H * 11.32`` and the 256
+banked bytes, in the burst where 104-byte frames follow 36-byte ones still in
+the FIFO (``top_rx_release_guard_x4`` fails, README, Known issues), while
+x16 and x8 keep 3,816 and 2,016 bytes.
+
 With the guard the peaks equal those of the storms without returned credits
 (table below), and at most 289, 144 and 72 writes arrived in one busy period
 of the FIFO at x16, x8 and x4, fewer than ``H``. Without it 349, 1,300 and
