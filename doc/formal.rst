@@ -22,6 +22,10 @@ reads ``dv/formal/proofs.txt``, runs one ``.sby`` file per line in
 ``build/formal/NAME`` and prints one line per proof with its result, depth and
 run time. It fails when a proof fails, errors or ends undecided, unless the
 proof is listed in ``dv/known_failures.txt`` as ``formal_NAME``.
+``FORMAL_JOBS`` sets how many proofs run at once (3 unless set). With two at
+once, ``make formal`` took 814 s on this machine at a load average near 27,
+and ``ing_credit_return`` (392 s) and ``dll_replay`` (636 s) were the
+longest, so they start first.
 
 Run the harnesses in simulation with
 ``dv/run_tests.sh dv/suites/formal_sim.tsv``. Each row draws random inputs,
