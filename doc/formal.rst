@@ -661,8 +661,9 @@ has been planted for ``a_pop_has_beat``.
 
 The ``dll_replay`` and ``voq_order`` faults were also built into copies of
 the simulation rows. ``formal_sim_voq_order`` failed on
-``a_no_pass_of_posted`` with seeds 1, 2 and 3 in Verilator, on the harness
-as it was with arrival stamps. On the replay harness that keeps the frame
+``a_no_pass_of_posted`` with seeds 1, 2 and 3 in Verilator on the harness as
+it was with arrival stamps, and in the simulator on the harness with the
+order matrix. On the replay harness that keeps the frame
 size, ``formal_sim_replay`` and ``formal_sim_replay_full`` failed with seeds
 1, 2 and 3 in the simulator, every run on ``a_start_in_order``. Verilator was
 not run on the replay fault.
