@@ -571,10 +571,14 @@ same in the proof and in simulation.
 
 The proof is bounded at depth 9 (``abc bmc3``), and reset takes the first two
 steps. At that depth it does not reach the states that the requirement
-names. Filling all 8 header entries takes 8 decisions at one a cycle from
-step 2, so ``c_entries_queued`` cannot be reached before step 10 and
-``c_entry_reused`` (a decision into the last free entry after every entry
-was used once) later still. A start on the remote path cannot come before
+names. Filling all 8 header entries takes 8 decisions at one a cycle, and
+``c_entries_queued`` is first reached at step 11. This was measured with
+``abc bmc3`` on a copy of the harness under ``build/`` in which the cover is
+a negated assertion and the other assertions are removed: steps 0 to 10
+hold and step 11 fails, after 36 s. A bounded proof that reaches 8 queued
+entries therefore needs depth 12. ``c_entry_reused`` (a decision into the
+last free entry after every entry was used once) comes later still. A start
+on the remote path cannot come before
 port 0 leaves flush mode at step 5 and its decision has reached a queue
 head. Each further step costs about ten times the one before. The run to
 depth 9 takes 64 s at a load average near 40. On the harness as it was with
@@ -719,8 +723,9 @@ counters (``ing_credit`` and ``ing_credit_return``) and the ordering queues
   beat, so a beat of several starts is checked through a return only in
   simulation. k-induction has not been decided.
 * ``voq_order`` at depth 9 takes decisions to both paths, to port 0 from
-  step 5 on, but it reaches neither 8 queued entries (step 10 at the
-  earliest) nor the reuse of an entry, and ``abc pdr`` did not converge.
+  step 5 on, but it reaches neither 8 queued entries (first at step 11, so
+  depth 12 is needed) nor the reuse of an entry, and ``abc pdr`` did not
+  converge.
 
 ``ing_banks`` is undecided by SymbiYosys. The complete search of its
 reachable states by ``bank_reach.c`` decides it at 8 cells a bank, but that
