@@ -593,8 +593,11 @@ steps expensive. On the variant with a route wait of two decisions,
 ``smtbmc yices`` took 3 minutes for the assumptions of step 7 alone. With the
 order matrix the harness is finite, but ``abc pdr`` proved none of its
 properties in 8 minutes at a load average near 50, and the anytime passes
-of its per-property search had reached frame 14 when it was stopped. The
-ordering queues at 8 entries are therefore not proved at the required depth,
+of its per-property search had reached frame 14 when it was stopped. On
+``a_start_own_queue`` alone, with the other assertions removed, it had
+reached frame 8 after 9 minutes and then started over from frame 2, and it
+was stopped after 17 minutes without a result. The ordering queues at 8
+entries are therefore not proved at the required depth,
 which is listed among the known issues.
 
 The simulation row ``formal_sim_voq_order`` runs the harness with the ten
