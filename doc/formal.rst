@@ -22,6 +22,10 @@ reads ``dv/formal/proofs.txt``, runs one ``.sby`` file per line in
 ``build/formal/NAME`` and prints one line per proof with its result, depth and
 run time. It fails when a proof fails, errors or ends undecided, unless the
 proof is listed in ``dv/known_failures.txt`` as ``formal_NAME``.
+``FORMAL_JOBS`` sets how many proofs run at once (3 unless set). With two at
+once, ``make formal`` took 814 s on this machine at a load average near 27,
+and ``ing_credit_return`` (392 s) and ``dll_replay`` (636 s) were the
+longest, so they start first.
 
 Run the harnesses in simulation with
 ``dv/run_tests.sh dv/suites/formal_sim.tsv``. Each row draws random inputs,
@@ -567,10 +571,14 @@ same in the proof and in simulation.
 
 The proof is bounded at depth 9 (``abc bmc3``), and reset takes the first two
 steps. At that depth it does not reach the states that the requirement
-names. Filling all 8 header entries takes 8 decisions at one a cycle from
-step 2, so ``c_entries_queued`` cannot be reached before step 10 and
-``c_entry_reused`` (a decision into the last free entry after every entry
-was used once) later still. A start on the remote path cannot come before
+names. Filling all 8 header entries takes 8 decisions at one a cycle, and
+``c_entries_queued`` is first reached at step 11. This was measured with
+``abc bmc3`` on a copy of the harness under ``build/`` in which the cover is
+a negated assertion and the other assertions are removed: steps 0 to 10
+hold and step 11 fails, after 36 s. A bounded proof that reaches 8 queued
+entries therefore needs depth 12. ``c_entry_reused`` (a decision into the
+last free entry after every entry was used once) comes later still. A start
+on the remote path cannot come before
 port 0 leaves flush mode at step 5 and its decision has reached a queue
 head. Each further step costs about ten times the one before. The run to
 depth 9 takes 64 s at a load average near 40. On the harness as it was with
@@ -585,8 +593,11 @@ steps expensive. On the variant with a route wait of two decisions,
 ``smtbmc yices`` took 3 minutes for the assumptions of step 7 alone. With the
 order matrix the harness is finite, but ``abc pdr`` proved none of its
 properties in 8 minutes at a load average near 50, and the anytime passes
-of its per-property search had reached frame 14 when it was stopped. The
-ordering queues at 8 entries are therefore not proved at the required depth,
+of its per-property search had reached frame 14 when it was stopped. On
+``a_start_own_queue`` alone, with the other assertions removed, it had
+reached frame 8 after 9 minutes and then started over from frame 2, and it
+was stopped after 17 minutes without a result. The ordering queues at 8
+entries are therefore not proved at the required depth,
 which is listed among the known issues.
 
 The simulation row ``formal_sim_voq_order`` runs the harness with the ten
@@ -657,8 +668,9 @@ has been planted for ``a_pop_has_beat``.
 
 The ``dll_replay`` and ``voq_order`` faults were also built into copies of
 the simulation rows. ``formal_sim_voq_order`` failed on
-``a_no_pass_of_posted`` with seeds 1, 2 and 3 in Verilator, on the harness
-as it was with arrival stamps. On the replay harness that keeps the frame
+``a_no_pass_of_posted`` with seeds 1, 2 and 3 in Verilator on the harness as
+it was with arrival stamps, and in the simulator on the harness with the
+order matrix. On the replay harness that keeps the frame
 size, ``formal_sim_replay`` and ``formal_sim_replay_full`` failed with seeds
 1, 2 and 3 in the simulator, every run on ``a_start_in_order``. Verilator was
 not run on the replay fault.
@@ -714,8 +726,9 @@ counters (``ing_credit`` and ``ing_credit_return``) and the ordering queues
   beat, so a beat of several starts is checked through a return only in
   simulation. k-induction has not been decided.
 * ``voq_order`` at depth 9 takes decisions to both paths, to port 0 from
-  step 5 on, but it reaches neither 8 queued entries (step 10 at the
-  earliest) nor the reuse of an entry, and ``abc pdr`` did not converge.
+  step 5 on, but it reaches neither 8 queued entries (first at step 11, so
+  depth 12 is needed) nor the reuse of an entry, and ``abc pdr`` did not
+  converge.
 
 ``ing_banks`` is undecided by SymbiYosys. The complete search of its
 reachable states by ``bank_reach.c`` decides it at 8 cells a bank, but that
