@@ -566,10 +566,17 @@ Known limits
   that the tracker has them.
 * ``NUM_SLOTS`` = 1 is linted but not simulated by the unit testbench.
 * The block misses 600 MHz at the slow corner. Synthesized on its own by
-  ``make synth`` (unit ``kus_ing``), its worst setup slack is -183.8 ps, with
-  11,386 failing endpoints. The worst paths run from a registered start
-  through its acceptance to the cell pushes into the bank queues (-183.8 ps),
-  the header bank lists (-179.7 ps) and the tracker's age matrix (-130.4 ps).
-  The route queue write misses by 158.3 ps, the credit counters by 118.5 ps
-  and the free entry offer by 79.1 ps. The retire choice meets the clock with
-  30.1 ps to spare.
+  ``make synth`` (unit ``kus_ing``) with the start split into two stages and
+  the tracker's ring of free entries, its worst setup slack is -327.9 ps
+  (-191.0 ps by the layout estimate), with 2,040 failing endpoints. The worst
+  paths run from the guard state through the advertisement into the credit
+  counters (-327.9 ps), from ``i_free_valid`` into the held release list
+  (-268.1 ps), from the release register through the tracker compare
+  (-234.6 ps), from the returns and the discarded TLPs into the credit
+  counters (-175.8 ps and -160.7 ps), from ``i_rq_ready`` into the route
+  queue's prefetch buffer (-147.9 ps), through the pick of the cell free lists
+  (-139.5 ps) and into the cell queues (-126.1 ps). The tracker's entry
+  offer, entry updates and age matrix meet the clock (+71.7 ps and more). The
+  registered advertisement, the rings of the held list, the cell queues and
+  the prefetch buffer, the compare copy and the free list room came after that
+  run and have not been synthesized.
