@@ -153,7 +153,7 @@ module kus_ing_rq
     end
     for (int j = 0; j < ING_LANES; j++) begin
       if (to_pf[j]) begin
-        pf_r[2'(pf_tail_r+2'(order[j]))] <= i_wr[j];
+        pf_r[pf_tail_r+2'(order[j])] <= i_wr[j];
       end
     end
   end
