@@ -566,17 +566,15 @@ Known limits
   that the tracker has them.
 * ``NUM_SLOTS`` = 1 is linted but not simulated by the unit testbench.
 * The block misses 600 MHz at the slow corner. Synthesized on its own by
-  ``make synth`` (unit ``kus_ing``) with the start split into two stages and
-  the tracker's ring of free entries, its worst setup slack is -327.9 ps
-  (-191.0 ps by the layout estimate), with 2,040 failing endpoints. The worst
-  paths run from the guard state through the advertisement into the credit
-  counters (-327.9 ps), from ``i_free_valid`` into the held release list
-  (-268.1 ps), from the release register through the tracker compare
-  (-234.6 ps), from the returns and the discarded TLPs into the credit
-  counters (-175.8 ps and -160.7 ps), from ``i_rq_ready`` into the route
-  queue's prefetch buffer (-147.9 ps), through the pick of the cell free lists
-  (-139.5 ps) and into the cell queues (-126.1 ps). The tracker's entry
-  offer, entry updates and age matrix meet the clock (+71.7 ps and more). The
-  registered advertisement, the rings of the held list, the cell queues and
-  the prefetch buffer, the compare copy and the free list room came after that
-  run and have not been synthesized.
+  ``make synth`` (unit ``kus_ing``), its worst setup slack is -255.8 ps
+  (-151.0 ps by the layout estimate), with 3,441 failing endpoints. The worst
+  paths run through the pick of the cell free lists into their vectors
+  (-255.8 ps, 23 logic levels), from the returns and the discarded TLPs into
+  the credit counters (-202.8 ps and -190.5 ps), from the returns waiting for
+  the guard into its sums (-199.4 ps), from the tracker entries into the list
+  of TLPs in progress (-174.8 ps) and its head flags (-132.8 ps), into the
+  cell queues (-115.6 ps) and through the release compare (-108.0 ps). The
+  tracker's entry offer, entry updates and age matrix meet the clock (+25.1 ps
+  and more). Before the advertisement was registered and the held list, cell
+  queues and prefetch buffer became rings, the block gave -327.9 ps, with the
+  guard's advertisement into the credit counters as its worst path.
