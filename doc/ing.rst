@@ -566,10 +566,15 @@ Known limits
   that the tracker has them.
 * ``NUM_SLOTS`` = 1 is linted but not simulated by the unit testbench.
 * The block misses 600 MHz at the slow corner. Synthesized on its own by
-  ``make synth`` (unit ``kus_ing``), its worst setup slack is -183.8 ps, with
-  11,386 failing endpoints. The worst paths run from a registered start
-  through its acceptance to the cell pushes into the bank queues (-183.8 ps),
-  the header bank lists (-179.7 ps) and the tracker's age matrix (-130.4 ps).
-  The route queue write misses by 158.3 ps, the credit counters by 118.5 ps
-  and the free entry offer by 79.1 ps. The retire choice meets the clock with
-  30.1 ps to spare.
+  ``make synth`` (unit ``kus_ing``), its worst setup slack is -255.8 ps
+  (-151.0 ps by the layout estimate), with 3,441 failing endpoints. The worst
+  paths run through the pick of the cell free lists into their vectors
+  (-255.8 ps, 23 logic levels), from the returns and the discarded TLPs into
+  the credit counters (-202.8 ps and -190.5 ps), from the returns waiting for
+  the guard into its sums (-199.4 ps), from the tracker entries into the list
+  of TLPs in progress (-174.8 ps) and its head flags (-132.8 ps), into the
+  cell queues (-115.6 ps) and through the release compare (-108.0 ps). The
+  tracker's entry offer, entry updates and age matrix meet the clock (+25.1 ps
+  and more). Before the advertisement was registered and the held list, cell
+  queues and prefetch buffer became rings, the block gave -327.9 ps, with the
+  guard's advertisement into the credit counters as its worst path.
