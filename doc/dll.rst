@@ -543,13 +543,21 @@ Timing of the front end
        compares every lane with every expected value, runs the lower half of
        the lanes and picks one of the precomputed runs of the upper half.
    * - ``kus_dll_rx_fifo``
-     - -203.9 (+35.0 by the layout estimate)
-     - The drain, from the head of the ring of held rows through the window
-       select and the ranks of the segment starts to the segment of each
-       lane, and its loop back to the head, the held count and the
-       pointer. The other stages meet the clock. The same run on the tree
-       before the staging rows kept partial rows of open frames gave -162.7,
-       with the same drain paths, which that change does not touch.
+     - -311.4 (+31.0 by the layout estimate, 736 failing endpoints)
+     - The ranks of a row taken by the bypass, from the take-back decision
+       (``since_r``) through the staging rows and the row's start ranks into
+       the held rows' rank registers, 36 logic levels. The drain loop, from
+       the head of the held rows to the held count and the pointer, is at
+       -69.3, and the segment of each lane at -45.8. The gather stage
+       reaches -111.4. Before the ranks were taken per row, the drain loop
+       was the worst path at -203.9.
+   * - ``kus_dll_rx``
+     - -40.9 (+2.0 by the layout estimate, 32 failing endpoints)
+     - From the commit stage's segments through the packing of the kept
+       segments to the fill count, 31 logic levels. The filter's
+       expected-sequence loop is at -37.0 and the speculative NEXT_RCV_SEQ
+       loop at -29.7. Before the nullified ends were found a stage ahead,
+       the unit was at -98.1 on the path into NEXT_RCV_SEQ.
 
 Receive FIFO size
 ~~~~~~~~~~~~~~~~~
