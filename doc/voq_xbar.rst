@@ -1109,16 +1109,28 @@ one-hot, and the queue's count compares are prepared on its register.
      - the start register (``start_slot_r``) through the next-entry
        selection and the admission into the deficits; ``bp_r`` through the
        packing decision (-1,088 ps)
+   * - Reservation stage after the admission, look-ahead grant, refunds,
+       per-queue next-entry select
+     - -1,331.4
+     - 8,642
+     - ``i_weight`` through the look-ahead pick's refill check, the sink
+       and source offers and the bind into ``bslot_r`` (67 logic levels);
+       ``i_weight`` through the burst's quantum check and the admission
+       into the header read address ``o_hdr_rd_hid`` (-1,289 ps); ``bp_r``
+       through the packing decision (-997 ps); the end queue count through
+       the releases into the registered data remainders (-695 ps)
 
-The layout estimates of the last three runs are -879, -850 and -938 ps. The last
-run read the next entry of the start register's queue through a multiplexer
-over every queue of the source, which the next commit replaced by a compare
-per queue. That change has not been synthesized. Two structures keep the
-unit far from the clock. The admission selects a class, checks it against
-the remainders, reserves and charges the deficit in one cycle, from heads
-that reach the unit 40% into the cycle. It needs a select stage and a
-reservation stage with a refusal path back to the queues. The packing
-decision of a source reads its two oldest TLPs through a 16-entry table
-pointer and decides the beat in the same cycle, and it needs the two oldest
-TLPs held in registers. The clock is out of reach in every run, so synthesis
-relaxes every path and the worst figure shifts between runs.
+The layout estimates of the last four runs are -879, -850, -938 and -945 ps.
+The reservation stage took the credit arithmetic and the deficit charge off
+the admission, and the deficits no longer appear among the worst endpoints.
+The worst paths of the last run start at the weights, which reach the unit
+as outputs of ``weight_r`` in ``kus_top`` at 10% of the cycle: the
+look-ahead pick checked the picked requester's refill before it offered the
+port, and the burst's quantum compare gated the admission. The admission
+also still drives the header read address toward the ingress buffer in its
+own cycle, from heads timed at 40% of the cycle to an output timed at 40%.
+The packing decision of a source reads its two oldest TLPs through a
+16-entry table pointer and decides the beat in the same cycle, and it needs
+the two oldest TLPs held in registers. The clock is out of reach in every
+run, so synthesis relaxes every path and the worst figure shifts between
+runs.
