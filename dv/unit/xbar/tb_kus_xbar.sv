@@ -747,6 +747,8 @@ module tb_kus_xbar;
     s = t_source[n];
     k = t_slot[n];
     d = t_dest[n];
+    // A write that a stack reset took as lost can still leave from the source's output registers
+    if (t_lost[n]) return;
     while ((posted_order[s][k][d].size() != 0) &&
            (t_bad[posted_order[s][k][d][0]] || t_lost[posted_order[s][k][d][0]] ||
             t_is_bcast[posted_order[s][k][d][0]])) begin
