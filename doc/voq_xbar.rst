@@ -1043,7 +1043,9 @@ cycles in ``voq_unit``. ``top_utilization`` (writes of 4 to 512 bytes, all
 stacks x16) gave 90.0% egress utilization on the worst port (91.7%, 90.0%,
 90.4%) with the x16 egress FIFO at 120 segments, on the branch that deepened
 it, and 88.5% once the other crossbar and receive changes were merged with it.
-The doubled quanta of x16 ports give 94.8% (seed 1). With an egress FIFO of 64
+The doubled quanta of x16 ports give 94.8% (seed 1), and 94.2% with the
+reservation stage (94.3%, 94.2% and 94.5% at ports 0, 1 and 5, seed 1,
+simulator). With an egress FIFO of 64
 segments it gave 85.2%, because about 36 segments of FIFO space are reserved
 for TLPs still in the source pipeline, so the egress ran dry while every queue
 held TLPs for it. A register between the admission and the source's table,
@@ -1126,7 +1128,12 @@ the admission, and the deficits no longer appear among the worst endpoints.
 The worst paths of the last run start at the weights, which reach the unit
 as outputs of ``weight_r`` in ``kus_top`` at 10% of the cycle: the
 look-ahead pick checked the picked requester's refill before it offered the
-port, and the burst's quantum compare gated the admission. The admission
+port, and the burst's quantum compare gated the admission. A variant that
+compared the quantum a cycle late and offered the look-ahead pick without its
+refill check measured -1,360.5 ps with 11,263 failing endpoints and the same
+paths, because the turn end of the charge in progress (``o_spending``) adds
+the owner's weight to its deficit and gates both the admission and the
+offer. It lowered ``top_utilization`` to 93.5% and was not kept. The admission
 also still drives the header read address toward the ingress buffer in its
 own cycle, from heads timed at 40% of the cycle to an output timed at 40%.
 The packing decision of a source reads its two oldest TLPs through a
