@@ -1051,7 +1051,9 @@ cycles in ``voq_unit``. ``top_utilization`` (writes of 4 to 512 bytes, all
 stacks x16) gave 90.0% egress utilization on the worst port (91.7%, 90.0%,
 90.4%) with the x16 egress FIFO at 120 segments, on the branch that deepened
 it, and 88.5% once the other crossbar and receive changes were merged with it.
-The doubled quanta of x16 ports give 94.8% (seed 1). With an egress FIFO of 64
+The doubled quanta of x16 ports give 94.8% (seed 1), and 94.2% with the
+reservation stage (94.3%, 94.2% and 94.5% at ports 0, 1 and 5, seed 1,
+simulator). With an egress FIFO of 64
 segments it gave 85.2%, because about 36 segments of FIFO space are reserved
 for TLPs still in the source pipeline, so the egress ran dry while every queue
 held TLPs for it. A register between the admission and the source's table,
@@ -1151,16 +1153,33 @@ oldest open entry, updated as transfers start and end, which was not built.
      - the start register (``start_slot_r``) through the next-entry
        selection and the admission into the deficits; ``bp_r`` through the
        packing decision (-1,088 ps)
+   * - Reservation stage after the admission, look-ahead grant, refunds,
+       per-queue next-entry select
+     - -1,331.4
+     - 8,642
+     - ``i_weight`` through the look-ahead pick's refill check, the sink
+       and source offers and the bind into ``bslot_r`` (67 logic levels);
+       ``i_weight`` through the burst's quantum check and the admission
+       into the header read address ``o_hdr_rd_hid`` (-1,289 ps); ``bp_r``
+       through the packing decision (-997 ps); the end queue count through
+       the releases into the registered data remainders (-695 ps)
 
-The layout estimates of the last three runs are -879, -850 and -938 ps. The last
-run read the next entry of the start register's queue through a multiplexer
-over every queue of the source, which the next commit replaced by a compare
-per queue. That change has not been synthesized. Two structures keep the
-unit far from the clock. The admission selects a class, checks it against
-the remainders, reserves and charges the deficit in one cycle, from heads
-that reach the unit 40% into the cycle. It needs a select stage and a
-reservation stage with a refusal path back to the queues. The packing
-decision of a source reads its two oldest TLPs through a 16-entry table
-pointer and decides the beat in the same cycle, and it needs the two oldest
-TLPs held in registers. The clock is out of reach in every run, so synthesis
-relaxes every path and the worst figure shifts between runs.
+The layout estimates of the last four runs are -879, -850, -938 and -945 ps.
+The reservation stage took the credit arithmetic and the deficit charge off
+the admission, and the deficits no longer appear among the worst endpoints.
+The worst paths of the last run start at the weights, which reach the unit
+as outputs of ``weight_r`` in ``kus_top`` at 10% of the cycle: the
+look-ahead pick checked the picked requester's refill before it offered the
+port, and the burst's quantum compare gated the admission. A variant that
+compared the quantum a cycle late and offered the look-ahead pick without its
+refill check measured -1,360.5 ps with 11,263 failing endpoints and the same
+paths, because the turn end of the charge in progress (``o_spending``) adds
+the owner's weight to its deficit and gates both the admission and the
+offer. It lowered ``top_utilization`` to 93.5% and was not kept. The admission
+also still drives the header read address toward the ingress buffer in its
+own cycle, from heads timed at 40% of the cycle to an output timed at 40%.
+The packing decision of a source reads its two oldest TLPs through a
+16-entry table pointer and decides the beat in the same cycle, and it needs
+the two oldest TLPs held in registers. The clock is out of reach in every
+run, so synthesis relaxes every path and the worst figure shifts between
+runs.
