@@ -66,6 +66,15 @@ if {[llength $ebuf_read_inputs] > 0} {
   set_input_delay -max [expr {0.2 * $clock_period}] -clock core_clk $ebuf_read_inputs
 }
 
+# Egress FIFO drain input
+# kus_stack_egress takes i_down from kus_stack_slot as the OR of the negated DL_Active compare of
+# the data link control state register (state_r) and the purge register (purge_r) of its kus_dlcm,
+# two levels after those registers, so it gets 20% of the cycle.
+set egress_down_inputs [get_ports -quiet {i_down}]
+if {[llength $egress_down_inputs] > 0} {
+  set_input_delay -max [expr {0.2 * $clock_period}] -clock core_clk $egress_down_inputs
+}
+
 # Egress FIFO write inputs
 # kus_stack_egress takes the crossbar's beat from the write register of kus_stack, behind the
 # compare of its two-bit slot number, so these inputs get 20% of the cycle.
