@@ -173,7 +173,7 @@ bound includes step 13, with two changes that keep the run within minutes:
   first are left idle by ``m_starts_limited``. Returns and releases are
   unchanged, and a beat with several starts is checked by ``ing_credit`` at
   depth 8.
-* The guard's bank check (``pass_r``) is left free by a cut point, so that
+* The guard's bank check (``pass``) is left free by a cut point, so that
   every decision may advertise or not. This covers more behaviour than the
   block with its bank inputs tied to the largest space, and it removes the
   sums of the check from the proof.

@@ -12,7 +12,7 @@ exec -- sed -i -e "/^  \/\/ Assertions$/,/^endmodule/{/^endmodule/!d}" kus_ing_c
 read_slang --top fv_ing_credit -G EXACT=1 -G STARTS=1 kus_pkg.sv kus_ing_pkg.sv kus_ing_credit.sv fv_ing_credit.sv
 prep -top fv_ing_credit
 # Leave the guard's bank check free, so that every decision may advertise or not
-cutpoint fv_ing_credit/w:u_credit.pass_r
+cutpoint fv_ing_credit/w:u_credit.pass
 opt_clean
 
 [files]

@@ -157,7 +157,7 @@ module tb_fv_ing_credit_bench #(
         if (cand[j] && u_dut.overflow[j]) overflows++;
       end
       if (release_valid) releases++;
-      if (u_dut.u_credit.advertise) advertisements++;
+      if (u_dut.u_credit.adv_r != '0) advertisements++;
       if (cycle % 10000 == 9999) begin
         $display({"tb_fv_ing_credit: %0d cycles, %0d accepted, %0d overflows, %0d releases, ",
                   "%0d advertisements, %0d slot changes"},
