@@ -31,8 +31,47 @@ module kus_dll_rx_fifo
   localparam int SLOTS = 5;
   localparam int FLIGHT_W = $clog2(SLOTS + 1);
   localparam int ENTRY_BITS = $bits(rx_fifo_dw_t);
+  localparam int RANK_W = $clog2(WIN + WIDTH + 1);
 
   typedef rx_fifo_dw_t [DWS-1:0] row_t;
+  typedef logic [RANK_W-1:0] rank_t;
+  typedef rank_t [DWS-1:0] ranks_t;
+
+  // Take the segment starts of a row
+  function automatic logic [DWS-1:0] start_marks(row_t row);
+    logic [DWS-1:0] marks;
+    for (int pos = 0; pos < DWS; pos++) begin
+      marks[pos] = row[pos].valid && row[pos].mark;
+    end
+    return marks;
+  endfunction
+
+  // Rank the segment starts of a row by the starts below them
+  function automatic ranks_t start_ranks(logic [DWS-1:0] marks);
+    ranks_t sum;
+    ranks_t sum_next;
+    ranks_t ranks;
+    for (int pos = 0; pos < DWS; pos++) begin
+      sum[pos] = rank_t'(marks[pos]);
+    end
+    for (int span = 1; span < DWS; span = 2 * span) begin
+      sum_next = sum;
+      for (int pos = span; pos < DWS; pos++) begin
+        sum_next[pos] = sum[pos] + sum[pos-span];
+      end
+      sum = sum_next;
+    end
+    ranks[0] = '0;
+    for (int pos = 1; pos < DWS; pos++) begin
+      ranks[pos] = sum[pos-1];
+    end
+    return ranks;
+  endfunction
+
+  // Count the segment starts of a row from its ranks
+  function automatic rank_t start_count(ranks_t ranks, logic [DWS-1:0] marks);
+    return ranks[DWS-1] + rank_t'(marks[DWS-1]);
+  endfunction
 
   // Take the lane count from a register, as it changes only while the link is down
   logic [2:0] lanes_r;
@@ -159,6 +198,50 @@ module kus_dll_rx_fifo
       row_write = 1'b1;
       fill_nxt  = '0;
     end
+  end
+
+  // Take the segment starts of the row written for both outcomes of the take-back decision, as
+  // the append above places them, and rank each. The decision then selects ready ranks, because
+  // the rank tree behind the staging rows would not fit in the cycle.
+  logic   [DWS-1:0] pack_marks;
+  logic   [DWS-1:0] keep_marks;
+  logic   [DWS-1:0] back_marks;
+  logic   [DWS-1:0] bypass_marks;
+  ranks_t           keep_ranks;
+  ranks_t           back_ranks;
+  ranks_t           bypass_ranks;
+  rank_t            bypass_count;
+
+  always_comb begin
+    logic [POS_W-1:0] back_rotate;
+    logic [  DWS-1:0] keep_base;
+    logic [  DWS-1:0] back_base;
+    back_rotate = snap_fill_r - POS_W'(carried2_r);
+    pack_marks  = start_marks(pack_r);
+    keep_base   = start_marks(stage_r[head_r*DWS+:DWS]);
+    back_base   = start_marks(snap_r);
+    for (int pos = 0; pos < DWS; pos++) begin
+      logic [POS_W-1:0] keep_index;
+      logic [POS_W-1:0] back_index;
+      keep_index = POS_W'(pos) - fill_r;
+      back_index = POS_W'(pos) - back_rotate;
+      if (pos >= int'(fill_r) && pos < int'(fill_r) + int'(pack_count_r)) begin
+        keep_marks[pos] = pack_marks[keep_index];
+      end else begin
+        keep_marks[pos] = keep_base[pos] && pos < int'(fill_r) + int'(pack_count_r);
+      end
+      if (pos >= int'(snap_fill_r) && pos < int'(snap_fill_r) + int'(back_count2_r)) begin
+        back_marks[pos] = pack_marks[back_index];
+      end else begin
+        back_marks[pos] = back_base[pos] && pos < int'(snap_fill_r) + int'(back_count2_r);
+      end
+    end
+    keep_ranks = start_ranks(keep_marks);
+    back_ranks = start_ranks(back_marks);
+    bypass_marks = takeback ? back_marks : keep_marks;
+    bypass_ranks = takeback ? back_ranks : keep_ranks;
+    bypass_count = takeback ? start_count(back_ranks, back_marks) :
+        start_count(keep_ranks, keep_marks);
   end
 
   // Copy the staging row at the start of a frame that stays open past its beat
@@ -328,19 +411,34 @@ module kus_dll_rx_fifo
   assign rd_en = readable_r != '0 && (int'(held) + int'(inflight_r)) < SLOTS;
   assign load_row = rd_valid_r ? rd_row : row_data;
 
+  // Rank the row read back, and take the ranks of the bypass otherwise
+  logic   [DWS-1:0] read_marks;
+  ranks_t           read_ranks;
+  ranks_t           load_ranks;
+  rank_t            load_count;
+
+  always_comb begin
+    read_marks = start_marks(rd_row);
+    read_ranks = start_ranks(read_marks);
+    load_ranks = rd_valid_r ? read_ranks : bypass_ranks;
+    load_count = rd_valid_r ? start_count(read_ranks, read_marks) : bypass_count;
+  end
+
   kus_dll_rx_fifo_drain #(
       .WIDTH(WIDTH),
       .SLOTS(SLOTS)
   ) u_drain (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_lanes   (lanes_r),
-      .i_flush   (i_flush),
-      .i_load    (rd_valid_r || bypass),
-      .i_load_row(load_row),
-      .o_held    (held),
-      .o_seg     (seg_out),
-      .o_seg_dws (seg_dws)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_lanes     (lanes_r),
+      .i_flush     (i_flush),
+      .i_load      (rd_valid_r || bypass),
+      .i_load_row  (load_row),
+      .i_load_ranks(load_ranks),
+      .i_load_count(load_count),
+      .o_held      (held),
+      .o_seg       (seg_out),
+      .o_seg_dws   (seg_dws)
   );
 
   always_ff @(posedge i_clk) begin
@@ -462,6 +560,10 @@ module kus_dll_rx_fifo
   a_bypass_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       bypass && !i_flush |=> held != '0);
+
+  a_bypass_marks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      bypass |-> bypass_marks == start_marks(row_data));
 
   a_partial_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -5,53 +5,32 @@ module kus_dll_rx_fifo_drain
 #(
     parameter int WIDTH = 4,
     parameter int SLOTS = 4,  // at most 7, the held count has three bits
-    localparam int DWS = WIDTH * SEG_DWS
+    localparam int DWS = WIDTH * SEG_DWS,
+    // Counts of segment starts: a row holds at most DWS, the window twice that, and a target adds
+    // a lane to the starts already taken
+    localparam int CNT_W = $clog2(2 * DWS + WIDTH + 1)
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic        [      2:0]      i_lanes,
-    input  logic                         i_flush,
-    input  logic                         i_load,
-    input  rx_fifo_dw_t [  DWS-1:0]      i_load_row,
-    output logic        [      2:0]      o_held,
-    output seg_t        [WIDTH-1:0]      o_seg,
-    output logic        [WIDTH-1:0][3:0] o_seg_dws
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic        [      2:0]            i_lanes,
+    input  logic                               i_flush,
+    input  logic                               i_load,
+    input  rx_fifo_dw_t [  DWS-1:0]            i_load_row,
+    input  logic        [  DWS-1:0][CNT_W-1:0] i_load_ranks,
+    input  logic        [CNT_W-1:0]            i_load_count,
+    output logic        [      2:0]            o_held,
+    output seg_t        [WIDTH-1:0]            o_seg,
+    output logic        [WIDTH-1:0][      3:0] o_seg_dws
 );
 
   localparam int WIN = 2 * DWS;
   localparam int WIN_W = $clog2(WIN) + 1;
-  // Counts of segment starts: a row holds at most DWS, the window twice that, and a target adds
-  // a lane to the starts already taken
-  localparam int CNT_W = $clog2(WIN + WIDTH + 1);
-
   typedef logic [CNT_W-1:0] cnt_t;
   typedef cnt_t [DWS-1:0] ranks_t;
 
-  // Rank the segment starts of a row by the starts below them
-  function automatic ranks_t row_ranks(rx_fifo_dw_t [DWS-1:0] row);
-    ranks_t sum;
-    ranks_t sum_next;
-    ranks_t ranks;
-    for (int pos = 0; pos < DWS; pos++) begin
-      sum[pos] = cnt_t'(row[pos].valid && row[pos].mark);
-    end
-    for (int span = 1; span < DWS; span = 2 * span) begin
-      sum_next = sum;
-      for (int pos = span; pos < DWS; pos++) begin
-        sum_next[pos] = sum[pos] + sum[pos-span];
-      end
-      sum = sum_next;
-    end
-    ranks[0] = '0;
-    for (int pos = 1; pos < DWS; pos++) begin
-      ranks[pos] = sum[pos-1];
-    end
-    return ranks;
-  endfunction
-
   // Rows held in a ring of slots from the head: the first two form the window, the others wait.
-  // Each row keeps the ranks and the count of its segment starts, computed as it is loaded, so
-  // that the drain loop adds no count over the window.
+  // Each row keeps the ranks and the count of its segment starts, which come with it, so that the
+  // drain loop adds no count over the window.
   rx_fifo_dw_t [SLOTS-1:0][DWS-1:0] slot_r;
   ranks_t      [SLOTS-1:0]          slot_ranks_r;
   cnt_t        [SLOTS-1:0]          slot_count_r;
@@ -60,13 +39,13 @@ module kus_dll_rx_fifo_drain
   cnt_t                             used_r;
 
   // Take the window, its ranks and the start counts of its two rows
-  rx_fifo_dw_t [  WIN-1:0] window;
-  ranks_t                  ranks_first;
-  ranks_t                  ranks_second;
-  cnt_t                    count_first;
-  cnt_t                    count_second;
-  logic                    first_held;
-  logic                    second_held;
+  rx_fifo_dw_t [  WIN-1:0]          window;
+  ranks_t                           ranks_first;
+  ranks_t                           ranks_second;
+  cnt_t                             count_first;
+  cnt_t                             count_second;
+  logic                             first_held;
+  logic                             second_held;
 
   // Slots past the held rows hold stale rows, so the window masks them. The head is one-hot.
   always_comb begin
@@ -225,19 +204,12 @@ module kus_dll_rx_fifo_drain
     end
   end
 
-  // Rank the starts of the row as it is loaded
-  ranks_t load_ranks;
-  cnt_t   load_count;
-
-  assign load_ranks = row_ranks(i_load_row);
-  assign load_count = load_ranks[DWS-1] + cnt_t'(i_load_row[DWS-1].valid && i_load_row[DWS-1].mark);
-
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (free_slot[slot]) begin
         slot_r[slot]       <= i_load_row;
-        slot_ranks_r[slot] <= load_ranks;
-        slot_count_r[slot] <= load_count;
+        slot_ranks_r[slot] <= i_load_ranks;
+        slot_count_r[slot] <= i_load_count;
       end
     end
   end
