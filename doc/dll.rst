@@ -390,13 +390,15 @@ RAM is empty.
    * - 3
      - ``kus_dll_rx_fifo``
      - Append the DWs to the two staging rows, take back a nullified frame,
-       write a full row to the RAM or pass it to the held rows.
+       write a full row to the RAM or pass it to the held rows. The segment
+       starts of the row passed on are ranked for both outcomes of the
+       take-back, and the decision selects one set of ranks.
    * - 4
      - ``kus_dll_rx_fifo_drain``
-     - Rank the segment starts of each row as it is loaded, count the whole
+     - Rank the segment starts of a row read from the RAM, count the whole
        segments from the drain pointer, select the segment of every lane,
-       move the pointer and load the held rows. Register the segments on
-       ``o_seg``.
+       move the pointer and load the held rows with their ranks. Register
+       the segments on ``o_seg``.
 
 The two staging rows form a ring of ``16 * WIDTH`` DWs, and the fill alone
 tells which of its DWs are valid. Each full row of ``8 * WIDTH`` DWs goes to
@@ -543,14 +545,15 @@ Timing of the front end
        compares every lane with every expected value, runs the lower half of
        the lanes and picks one of the precomputed runs of the upper half.
    * - ``kus_dll_rx_fifo``
-     - -311.4 (+31.0 by the layout estimate, 736 failing endpoints)
-     - The ranks of a row taken by the bypass, from the take-back decision
-       (``since_r``) through the staging rows and the row's start ranks into
-       the held rows' rank registers, 36 logic levels. The drain loop, from
-       the head of the held rows to the held count and the pointer, is at
-       -69.3, and the segment of each lane at -45.8. The gather stage
-       reaches -111.4. Before the ranks were taken per row, the drain loop
-       was the worst path at -203.9.
+     - -91.7 (+9.0 by the layout estimate, 124 failing endpoints)
+     - The segment of each lane, from the head of the held rows through the
+       window and the lane select into ``seg_r``, 29 logic levels. The ranks
+       of a row taken by the bypass after a take-back, from ``snap_fill_r``
+       through the placement of the beat and the rank tree, are at -88.6, and
+       the drain loop (held count, head and pointer) at -14.3. The gather
+       stage meets the clock (+57.3). With the rank tree behind the take-back
+       decision the unit was at -311.4, and before the ranks were taken per
+       row the drain loop was the worst path at -203.9.
    * - ``kus_dll_rx``
      - -40.9 (+2.0 by the layout estimate, 32 failing endpoints)
      - From the commit stage's segments through the packing of the kept
