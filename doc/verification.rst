@@ -341,6 +341,14 @@ jobs never outnumber the cores:
    (``MUTANT_EQY_JOBS=4``), so that the largest, m30, does not end the stage
    long after the simulator rows.
 
+The test stage runs the 50 top-level rows that name both simulators in
+Verilator only (``--top-once verilator``). Their simulator runs would add
+about 8,500 s of processor time, measured as 113 s of wall time a run at
+about 1.5 cores in a local run of the whole stage, and they kept that local
+run past 100 minutes. ``make test`` and ``make regress`` still run those rows
+in both simulators, and every unit row that names both runs in both in CI as
+well.
+
 The mutants do not start beside the test stage. A mutant run of a top-level
 row takes one to five minutes of processor time, and it stretches past
 any sensible wall-clock limit when it only gets what a full machine leaves
@@ -1521,3 +1529,74 @@ These parts of the specification have no passing top-level test:
 * Configuration writes that change routing while traffic runs, other than
   the window rewrite of ``top_window_rewrite`` and the bus number rewrite of
   ``top_bus_rewrite``.
+
+Egress beats lost in top_utilization
+====================================
+
+A probe added to a scratch copy of the testbench, which is not in the tree,
+charged each idle segment of a ready transmit beat to the state of the
+transmitter, the egress FIFO and the crossbar in the same cycle, and each
+segment the crossbar did not write to the port's FIFO to the state of the
+sink. The table gives x16 port 1 on seed 1 in the simulator, with the quanta
+equal to the weights (worst port 88.5%) and with the quanta of x16 ports
+doubled (worst port 94.8%, at port 5). Transmit figures are shares of the
+segment slots of ready beats, crossbar figures shares of four segments a
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Quanta equal to weights
+     - x16 quanta doubled
+   * - Transmit slots used
+     - 88.5%
+     - 95.2%
+   * - Beat ended early after a DLLP or a frame end
+     - 1.8%
+     - 2.1%
+   * - FIFO group shorter than the beat
+     - 3.1%
+     - 2.3%
+   * - Frame start held by the FIFO
+     - 1.8%
+     - 0.2%
+   * - FIFO read in flight
+     - 2.2%
+     - 0.2%
+   * - FIFO empty with a crossbar burst under way
+     - 2.6%
+     - 0.1%
+   * - FIFO empty for want of TLPs, credits, FIFO space or a grant
+     - 0
+     - 0
+   * - Replay or replay buffer full
+     - 0
+     - 0
+   * - Crossbar segments written
+     - 81.6%
+     - 85.6%
+   * - Sink waiting for a source still sending to another stack
+     - 11.8%
+     - 5.4%
+   * - Partial crossbar beats (TLP ends, short TLPs)
+     - 5.2%
+     - 4.7%
+   * - Source waiting for header or cells
+     - 0.8%
+     - 2.4%
+   * - No burst queued at the sink
+     - 0.4%
+     - 1.9%
+   * - Changes of source in 20,000 cycles
+     - 1,931
+     - 1,073
+
+
+With the quanta equal to the weights the crossbar fed the sink 3.27 segments
+per cycle, less than the transmitter took, so the FIFO ran low. No idle
+segment was charged to a partner's credits, and the sources always had TLPs
+queued. Of the 4.8% still lost, 2.1% is in the data link transmitter, which
+takes an egress FIFO group whole or up to a frame end, so a DLLP placed in a
+beat can push the rest of a group to the next beat, and 2.3% is in FIFO
+groups shorter than a beat.

@@ -6,7 +6,7 @@ set -u -o pipefail
 usage() {
   cat <<'END'
 usage: dv/run_tests.sh [-j JOBS] [--jobs-file FILE] [-k NAME_REGEX] [--sim verilator|sim]
-                        [--seeds first|all] [--coverage] [SUITE.tsv ...]
+                        [--top-once verilator|sim] [--seeds first|all] [--coverage] [SUITE.tsv ...]
 
 Runs every row of dv/suites/*.tsv, or of the suites named. A row holds tab-separated fields: name,
 simulators (verilator, sim, both, or script for a row whose file list field names a script that
@@ -20,6 +20,10 @@ of the runs and of the Verilator model builds.
 
 --jobs-file names a file whose number, read again before each start, replaces -j once it holds
 one, so that a caller can give the runner more cores as other work ends.
+
+--top-once runs a row of the top-level testbench (tb_kus_top) that names both simulators in the
+simulator given only. CI runs those rows in Verilator alone to stay within its time; every other
+row, and every row of make test and make regress, runs in each simulator it names.
 
 --seeds first runs each row with its first seed only (the CI set), and --seeds all (the default)
 with every seed. --coverage builds the Verilator models with line, branch and covergroup coverage,
@@ -41,6 +45,7 @@ jobs_file=''
 name_filter=''
 sim_filter=''
 seed_mode=all
+top_once=''
 coverage=0
 # A run log is cut at 64 MB, which ends the run, so that a run that prints without end cannot
 # fill the disk; the longest passing log is under 1 MB
@@ -68,6 +73,10 @@ while (($# > 0)); do
       seed_mode=$2
       shift 2
       ;;
+    --top-once)
+      top_once=$2
+      shift 2
+      ;;
     --coverage)
       coverage=1
       shift
@@ -86,6 +95,10 @@ while (($# > 0)); do
       ;;
   esac
 done
+if [[ -n "$top_once" && "$top_once" != verilator && "$top_once" != sim ]]; then
+  usage
+  exit 2
+fi
 if [[ "$seed_mode" != first && "$seed_mode" != all ]]; then
   usage
   exit 2
@@ -173,7 +186,10 @@ for suite in "${suites[@]}"; do
     fi
     case "$sims" in
       verilator | sim | script) sim_names=("$sims") ;;
-      both) sim_names=(verilator sim) ;;
+      both)
+        sim_names=(verilator sim)
+        [[ -n "$top_once" && "$top" == tb_kus_top ]] && sim_names=("$top_once")
+        ;;
       *)
         echo "ERROR: $where: simulators must be verilator, sim, both or script, not '$sims'"
         suite_errors=$((suite_errors + 1))
