@@ -12,7 +12,8 @@ ITEM_PATTERN = re.compile(r"^\s*(\w+)\s*:\s*(coverpoint|cross)\b")
 ENDGROUP_PATTERN = re.compile(r"^\s*endgroup\b")
 RECORD_PATTERN = re.compile(r"^C '(.*)' (\d+)$")
 HEADER = "# SystemC::Coverage-3"
-KINDS = ("line", "branch", "toggle", "covergroup")
+# A "user" point is a cover property; its own test checks it, so the summary reads and skips it
+KINDS = ("line", "branch", "toggle", "covergroup", "user")
 
 
 class ParseError(Exception):
