@@ -942,3 +942,33 @@ The timer fields are passed as written, and the units treat 0 as 1.
 ``bif_apply`` pulses in the same cycle as the ``_ACC`` registers and
 ``ACC_MODE`` take the accepted values, so the stack may sample them on the
 pulse or at any time while ``BUSY`` is set.
+
+Reset values of the timer limits
+================================
+
+The PCIe base specification sets the replay, AckNak latency and UpdateFC
+limits by tables for each link rate, width and payload size. Those tables are
+not at hand, so each limit is a register in core clock cycles, and its reset
+value is derived from the figures of this design: a Gen5 x16 link carries
+63 GB/s, which is 105 bytes per 600 MHz cycle, the Ack and UpdateFC round trip
+is 500 ns (300 cycles), and the datapath moves one 128-byte beat per cycle.
+
+- AckNak latency, 60 cycles (100 ns). The 32 KB replay buffer holds 520 ns of
+  x16 traffic, so the transmission of a TLP and the arrival of its Ack must fit
+  in the 500 ns round trip. One fifth of it is given to Ack coalescing, which
+  leaves 400 ns for both PHYs, the flight time and both data link pipelines.
+  One Ack every 60 cycles costs 0.4% of the x16 transmit segments.
+- REPLAY_TIMER, 900 cycles (1.5 us). Three round trips, so an Ack that comes a
+  whole round trip late causes no replay, while a lost Ack or Nak costs at most
+  1.5 us before the replay starts.
+- InitFC resend period, 1,200 cycles (2 us). InitFC1 and InitFC2 must be resent
+  at least every 34 us (PCIe Daily Q&A, May 2022 archive, entry 2022.05.30),
+  which is 20,400 cycles. The reset value keeps a lost InitFC to 2 us of
+  link-up time.
+- UpdateFC period, 60 cycles (100 ns). The 2,048 posted data credits of an x16
+  port hold 520 ns of traffic, so a released credit must reach the partner
+  within the 500 ns loop. One fifth of the loop is given to coalescing the
+  releases of one type, and a keepalive of sixteen periods resends the latest
+  limit within 1.6 us after a lost UpdateFC.
+- L1 entry idle time, 6,000 cycles (10 us). 2.5 times the upper end of the L1
+  exit latency that the upstream port reports (2 us to 4 us).
