@@ -131,12 +131,15 @@ module kus_stack_egress
   // partition holds a quarter of the buffer per lane.
   logic     [          2:0] lanes_r;
   word_t                    last_word_r;
+  word_t                    last_word_reset;
   count_t                   capacity_r;
+
+  assign last_word_reset = word_t'(EG_QUARTER_WORDS * int'(i_lanes) - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lanes_r     <= i_lanes;
-      last_word_r <= word_t'(EG_QUARTER_WORDS * int'(i_lanes) - 1);
+      last_word_r <= last_word_reset;
       capacity_r  <= count_t'(BEAT_SEGS * EG_QUARTER_WORDS * int'(i_lanes));
     end
   end
@@ -374,10 +377,10 @@ module kus_stack_egress
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_word_r     <= '0;
-      wr_word_inc_r <= word_step('0, word_t'(EG_QUARTER_WORDS * int'(i_lanes) - 1));
+      wr_word_inc_r <= word_step('0, last_word_reset);
       wr_bank_r     <= '0;
       rd_word_r     <= '0;
-      rd_word_inc_r <= word_step('0, word_t'(EG_QUARTER_WORDS * int'(i_lanes) - 1));
+      rd_word_inc_r <= word_step('0, last_word_reset);
       rd_bank_r     <= '0;
       count_r       <= '0;
       avail_r       <= '0;
