@@ -5,15 +5,18 @@
 #
 # Each unit's netlist (NETLIST_DIR/UNIT/netlist.v, from synth.sh) goes through the OpenROAD flow
 # in $FLOW_HOME with laypnr as its OpenROAD, under syn/config.mk and its constraints, up to global
-# route. The setup and hold slacks of the global-route report are printed, and a unit whose run
-# fails or whose report lacks them fails the script. PNR_CORES sets the flow's NUM_CORES.
+# route. The hook pnr_slacks.tcl times every corner after global route. A unit fails the script if
+# its run fails, if a corner of PNR_CORNERS lacks a setup or hold slack, or if any of these slacks
+# is negative. PNR_CORES sets the flow's NUM_CORES.
 set -u
 
 out=$(mkdir -p "$1" && cd "$1" && pwd)
 netlists=$(cd "$2" && pwd)
 shift 2
-config=$(cd "$(dirname "$0")/.." && pwd)/syn/config.mk
+here=$(cd "$(dirname "$0")" && pwd)
+config=$(cd "$here/.." && pwd)/syn/config.mk
 flow=${FLOW_HOME:?FLOW_HOME is not set}
+corners=${PNR_CORNERS:?PNR_CORNERS is not set}
 failures=0
 
 for unit in "$@"; do
@@ -33,6 +36,7 @@ for unit in "$@"; do
     echo "export DESIGN_NAME = $unit"
     echo "export DESIGN_NICKNAME = $unit"
     echo "export SYNTH_NETLIST_FILES = $netlist"
+    echo "export POST_GLOBAL_ROUTE_TCL = $here/pnr_slacks.tcl"
   } >"$dir/config.mk"
 
   echo "pnr: $unit started"
@@ -41,16 +45,34 @@ for unit in "$@"; do
     WORK_HOME="$dir" FLOW_VARIANT=base NUM_CORES="${PNR_CORES:-2}" grt >"$dir/flow.log" 2>&1
   status=$?
   seconds=$((SECONDS - start))
-  report=$dir/reports/asap7/$unit/base/5_global_route.rpt
-  setup=$(awk '/^worst slack max/ {print $4}' "$report" 2>/dev/null | tail -n 1)
-  hold=$(awk '/report_checks -path_delay min/ {on = 1} on && /slack \(/ {print $1; exit}' \
-    "$report" 2>/dev/null)
-  if [[ $status -ne 0 || -z $setup || -z $hold ]]; then
+  reports=$dir/reports/asap7/$unit/base
+  if [[ $status -ne 0 ]]; then
     echo "pnr: $unit FAILED (exit $status) after $seconds s, see $dir/flow.log"
     failures=$((failures + 1))
-  else
-    echo "pnr: $unit global route in $seconds s, worst setup slack $setup ps, worst hold slack" \
-      "$hold ps"
+    continue
+  fi
+
+  # Check the setup and hold slack of every corner
+  figures=()
+  problems=()
+  for corner in $corners; do
+    for check in setup hold; do
+      slack=$(awk -v corner="$corner" -v check="$check" \
+        '$1 == corner && $2 == check && NF == 3 {print $3}' "$reports/5_slacks.txt" 2>/dev/null)
+      if [[ ! $slack =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+        problems+=("no $corner $check slack")
+      elif awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}'; then
+        problems+=("$corner $check slack $slack ps")
+      fi
+      figures+=("$corner $check ${slack:-none}")
+    done
+  done
+  list=$(printf '%s, ' "${figures[@]}")
+  echo "pnr: $unit global route in $seconds s, worst slack (ps): ${list%, }"
+  if [[ ${#problems[@]} -ne 0 ]]; then
+    list=$(printf '%s, ' "${problems[@]}")
+    echo "pnr: $unit FAILED: ${list%, }, see $reports/5_slacks.rpt"
+    failures=$((failures + 1))
   fi
 done
 

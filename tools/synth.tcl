@@ -89,3 +89,9 @@ puts "== end endpoints"
 puts "== paths"
 report_checks -path_count $path_count
 puts "== end paths"
+puts "== reset"
+set reset [get_ports -quiet i_rst_n]
+if {[llength $reset] > 0} {
+  report_checks -from $reset -path_count 3
+}
+puts "== end reset"

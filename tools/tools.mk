@@ -23,4 +23,4 @@ synth_command = SYN_FILE_LIST=$(RTL_F) SYN_LIBS="$(SYN_CELL_LIBS)" \
 	bash tools/synth.sh $(1) $(2)
 
 # Layout of the units $(3) from the netlists in $(2), into the folder $(1)
-pnr_command = PNR_CORES=$(PNR_CORES) bash tools/pnr.sh $(1) $(2) $(3)
+pnr_command = PNR_CORES=$(PNR_CORES) PNR_CORNERS="$(CORNERS)" bash tools/pnr.sh $(1) $(2) $(3)
