@@ -7,21 +7,14 @@ set_clock_uncertainty 50 [get_clocks core_clk]
 
 # Port budgets
 # The PHY, hot-plug and APB sides launch and capture in their own registers, so a port keeps
-# 60% of the cycle inside the switch and at least 50 ps of hold outside it.
-set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
+# 60% of the cycle inside the switch and at least 50 ps of hold outside it. The synchronous reset
+# gets the same budget. Synthesis counts a wide reset net as buffered, and layout buffers it in
+# its repair steps before global route, where the slacks are read.
+set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set_input_delay -max [expr {0.4 * $clock_period}] -clock core_clk $data_inputs
 set_input_delay -min 50 -clock core_clk $data_inputs
 set_output_delay -max [expr {0.4 * $clock_period}] -clock core_clk [all_outputs]
 set_output_delay -min 50 -clock core_clk [all_outputs]
-
-# Reset input
-# The reset is not timed before placement, because its net is unbuffered until layout builds
-# its tree. Layout gives it the same budget as a data input.
-set_input_delay -max [expr {0.4 * $clock_period}] -clock core_clk [get_ports i_rst_n]
-set_input_delay -min 50 -clock core_clk [get_ports i_rst_n]
-if {![info exists ::env(KUS_TIME_RESET)]} {
-  set_false_path -from [get_ports i_rst_n]
-}
 
 # Transfer inputs of the queues
 # kus_voq takes the start, slot, port and class of a transfer from the start register of kus_xbar

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Summarize a synthesis log: worst setup slack, area and cells per unit, and the worst paths.
+"""Summarize a synthesis log: worst setup slack, area and cells per unit, the worst paths and the
+worst path from the reset input.
 
 The log holds the sections that tools/synth.tcl prints between '== NAME' and '== end NAME'.
 Every line of a section must parse, and every section must be there, or the script fails. It
@@ -12,7 +13,7 @@ import argparse
 import re
 import sys
 
-SECTIONS = ("memories", "area", "endpoints", "paths")
+SECTIONS = ("memories", "area", "endpoints", "paths", "reset")
 
 # Lines of the area section (one block per module)
 AREA_MODULE = re.compile(r"^=== (?P<module>\S+) ===$")
@@ -252,6 +253,7 @@ def main():
             modules = parse_area(sections["area"], path, args.macros)
             ends = parse_endpoints(sections["endpoints"], path)
             paths = parse_paths(sections["paths"], path)
+            reset_paths = parse_paths(sections["reset"], path)
             for number, line in sections["memories"]:
                 if not line:
                     continue
@@ -273,23 +275,31 @@ def main():
         worst = min((slack for _, slack, _ in ends), default=None)
         failing = sum(1 for _, slack, _ in ends if slack < 0)
         capped = "at least " if len(ends) >= args.endpoint_cap else ""
+        reset = reset_paths[0]["slack"] if reset_paths else None
         rows.append((top, worst, estimate, f"{failing}+" if capped and failing == len(ends) else str(failing), area, cells,
-                     macro_count))
+                     macro_count, reset))
         print(f"report: {top}: worst setup slack {worst} ps over {capped}{len(ends)} endpoints "
               f"({estimate} ps by the layout estimate), {capped if failing == len(ends) else ''}{failing} failing, area {area:.1f} um2, "
               f"{cells} cells, {macro_count} macros")
         for item in paths[:args.paths]:
             print(f"  path {item['start']} -> {item['end']}: slack {item['slack']:.1f} ps, "
                   f"{item['levels']} logic levels")
+        if reset_paths:
+            item = reset_paths[0]
+            print(f"  reset {item['start']} -> {item['end']}: slack {item['slack']:.1f} ps, "
+                  f"{item['levels']} logic levels")
+        else:
+            print("  reset: no timed path from i_rst_n")
 
     print()
     print(f"{'unit':20s} {'slack (ps)':>11s} {'estimate (ps)':>14s} {'failing ends':>13s} "
-          f"{'area (um2)':>11s} {'cells':>8s} {'macros':>7s} {'run (s)':>8s}")
-    for top, worst, estimate, failing, area, cells, macro_count in rows:
+          f"{'area (um2)':>11s} {'cells':>8s} {'macros':>7s} {'run (s)':>8s} {'reset (ps)':>11s}")
+    for top, worst, estimate, failing, area, cells, macro_count, reset in rows:
         shown = "none timed" if worst is None else f"{worst:.1f}"
         run = str(seconds.get(top, "-"))
+        reset_shown = "none timed" if reset is None else f"{reset:.1f}"
         print(f"{top:20s} {shown:>11s} {estimate:>14.1f} {failing:>13s} {area:>11.1f} {cells:>8d} "
-              f"{macro_count:>7d} {run:>8s}")
+              f"{macro_count:>7d} {run:>8s} {reset_shown:>11s}")
     total_area = sum(row[4] for row in rows)
     total_cells = sum(row[5] for row in rows)
     print(f"{'one copy of each':20s} {'':>11s} {'':>14s} {'':>13s} {total_area:>11.1f} {total_cells:>8d}")
@@ -309,7 +319,7 @@ def main():
     else:
         print(f"arrays of more than {args.ram_bits} bits outside a RAM wrapper: none")
     if args.max_cells:
-        large = [(top, cells) for top, _, _, _, _, cells, _ in rows if cells > args.max_cells]
+        large = [(top, cells) for top, _, _, _, _, cells, _, _ in rows if cells > args.max_cells]
         for top, cells in large:
             print(f"report: FAIL {top} has {cells} cells, over {args.max_cells}")
         if not large:
