@@ -1,9 +1,4 @@
-# Worst slacks of each corner
-#
-# Hook of the global route step (POST_GLOBAL_ROUTE_TCL), set by tools/pnr.sh. It writes the worst
-# setup and hold slack of every corner of CORNERS to 5_slacks.txt, one "CORNER setup|hold SLACK"
-# line each (SLACK is "none" where no path is timed), and to 5_slacks.rpt the worst path of each,
-# then those from the reset input i_rst_n, both in the reports folder.
+# Worst slacks of each corner, after global route
 
 if {![info exists ::env(CORNERS)] || $::env(CORNERS) eq ""} {
   error "pnr_slacks: CORNERS is not set"
@@ -13,7 +8,7 @@ set path_report $::env(REPORTS_DIR)/5_slacks.rpt
 file delete -force $slack_path $path_report
 set slack_file [open $slack_path w]
 
-# Time every corner on its own
+# Write "CORNER setup|hold SLACK" for every corner, "none" where no path is timed
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set slack [worst_slack -corner $corner -$delay]
