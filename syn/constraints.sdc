@@ -8,8 +8,8 @@ set_clock_uncertainty 50 [get_clocks core_clk]
 # Port budgets
 # The PHY, hot-plug and APB sides launch and capture in their own registers, so a port keeps
 # 60% of the cycle inside the switch and at least 50 ps of hold outside it. The synchronous reset
-# gets the same budget. Synthesis counts a wide reset net as buffered, and layout buffers it in
-# its repair steps before global route, where the slacks are read.
+# gets the same budget, because it reaches the registers through their next-state logic as data
+# does. Layout buffers its net in the repair steps before global route, where slacks are checked.
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set_input_delay -max [expr {0.4 * $clock_period}] -clock core_clk $data_inputs
 set_input_delay -min 50 -clock core_clk $data_inputs
