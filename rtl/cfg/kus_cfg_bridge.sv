@@ -77,8 +77,8 @@ module kus_cfg_bridge
   localparam reg_addr_t A_LINK_CTL = 10'h01C;
   localparam reg_addr_t A_SLOT_CAP = 10'h01D;
   localparam reg_addr_t A_SLOT_CTL = 10'h01E;
-  localparam reg_addr_t A_DEV_CAP2 = 10'h020;
-  localparam reg_addr_t A_DEV_CTL2 = 10'h021;
+  localparam reg_addr_t A_DEV_CAP2 = 10'h021;
+  localparam reg_addr_t A_DEV_CTL2 = 10'h022;
   localparam reg_addr_t A_LINK_CAP2 = 10'h023;
   localparam reg_addr_t A_LINK_CTL2 = 10'h024;
   localparam reg_addr_t A_DLF_HDR = 10'h040;
