@@ -231,8 +231,6 @@ Limits
 ------
 
 * ``i_ur_port`` is not used, as the UR completion is routed by Requester ID.
-* The Data Link Feature Capabilities register reads Local Scaled Flow
-  Control Supported as 1 whatever ``GLOBAL_CTRL.SCALED_FC_EN`` holds.
 * Containment of a port is not seen, so a contained port that stays in
   DL_Active still counts for PME_TO_Ack gathering.
 * With no downstream port up, PME_Turn_Off gets no PME_TO_Ack unless its

@@ -705,6 +705,7 @@ A local TLP carries at most one payload DW, held in the ``digest`` field of its
    output rt_snapshot_t                           o_snapshot,
    input  bif_e [2:0]                             i_bif_mode,
    input  logic                                   i_acs_global_en,
+   input  logic                                   i_scaled_fc_en,   // csr_dl_t.scaled_fc_en
    // links and slots
    input  logic [NUM_PORTS-1:0]                   i_dl_up,
    input  logic [NUM_PORTS-1:0][1:0]              i_dl_feature,     // o_remote_feature of each port

@@ -31,6 +31,7 @@ module kus_cfg
     output rt_snapshot_t                         o_snapshot,
     input  bif_e         [             2:0]      i_bif_mode,
     input  logic                                 i_acs_global_en,
+    input  logic                                 i_scaled_fc_en,
     // links and slots
     input  logic         [   NUM_PORTS-1:0]      i_dl_up,
     input  logic         [   NUM_PORTS-1:0][1:0] i_dl_feature,
@@ -186,6 +187,7 @@ module kus_cfg
         .o_rd_data      (bridge_rd_data[p]),
         .i_max_width    (max_width[p]),
         .i_acs_en       (i_acs_global_en),
+        .i_scaled_fc_en (i_scaled_fc_en),
         .i_pl_speed     (i_pl_speed[p]),
         .i_pl_width     (i_pl_width[p]),
         .i_pl_linkup    (i_pl_linkup[p]),

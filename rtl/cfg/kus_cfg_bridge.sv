@@ -20,6 +20,7 @@ module kus_cfg_bridge
     // link, slot and error state
     input  logic       [ 5:0] i_max_width,
     input  logic              i_acs_en,
+    input  logic              i_scaled_fc_en,
     input  logic       [ 2:0] i_pl_speed,
     input  logic       [ 4:0] i_pl_width,
     input  logic              i_pl_linkup,
@@ -319,7 +320,7 @@ module kus_cfg_bridge
       A_LINK_CAP2:     rd_dw = 32'h0000_003E;
       A_LINK_CTL2:     rd_dw = 32'h0000_0005;
       A_DLF_HDR:       rd_dw = {DLF_NEXT, 4'h1, 16'h0025};
-      A_DLF_CAP:       rd_dw = 32'h8000_0001;
+      A_DLF_CAP:       rd_dw = {1'b1, 30'd0, i_scaled_fc_en};
       A_DLF_STS:       rd_dw = {i_dl_feature[1], 30'd0, i_dl_feature[0]};
       A_ACS_HDR: begin
         if (ACS) begin

@@ -553,6 +553,7 @@ module kus_top
       .o_snapshot     (snapshot),
       .i_bif_mode     (bif_mode),
       .i_acs_global_en(acs_global_en),
+      .i_scaled_fc_en (csr_dl.scaled_fc_en),
       .i_dl_up        (port_dl_up),
       .i_dl_feature   (port_remote_feature),
       .i_pl_speed     (i_pl_speed),
