@@ -591,8 +591,9 @@ The switch then sends one error message from that bridge's ID through port 0
 when the bridge enables it: ERR_COR needs Correctable Error Reporting Enable,
 ERR_NONFATAL needs Non-Fatal Error Reporting Enable or SERR# Enable, ERR_FATAL
 needs Fatal Error Reporting Enable or SERR# Enable, and the ERR_NONFATAL of an
-unsupported request needs Unsupported Request Reporting Enable. For a
-downstream bridge, Bridge Control SERR# Enable of B\ :sub:`0` must also be
+unsupported request needs SERR# Enable, or Unsupported Request Reporting
+Enable together with Non-Fatal Error Reporting Enable. For a downstream
+bridge, Bridge Control SERR# Enable of B\ :sub:`0` must also be
 set. ERR_NONFATAL and ERR_FATAL set Signaled System Error in the bridge's
 Status. While a message of one class from one bridge waits in the local port,
 further errors of that class there send no second message.

@@ -508,7 +508,8 @@ module kus_cfg_bridge
     up_ok = !DS || i_serr0;
     err_req_nxt[0] = i_err_ev.cor && cap_r.dev_ctl[DC_CERE] && up_ok;
     err_req_nxt[1] = ((i_err_ev.nonfatal && (cap_r.dev_ctl[DC_NFERE] || hdr_r.serr))
-                      || (i_err_ev.ur && cap_r.dev_ctl[DC_URRE])) && up_ok;
+                      || (i_err_ev.ur && ((cap_r.dev_ctl[DC_URRE] && cap_r.dev_ctl[DC_NFERE])
+                                          || hdr_r.serr))) && up_ok;
     err_req_nxt[2] = i_err_ev.fatal && (cap_r.dev_ctl[DC_FERE] || hdr_r.serr) && up_ok;
   end
 
