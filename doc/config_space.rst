@@ -257,8 +257,9 @@ Type 1 header
      - 11
      - Signaled Target Abort
      - RW1C
-     - 0. DS: set when the switch completes a request received on this
-       port with Completer Abort.
+     - 0. DS: set when ACS blocks a request received on this port, a
+       non-posted one being completed with Completer Abort and a posted one
+       discarded.
    * -
      -
      - 14
@@ -751,7 +752,8 @@ PCI Express capability
      - 4
      - Link Disable
      - RW
-     - 0. DS: the link is disabled while set.
+     - 0. DS: the link is disabled while set. Reads 0 and ignores writes on
+       US.
    * -
      -
      - 5

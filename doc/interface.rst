@@ -85,8 +85,9 @@ compared on the full 64-bit address.
        downstream bridge does, or B\ :sub:`0` does not claim it, the request is
        unsupported.
    * - Downstream port i
-     - If the address lies in a window of B\ :sub:`i` itself, the request is
-       unsupported, unless Upstream Forwarding applies (ACS below). Otherwise,
+     - If the address lies in a window of B\ :sub:`i` itself (a window of the
+       request's type, as for claiming), the request is unsupported, unless
+       Upstream Forwarding applies (ACS below). Otherwise,
        if Bus Master Enable of B\ :sub:`i` is clear, the request is
        unsupported. Otherwise, the lowest-numbered present downstream port
        d ≠ i whose bridge claims the address (peer-to-peer). Otherwise, if the
@@ -170,7 +171,8 @@ Type 1 request received on port 0 with bus T is handled as follows:
 
 Requests for the bridges are executed by the local port one at a time, in
 the order received, and completed with the target bridge's ID as Completer
-ID. A read gets a CplD with one DW, Byte Count 4 and Lower Address 0, and a
+ID. For a Type 0 write to B\ :sub:`0` this is the ID it captures from that
+write. A read gets a CplD with one DW, Byte Count 4 and Lower Address 0, and a
 write gets a Cpl. Both have status SC and copy the Requester ID, Tag, TC and
 attributes of the request.
 
@@ -481,7 +483,8 @@ Initialization and updates:
   InitFC offer of the type (20 headers or 128 data credits of the x16 posted
   share). It is also sent when 16 periods pass without one. Each UpdateFC
   carries the current limit.
-* UpdateFCs for a type that the partner made infinite are ignored.
+* UpdateFCs for a type that the partner made infinite must carry 0 in that
+  field and are then ignored. A field other than 0 sets ``DL_PROTOCOL``.
 * A transmitted TLP consumes the partner's credits of its class: one header
   and ceil(payload DW / 4) data credits. A TLP is sent only when the
   partner's limit covers it whole.
@@ -780,9 +783,9 @@ When the build has KUS_EN_ASPM_L1 set:
 
 * Port 0 requests ASPM L1 (PM_Active_State_Request_L1 until PM_Request_Ack)
   when ASPM L1 is enabled in its Link Control, it has been idle for
-  ``L1_IDLE`` cycles (nothing queued for it, nothing received,
-  nothing unacknowledged), and every present downstream port is in L1 or not
-  DL_Active.
+  ``L1_IDLE`` cycles (nothing queued for it, no TLP received, nothing
+  unacknowledged; DLLPs sent or received do not restart the count), and every
+  present downstream port is in L1 or not DL_Active.
 * A downstream port accepts its partner's PM_Active_State_Request_L1 with
   PM_Request_Ack when ASPM L1 is enabled in its Link Control and nothing is
   queued for it. It then starts no new TLP toward the port until the link
@@ -798,7 +801,8 @@ the same way.
 
 In both builds, a downstream port accepts PM_Enter_L1 from its partner (a
 device in D3hot) the same way, and port 0 sends PM_Enter_L1 when B\ :sub:`0`
-is in D3hot and the port is idle. A TLP queued for a port in L1 wakes it.
+is in D3hot and the port has been idle for ``L1_IDLE`` cycles, as for ASPM
+L1. A TLP queued for a port in L1 wakes it.
 Traffic to a port in L1 or retraining waits in its queues without blocking
 any other queue.
 
@@ -822,7 +826,8 @@ Performance
      - Segments carrying TLP or DLLP bytes, over all segment slots of the
        cycles in which the PHY was ready, per egress port, over 20,000
        cycles of saturating random traffic with all stacks at x16 and the PHY
-       model pacing each link at its line rate. The TLP-only share is
+       model pacing each link at its line rate. The traffic is memory writes
+       with lengths drawn uniformly from 1 to 128 DW. The TLP-only share is
        reported beside it.
    * - Throughput kept while one port is removed, retrained or
        re-bifurcated

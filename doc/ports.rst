@@ -91,7 +91,10 @@ index port-1.
    * - ``o_pl_link_disable``
      - out
      - ``logic [8:0]``
-     - Link disable (Link Control, containment or re-bifurcation).
+     - Link disable (Link Control, containment or re-bifurcation). The PHY
+       may keep PL_LinkUp high and pass received packets while it is set,
+       until the link leaves L0, at most the 24 ms Recovery timeout (a link
+       partner that does not answer).
    * - ``o_pl_hot_reset``
      - out
      - ``logic [8:0]``
@@ -171,6 +174,7 @@ These rules hold on every stream:
 * Once a packet has started, every beat that the receiver accepts carries its
   next segments until its end. On a stream with a ready there is never an idle
   beat inside a packet while ready is asserted.
+* A beat offered while ready is low may change before it is taken.
 * A DLLP takes one segment: bytes 0 to 3 hold its content and bytes 4 and 5
   its CRC, with ``sop``, ``dllp`` and ``eop`` set and ``last_dw`` 1.
 

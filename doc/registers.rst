@@ -37,6 +37,9 @@ Access rules
      - Read 0 and ignore writes.
    * - Read-only register
      - A write to it completes without error and has no effect.
+   * - Port events
+     - The delay from an event at a port to its status bit or counter is
+       free.
    * - Upstream hot reset
      - Does not reach ``kus_csr``. Every register keeps its value through an
        upstream hot reset, an upstream DL_Down and a stack re-bifurcation.
@@ -882,7 +885,9 @@ what the switch does. Bits that cannot occur on port 0 read 0 there.
      - ``DL_PROTOCOL``
      - W1C
      - 0
-     - saw a data link protocol error (an out-of-range Ack or Nak).
+     - saw a data link protocol error (an out-of-range Ack or Nak, or an
+       UpdateFC whose field for a type that the partner made infinite is not
+       0).
    * - 11
      - ``ACKNAK_RANGE``
      - W1C
