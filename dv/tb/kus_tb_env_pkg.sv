@@ -273,7 +273,9 @@ package kus_tb_env_pkg;
     bit cpl_ido;  // set IDO on completions
     int cpl_td_pct;
     bit expect_no_cfg;  // configuration requests must not arrive (DR-13 probe)
+    bit ari_device;  // an ARI device, whose functions 8 and up arrive as devices 1 to 31
     int cfg_seen;
+    logic [15:0] last_cfg_target;
     int msgs_seen;
     int writes_seen;
     int reads_seen;
@@ -321,7 +323,9 @@ package kus_tb_env_pkg;
       cpl_ido = 0;
       cpl_td_pct = 0;
       expect_no_cfg = 0;
+      ari_device = 0;
       cfg_seen = 0;
+      last_cfg_target = '0;
       msgs_seen = 0;
       writes_seen = 0;
       reads_seen = 0;
@@ -601,10 +605,11 @@ package kus_tb_env_pkg;
         logic [15:0] target = hdr_id_b89(rx.hdr);
         int reg_addr = {rx.hdr[83:80], rx.hdr[95:90], 2'b00};
         cfg_seen++;
+        last_cfg_target = target;
         if (tlp_type == TYPE_CFG1) begin
           kus_tb_log::error($sformatf("%s: Type 1 configuration request reached the card", name));
         end
-        if (target[7:3] != 0) begin
+        if (target[7:3] != 0 && !ari_device) begin
           kus_tb_log::error($sformatf(
                             "%s: configuration request for device %0d reached the card (DR-13)",
                             name, target[7:3]));
