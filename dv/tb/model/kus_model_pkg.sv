@@ -1284,10 +1284,9 @@ package kus_model_pkg;
     endfunction
 
     // ERR_NONFATAL of an unsupported request (UR) or ACS violation (CA) detected by a bridge. The
-    // specification does not say whether the UR message needs Unsupported Request Reporting Enable
-    // together with or instead of the other enables, so a message is required only when both
-    // readings send it and accepted when either does. While an earlier message of the bridge may
-    // still wait in the switch the new error may be merged into it, so its message is optional.
+    // UR message needs SERR# Enable, or Unsupported Request Reporting Enable together with
+    // Non-Fatal Error Reporting Enable. While an earlier message of the bridge may still wait in
+    // the switch the new error may be merged into it, so its message is optional.
     function void error_detected(int bridge, bit blocked, bit uncertain, ref kus_expect exp[$]);
       logic [31:0] control = cfg[bridge][26];
       bit serr = cfg[bridge][1][8];
@@ -1300,8 +1299,8 @@ package kus_model_pkg;
         required = control[1] || serr;
         allowed = required;
       end else begin
-        required = control[3] && (control[1] || serr);
-        allowed = control[3] || control[1] || serr;
+        required = serr || (control[3] && control[1]);
+        allowed = required;
       end
       if (!allowed || !above) return;
       merged = err_last[bridge] != null &&
