@@ -1488,6 +1488,66 @@ reference model, the scoreboard and the partners' data link layers.
      - As in the throughput runs, with port 1 at x16.
      - R3-2
 
+Configuration space and data link conformance
+=============================================
+
+The rows of ``dv/suites/top_conform.tsv`` compare registers and error
+reporting with the rules of ``doc/config_space.rst``, ``doc/registers.rst``
+and ``doc/interface.rst``. Each check prints the value read and the value
+expected, and you can add ``+verbose`` to see the checks that pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - What it does and checks
+     - Rows
+   * - ``conform_devcap2``
+     - The host sends a Type 1 read for device 1, function 0 on the
+       secondary bus of each downstream port, with ARI Forwarding Enable
+       (0x88 bit 5) clear, set and clear again. It must end in UR while the
+       bit is clear, and be converted to Type 0 and answered by the card
+       while it is set. Then 0x80, 0x84 and 0x88 of bridge 0 and every
+       downstream bridge are read, written with all ones and read again:
+       0x80 must read 0, 0x84 must read 0x20 on a downstream bridge and 0 on
+       bridge 0, and 0x88 must hold only bit 5, on downstream bridges only.
+     - ``top_conform_devcap2`` (4x4, 4x4), ``top_min_conform_devcap2``
+   * - ``conform_cfg_reset``
+     - Every register with a fixed reset or read-only value in bridge 0 and
+       in bridge ``+port`` (1), read after link-up and before the bridges
+       are programmed, from 0x000 to 0x09C, 0x100 to 0x118 and 0xFFC. Link
+       Status is compared with the PHY's speed and width, and Data Link
+       Feature Status with the partner's Scaled FC support. Presence Detect
+       Changed and Data Link Layer State Changed are left out, because the
+       link-up sets them.
+     - ``top_conform_cfg_reset``, ``top_min_conform_cfg_reset``
+   * - ``conform_dlf_scaled``
+     - Data Link Feature Capabilities (0x104) of bridge 0 and every
+       downstream bridge with ``GLOBAL_CTRL.SCALED_FC_EN`` set, clear and
+       set again. Bit 0 must equal ``SCALED_FC_EN`` and bit 31 must be 1.
+     - ``top_conform_dlf_scaled`` (4x4, 4x4)
+   * - ``conform_ur_enables``
+     - A host read that no bridge claims, once under each of the eight
+       combinations of SERR# Enable, Unsupported Request Reporting Enable
+       and Non-Fatal Error Reporting Enable of bridge 0. The read must end
+       in UR with Unsupported Request Detected and ``PORT0_ERR_STATUS.UR``
+       set, and exactly one ERR_NONFATAL with Signaled System Error must
+       follow when SERR# Enable is set or both reporting enables are set,
+       none otherwise.
+     - ``top_conform_ur_enables``
+   * - ``conform_ack_purge``
+     - The host writes to a port until every TLP is acknowledged. One more
+       Ack, naming the last sequence number the partner received, is then
+       placed alone on the receive stream, and the card is pulled so that
+       PL_LinkUp falls k cycles later, for k from 0 to ``+kmax`` (12). After
+       each trial ``ACKNAK_RANGE`` and ``DL_PROTOCOL`` of the port's error
+       status, ``ACKNAK_LOG.VALID`` and the port's range count must be
+       unchanged, and ``SURPRISE_DOWN`` must be set. The card is inserted
+       again before the next trial. The ports are one of each stack, or
+       those of ``+ports``.
+     - ``top_conform_ack_purge`` (ports 1 and 5), ``top_min_conform_ack_purge``
+
 Results
 =======
 
