@@ -236,6 +236,10 @@ task automatic test_conform_dlf_scaled();
   for (int step = 0; step < 3; step++) begin
     bit scaled = (step != 1);
     logic [31:0] global_now;
+
+    // Let the model take every read sent so far before it learns of the change, because it
+    // learns of a request only at its Ack, which may follow the completion
+    wait_idle();
     apb.write(16'h0010, scaled ? (global_on | 32'h1) : (global_on & ~32'h1));
     model.set_scaled_fc(scaled);
     apb.read(16'h0010, global_now);
