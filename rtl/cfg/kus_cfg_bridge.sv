@@ -20,6 +20,7 @@ module kus_cfg_bridge
     // link, slot and error state
     input  logic       [ 5:0] i_max_width,
     input  logic              i_acs_en,
+    input  logic              i_scaled_fc_en,
     input  logic       [ 2:0] i_pl_speed,
     input  logic       [ 4:0] i_pl_width,
     input  logic              i_pl_linkup,
@@ -77,8 +78,8 @@ module kus_cfg_bridge
   localparam reg_addr_t A_LINK_CTL = 10'h01C;
   localparam reg_addr_t A_SLOT_CAP = 10'h01D;
   localparam reg_addr_t A_SLOT_CTL = 10'h01E;
-  localparam reg_addr_t A_DEV_CAP2 = 10'h020;
-  localparam reg_addr_t A_DEV_CTL2 = 10'h021;
+  localparam reg_addr_t A_DEV_CAP2 = 10'h021;
+  localparam reg_addr_t A_DEV_CTL2 = 10'h022;
   localparam reg_addr_t A_LINK_CAP2 = 10'h023;
   localparam reg_addr_t A_LINK_CTL2 = 10'h024;
   localparam reg_addr_t A_DLF_HDR = 10'h040;
@@ -319,7 +320,7 @@ module kus_cfg_bridge
       A_LINK_CAP2:     rd_dw = 32'h0000_003E;
       A_LINK_CTL2:     rd_dw = 32'h0000_0005;
       A_DLF_HDR:       rd_dw = {DLF_NEXT, 4'h1, 16'h0025};
-      A_DLF_CAP:       rd_dw = 32'h8000_0001;
+      A_DLF_CAP:       rd_dw = {1'b1, 30'd0, i_scaled_fc_en};
       A_DLF_STS:       rd_dw = {i_dl_feature[1], 30'd0, i_dl_feature[0]};
       A_ACS_HDR: begin
         if (ACS) begin
@@ -507,7 +508,8 @@ module kus_cfg_bridge
     up_ok = !DS || i_serr0;
     err_req_nxt[0] = i_err_ev.cor && cap_r.dev_ctl[DC_CERE] && up_ok;
     err_req_nxt[1] = ((i_err_ev.nonfatal && (cap_r.dev_ctl[DC_NFERE] || hdr_r.serr))
-                      || (i_err_ev.ur && cap_r.dev_ctl[DC_URRE])) && up_ok;
+                      || (i_err_ev.ur && ((cap_r.dev_ctl[DC_URRE] && cap_r.dev_ctl[DC_NFERE])
+                                          || hdr_r.serr))) && up_ok;
     err_req_nxt[2] = i_err_ev.fatal && (cap_r.dev_ctl[DC_FERE] || hdr_r.serr) && up_ok;
   end
 
