@@ -32,19 +32,26 @@ task automatic conform_cfg(int port, int offset, logic [31:0] expected, logic [3
   conform_check($sformatf("bridge %0d offset %03h %s", port, offset, what), data, expected, mask);
 endtask
 
+// Numbers of a comma-separated list, with "last" read as -1
+function void conform_list(string list, ref int values[$]);
+  int start = 0;
+  values.delete();
+  for (int i = 0; i <= list.len(); i++) begin
+    if (i == list.len() || list[i] == ",") begin
+      string word = list.substr(start, i - 1);
+      values.push_back((word == "last") ? -1 : word.atoi());
+      start = i + 1;
+    end
+  end
+endfunction
+
 // Ports named by +ports=, or the first present port of each stack
 function void conform_ports(ref int ports[$]);
   string list;
   int present[$];
   ports.delete();
   if ($value$plusargs("ports=%s", list)) begin
-    int start = 0;
-    for (int i = 0; i <= list.len(); i++) begin
-      if (i == list.len() || list[i] == ",") begin
-        ports.push_back(list.substr(start, i - 1).atoi());
-        start = i + 1;
-      end
-    end
+    conform_list(list, ports);
     return;
   end
   present_ports(present);
@@ -306,23 +313,34 @@ task automatic test_conform_ur_enables();
 endtask
 
 // An in-range Ack placed on the receive stream k cycles before PL_LinkUp falls at a card pull,
-// for k from 0 to +kmax (12) on each port of +ports (one port of each stack)
+// for k from 0 to +kmax (12) on each port of +ports (one port of each stack), starting at each DW
+// of the beat in +dws (0 by default, "last" for the last DW, which splits the Ack over two beats)
 task automatic test_conform_ack_purge();
   int ports[$];
+  int starts[$];
   int kmax;
+  string list;
   if (!$value$plusargs("kmax=%d", kmax)) kmax = 12;
+  if (!$value$plusargs("dws=%s", list)) list = "0";
+  conform_list(list, starts);
   bring_up_modes();
   conform_ports(ports);
-  kus_tb_log::info($sformatf("Ack before card pull on ports %p, k from 0 to %0d", ports, kmax));
+  kus_tb_log::info($sformatf("Ack before card pull on ports %p, starting at DWs %p, k from 0 to %0d",
+                             ports, starts, kmax));
   foreach (ports[i]) begin
-    for (int k = 0; k <= kmax; k++) conform_ack_trial(ports[i], k);
+    foreach (starts[j]) begin
+      for (int k = 0; k <= kmax; k++) conform_ack_trial(ports[i], starts[j], k);
+    end
   end
   wait_idle();
 endtask
 
-task automatic conform_ack_trial(int port, int k);
+task automatic conform_ack_trial(int port, int start, int k);
   logic [15:0] err_status = 16'(16'h0400 + 16 * port);
   logic [15:0] replay_count = 16'(16'h0404 + 16 * port);
+  int width = SEG_DWS * int'(phy[port].vif.slot_segs);
+  int first_dw = (start < 0) ? width + start : start;
+  int drained = 0;
   logic [31:0] status;
   logic [31:0] acknak_log;
   logic [31:0] count_before;
@@ -330,6 +348,7 @@ task automatic conform_ack_trial(int port, int k);
   kus_dl_pkt pkt;
   seq_t seq;
   longint ack_cycle;
+  string trial;
 
   // Host writes to the port, all acknowledged
   for (int i = 0; i < 4; i++) node[0].write_mem(node[port].slice_base(0, 0) + 64'(64 * i), 4, port);
@@ -337,17 +356,24 @@ task automatic conform_ack_trial(int port, int k);
   apb.read(replay_count, count_before);
   seq = agent[port].dl.next_rcv_seq - 1;
 
-  // Hold the partner's own packets, place the Ack alone, then pull the card
-  pkt = kus_dl_pkt::from_dllp(kus_dllp::make_acknak(0, seq));
+  // Hold the partner's own packets until its receive stream is empty
   phy[port].rx_budget = -longint'(k + 40) * longint'(phy[port].rate_milli());
-  phy[port].force_pkt = pkt;
-  phy[port].force_cycle = cycle + 3;
-  wait_cycles(3);
-  ack_cycle = cycle;
-  if (phy[port].force_done != phy[port].force_cycle) begin
-    kus_tb_log::error($sformatf("port %0d k %0d: the Ack was not placed in cycle %0d", port, k,
-                                phy[port].force_cycle));
+  while (phy[port].rx_dws.size() > 0 && drained < 16) begin
+    wait_cycles(1);
+    drained++;
   end
+  if (phy[port].rx_dws.size() > 0) begin
+    kus_tb_log::error($sformatf("port %0d: receive stream still busy after %0d cycles", port,
+                                drained));
+  end
+
+  // Place the Ack alone from DW first_dw, then pull the card k cycles after its last DW
+  pkt = kus_dl_pkt::from_dllp(kus_dllp::make_acknak(0, seq));
+  repeat (first_dw) phy[port].rx_dws.push_back('0);
+  phy[port].start_info.push_back(0);
+  pkt_to_dws(pkt, phy[port].rx_dws);
+  wait_cycles((first_dw + 2 > width) ? 2 : 1);
+  ack_cycle = cycle;
   if (k > 0) wait_cycles(k);
   phy[port].vif.card_present = 1'b0;
   phy[port].vif.linkup = 1'b0;
@@ -357,17 +383,17 @@ task automatic conform_ack_trial(int port, int k);
   apb.read(err_status, status);
   apb.read(16'h0060, acknak_log);
   apb.read(replay_count, count_after);
-  kus_tb_log::info($sformatf("port %0d k %0d: Ack %03h on the receive stream in cycle %0d, PL_LinkUp low from cycle %0d; ERR_STATUS %08h ACKNAK_LOG %08h REPLAY_COUNT %08h (before %08h)",
-                             port, k, seq, ack_cycle, ack_cycle + k, status, acknak_log,
+  trial = $sformatf("port %0d DW %0d k %0d", port, first_dw, k);
+  kus_tb_log::info($sformatf("%s: Ack %03h ends on the receive stream in cycle %0d, PL_LinkUp low from cycle %0d; ERR_STATUS %08h ACKNAK_LOG %08h REPLAY_COUNT %08h (before %08h)",
+                             trial, seq, ack_cycle, ack_cycle + k, status, acknak_log,
                              count_after, count_before));
-  conform_check($sformatf("port %0d k %0d: PORT%0d_ERR_STATUS ACKNAK_RANGE and DL_PROTOCOL", port,
-                          k, port), status, 32'h0, 32'h0000_0C00);
-  conform_check($sformatf("port %0d k %0d: PORT%0d_ERR_STATUS SURPRISE_DOWN of the pull", port, k,
-                          port), status, 32'h0000_0200, 32'h0000_0200);
-  conform_check($sformatf("port %0d k %0d: ACKNAK_LOG.VALID", port, k), acknak_log, 32'h0,
-                32'h8000_0000);
-  conform_check($sformatf("port %0d k %0d: PORT%0d_REPLAY_COUNT.ACKNAK_RANGE", port, k, port),
-                count_after, count_before, 32'hFFFF_0000);
+  conform_check($sformatf("%s: PORT%0d_ERR_STATUS ACKNAK_RANGE and DL_PROTOCOL", trial, port),
+                status, 32'h0, 32'h0000_0C00);
+  conform_check($sformatf("%s: PORT%0d_ERR_STATUS SURPRISE_DOWN of the pull", trial, port), status,
+                32'h0000_0200, 32'h0000_0200);
+  conform_check($sformatf("%s: ACKNAK_LOG.VALID", trial), acknak_log, 32'h0, 32'h8000_0000);
+  conform_check($sformatf("%s: PORT%0d_REPLAY_COUNT.ACKNAK_RANGE", trial, port), count_after,
+                count_before, 32'hFFFF_0000);
 
   // Clear the logs and insert the card again
   apb.write(err_status, 32'hFFFF_FFFF);
