@@ -1539,14 +1539,17 @@ expected, and you can add ``+verbose`` to see the checks that pass.
    * - ``conform_ack_purge``
      - The host writes to a port until every TLP is acknowledged. One more
        Ack, naming the last sequence number the partner received, is then
-       placed alone on the receive stream, and the card is pulled so that
-       PL_LinkUp falls k cycles later, for k from 0 to ``+kmax`` (12). After
+       placed alone on the receive stream from each DW of ``+dws`` (0, or
+       ``last``, which splits it over two beats), and the card is pulled so
+       that PL_LinkUp falls k cycles after the beat with its last DW, for k
+       from 0 to ``+kmax`` (12). After
        each trial ``ACKNAK_RANGE`` and ``DL_PROTOCOL`` of the port's error
        status, ``ACKNAK_LOG.VALID`` and the port's range count must be
        unchanged, and ``SURPRISE_DOWN`` must be set. The card is inserted
        again before the next trial. The ports are one of each stack, or
        those of ``+ports``.
-     - ``top_conform_ack_purge`` (ports 1 and 5), ``top_min_conform_ack_purge``
+     - ``top_conform_ack_purge`` (ports 1 and 5, DWs 0 and last),
+       ``top_min_conform_ack_purge`` (DW 0)
 
 Results
 =======
