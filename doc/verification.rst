@@ -1549,7 +1549,8 @@ expected, and you can add ``+verbose`` to see the checks that pass.
        again before the next trial. The ports are one of each stack, or
        those of ``+ports``.
      - ``top_conform_ack_purge`` (ports 1 and 5, DWs 0 and last),
-       ``top_min_conform_ack_purge`` (DW 0)
+       ``top_min_conform_ack_purge`` (stack 1 in 4x4 and stack 2 in 2x8,
+       ports 4 and 7, DWs 0 and last)
 
 Results
 =======
