@@ -22,6 +22,7 @@
 `include "kus_tb_tests_adm.svh"
 `include "kus_tb_tests_race.svh"
 `include "kus_tb_tests_accept.svh"
+`include "kus_tb_tests_resets.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -90,6 +91,9 @@ task automatic run_test(string name);
     "cfg1_link_down": test_cfg1_link_down();
     "cov_regs", "cov_route", "cov_hp", "cov_traffic": run_test_cov(name);
     "race_rebif", "perf_x4_acks", "perf_reads": run_test_race(name);
+    "rebif_surprise", "rebif_release", "rebif_bridges", "rebif_route", "contain_rx",
+        "busy_hot_reset", "slot_poweron":
+    run_test_resets(name);
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask
