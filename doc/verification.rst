@@ -1488,6 +1488,71 @@ reference model, the scoreboard and the partners' data link layers.
      - As in the throughput runs, with port 1 at x16.
      - R3-2
 
+Stack resets and containment
+============================
+
+The rows of ``dv/suites/top_resets.tsv`` check what a stack reset, an upstream
+hot reset and containment must do to the rest of the switch, with the rules of
+Resets, Errors and Hot-plug and containment in ``doc/interface.rst``. They run
+in the simulator, each for a few thousand cycles. ``+stack`` picks the stack
+and ``+mode`` the mode applied, and ``+modes`` sets both stacks first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 60 22
+
+   * - Test
+     - What it does and checks
+     - Rule
+   * - ``rebif_surprise``
+     - Applies a mode to the stack twice, first with ``UNCOR_EN`` clear and
+       then with it set for every port of the stack. After each apply no
+       port of the stack may have ``SURPRISE_DOWN``, no bridge of the stack
+       Fatal Error Detected, and after the second ``CONTAIN_STATUS`` must
+       read 0 for the stack's ports, with ``o_pl_link_disable`` low and the
+       links in DL_Active in the new mode.
+     - Surprise down, stack reset
+   * - ``rebif_release``
+     - Contains the first port of the stack by ``CONTAIN_TRIGGER`` and then
+       applies a mode. 2,000 cycles after ``BUSY`` falls ``CONTAIN_STATUS``
+       must read 0 for the stack's ports, ``o_pl_link_disable`` must be low
+       and the links must reach DL_Active.
+     - Stack reset
+   * - ``rebif_bridges``
+     - Enumerates the bridges of the stack, writes 0x5A to their Interrupt
+       Line and applies a mode. Every bridge of the stack in the new mode
+       must then read Command, bus numbers, both memory windows and
+       Interrupt Line at their reset values (0, and 0xFF for Interrupt
+       Line).
+     - Stack reset
+   * - ``rebif_route``
+     - Sets ``BIF_DRAIN_LIMIT`` to ``+drain`` (1) and lets the partner of
+       the stack's first port keep PL_LinkUp high through the link disable.
+       From 25 cycles after the apply, for ``+window`` (700) cycles, the host
+       sends reads and writes to that port's window every 1 to 24 cycles.
+       No request sent after the apply may reach the card, and every read
+       must end in UR.
+     - Stack reset, requests the switch answers
+   * - ``contain_rx``
+     - Contains ``+port`` (1) by ``CONTAIN_TRIGGER`` while its partner keeps
+       PL_LinkUp high. From 20 cycles after the trigger the card sends 60
+       posted writes to the host every 1 to 30 cycles. None may reach port
+       0, and ``o_pl_link_disable`` must stay high.
+     - Containment
+   * - ``busy_hot_reset``
+     - Holds ``i_pl_hot_reset[0]`` for 40 cycles (``+hold``) and writes an
+       apply of 2x8 to stack 1 while it lasts. 3,000 cycles after the hot
+       reset ``STACK1_STATUS`` must have ``BUSY`` clear and ``CUR_MODE``
+       equal to ``ACC_MODE``, and the PHY must run in ``CUR_MODE``. An apply
+       of x16 then must leave ``STACK1_STATUS`` at 0 with the stack in x16
+       after 3,000 cycles.
+     - ``STACKn_STATUS``, upstream hot reset
+   * - ``slot_poweron``
+     - Every card is present from before the global reset. Slot Status of
+       every present downstream bridge must read 0x0140 once the links are
+       up (Presence Detect State and Data Link Layer State Changed).
+     - Slot behaviour
+
 Results
 =======
 

@@ -63,9 +63,12 @@ task automatic check_no_surprise(int stack, string when);
   end
 endtask
 
-// Clear the error status of every port of a stack
+// Clear the error status of every port of a stack and Device Status of its bridges
 task automatic clear_stack_errors(int stack);
+  int ports[$];
   for (int p = 4 * stack - 3; p <= 4 * stack; p++) apb.write(16'(16'h0400 + 16 * p), 32'hFFFF_FFFF);
+  stack_ports(stack, ports);
+  foreach (ports[i]) cfg_write(INT_BUS, ports[i] - 1, 12'h068, 32'h000F_0000, 4'hC);
 endtask
 
 // A re-bifurcation disables the stack's links, so their DL_Down is no surprise down, with
@@ -80,8 +83,8 @@ task automatic test_rebif_surprise();
   mode = reset_mode_arg(BIF_X16);
   bring_up_modes();
   wait_idle();
+  check_no_surprise(stack, "after bring-up");
   clear_stack_errors(stack);
-  check_no_surprise(stack, "before the apply");
 
   // Apply with containment off
   reset_apply(stack, mode, apply_cycle);
