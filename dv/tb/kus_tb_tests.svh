@@ -23,6 +23,7 @@
 `include "kus_tb_tests_race.svh"
 `include "kus_tb_tests_accept.svh"
 `include "kus_tb_tests_conform.svh"
+`include "kus_tb_tests_resets.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -94,6 +95,9 @@ task automatic run_test(string name);
     "conform_devcap2", "conform_cfg_reset", "conform_dlf_scaled", "conform_ur_enables",
         "conform_ack_purge":
     run_test_conform(name);
+    "rebif_surprise", "rebif_release", "rebif_bridges", "rebif_route", "contain_rx",
+        "busy_hot_reset", "slot_poweron":
+    run_test_resets(name);
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask
