@@ -761,7 +761,8 @@ Transmitter
 
 ``kus_dll_tx`` advances only in cycles with ``i_phy_tx_ready`` asserted. Every
 stage, the replay RAM writes excepted, holds its contents otherwise, until
-``i_purge`` drops them.
+``i_purge`` drops them. REPLAY_TIMER is the exception and counts every core
+clock cycle.
 
 The beats of ``i_tlp`` first enter a two-entry input buffer
 (``kus_dll_tx_in``), which takes a beat whenever it has room, also while
@@ -895,9 +896,10 @@ up to the write pointer and takes precedence over a read still in flight.
 
 An in-range Nak, or REPLAY_TIMER reaching ``i_replay_limit``, schedules a
 replay of every unacknowledged frame, increments REPLAY_NUM and restarts
-REPLAY_TIMER. REPLAY_TIMER counts cycles with ``i_phy_tx_ready`` asserted
-while frames are unacknowledged, no replay is due or running and no retrain is
-held.
+REPLAY_TIMER. REPLAY_TIMER counts core clock cycles, whatever
+``i_phy_tx_ready`` does, while frames are unacknowledged, no replay is due or
+running and ``i_retrain_busy`` is low. The slot asserts ``i_retrain_busy``
+while a retrain request is held and while the link is in L1 (``i_pl_l1``).
 
 A Nak during a replay is handled as PCIe Daily Q&A, May 2022 archive, entry
 2022.05.22 gives the transmitter's rule: a Nak starts a replay from the frame

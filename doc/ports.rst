@@ -419,7 +419,7 @@ Read data arrive one cycle after a read.
    output logic                          o_tlp_ready,
    output seg_t [WIDTH-1:0]              o_phy_tx,
    input  logic                          i_phy_tx_ready,
-   input  logic                          i_retrain_busy, // retrain held by the stack
+   input  logic                          i_retrain_busy, // retrain held by the stack, or L1
    input  logic                          i_tlp_enable,
    input  logic                          i_purge,
    input  logic [15:0]                   i_replay_limit,

@@ -1233,6 +1233,48 @@ module tb_kus_dll
     check_credits();
   endtask
 
+  // REPLAY_TIMER counts core clock cycles whatever the PHY's transmit ready does. The partner's
+  // Acks are lost, and the time-out must come REPLAY_TIMER cycles after the first TLP is taken,
+  // plus the wait for a ready cycle at the arbiter and a few cycles of pipeline.
+  task automatic test_replay_timer();
+    int     ready_pcts[3] = '{100, 82, 5};
+    int     limit = 1000;
+    int     timeouts;
+    int     margin;
+    longint taken;
+    longint expired;
+    bring_up();
+    run_traffic(1000);
+    csr.replay_timer = 16'(limit);
+    foreach (ready_pcts[i]) begin
+      drain();
+      pace = 0;
+      ch_ready_pct[0] = ready_pcts[i];
+      ch_mute_dllp[1] = 1;
+      timeouts = count_timeout[0];
+      margin = 16 + 1000 / ready_pcts[i];
+      src_enable[0] = 1;
+      do @(posedge clk); while (!(src_valid[0] && src_ready[0]));
+      taken = cycle;
+      src_enable[0] = 0;
+      while (count_timeout[0] == timeouts && cycle < taken + 40 * limit) @(posedge clk);
+      expired = cycle;
+      $display("%0t: ready in %0d%% of cycles: time-out %0d cycles after the first TLP was taken",
+               $time, ready_pcts[i], expired - taken);
+      if (count_timeout[0] == timeouts) begin
+        fail($sformatf("ready in %0d%% of cycles: no time-out in %0d cycles", ready_pcts[i],
+                       40 * limit));
+      end else if (expired - taken < limit || expired - taken > limit + margin) begin
+        fail($sformatf("ready in %0d%% of cycles: time-out after %0d cycles, expected %0d to %0d",
+                       ready_pcts[i], expired - taken, limit, limit + margin));
+      end
+      ch_ready_pct[0] = 85;
+      pace = 1;
+    end
+    drain();
+    check_credits();
+  endtask
+
   // Frames aborted at kus_dll_tx leave nullified and give their sequence number back
   task automatic test_nullify_tx();
     bring_up();
@@ -1571,6 +1613,7 @@ module tb_kus_dll
       "dr2": test_dr2();
       "wrap": test_wrap();
       "rollover": test_rollover();
+      "replay_timer": test_replay_timer();
       "oor": test_oor();
       "nullify_tx": test_nullify_tx();
       "nullify_rx": test_nullify_rx();

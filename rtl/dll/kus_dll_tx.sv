@@ -571,7 +571,6 @@ module kus_dll_tx
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_purge             (i_purge),
-      .i_advance           (advance),
       .i_retrain_busy      (i_retrain_busy),
       .i_replay_limit      (i_replay_limit),
       .i_acknak_valid      (i_rcvd_acknak_valid),

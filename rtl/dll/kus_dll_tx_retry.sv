@@ -11,7 +11,6 @@ module kus_dll_tx_retry
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_purge,
-    input  logic                        i_advance,
     input  logic                        i_retrain_busy,
     input  logic [     15:0]            i_replay_limit,
     input  logic                        i_acknak_valid,
@@ -276,10 +275,10 @@ module kus_dll_tx_retry
         tail_r <= i_wp;
       end
 
-      // REPLAY_TIMER runs while frames are unacknowledged and no replay is due
+      // REPLAY_TIMER counts every cycle while frames are unacknowledged and no replay is due
       if (purge_ack || trigger) begin
         replay_timer_r <= '0;
-      end else if ((i_outstanding != '0) && !replay_req_r && !replay_active_r && i_advance &&
+      end else if ((i_outstanding != '0) && !replay_req_r && !replay_active_r &&
                    !i_retrain_busy) begin
         replay_timer_r <= replay_timer_r + 1'b1;
       end

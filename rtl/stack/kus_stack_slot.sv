@@ -181,7 +181,7 @@ module kus_stack_slot
       .o_tlp_ready         (eg_tlp_ready),
       .o_phy_tx            (o_phy_tx),
       .i_phy_tx_ready      (i_phy_tx_ready),
-      .i_retrain_busy      (retrain_r),
+      .i_retrain_busy      (retrain_r || i_pl_l1),
       .i_tlp_enable        (tlp_enable),
       .i_purge             (purge),
       .i_replay_limit      (i_csr_dl.replay_timer),
