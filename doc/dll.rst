@@ -884,7 +884,8 @@ behind an earlier in-range one of the same beat is out of range, because that
 one has already moved ACKD_SEQ past it. The sequence numbers of a beat are
 ordered pairwise in the registering stage, which is exact because fewer than
 2,048 frames are outstanding. The last one taken sets ACKD_SEQ. Ones out of
-range are ignored. ``o_ev_oor_count`` gives their number in the beat, and the first
+range are ignored. ``o_ev_oor_count`` gives their number in the beat, up to 16
+at x16, and the first
 of them is reported on ``o_ev_oor`` with ``o_ev_oor_is_nak`` and
 ``o_ev_oor_seq``, so the register block counts every one and logs the first.
 When ACKD_SEQ moves, the buffer space up to the end of the acknowledged frame

@@ -15,6 +15,9 @@ package kus_pkg;
   localparam int NUM_SOURCES = 4;
   localparam int LOCAL_SOURCE = 3;
 
+  // Width of a count of the DLLPs in one beat of a x16 slot
+  localparam int BEAT_DLLP_W = $clog2(BEAT_SEGS * SEG_DWS / 2 + 1);
+
   // Buffer sizes of the full build
   localparam int HDR_ENTRIES_MAX = 736;
   localparam int DATA_CELLS_MAX = 2048;
@@ -434,7 +437,7 @@ package kus_pkg;
     logic oor_acknak;
     logic oor_is_nak;
     seq_t oor_seq;
-    logic [2:0] oor_count;
+    logic [BEAT_DLLP_W-1:0] oor_count;
     logic dl_protocol;
     logic dl_down;
   } dl_ev_t;

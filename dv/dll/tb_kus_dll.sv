@@ -53,7 +53,7 @@ module tb_kus_dll
   logic ev_oor[SIDES];
   logic ev_oor_is_nak[SIDES];
   seq_t ev_oor_seq[SIDES];
-  logic [2:0] ev_oor_count[SIDES];
+  logic [BEAT_DLLP_W-1:0] ev_oor_count[SIDES];
   logic ev_dl_protocol[SIDES];
   logic ev_dl_down[SIDES];
   int agent_errors[SIDES];
@@ -1147,6 +1147,49 @@ module tb_kus_dll
     check_credits();
   endtask
 
+  // Put n out-of-range Acks and Naks on the wire to the slot at once, so that they arrive back to
+  // back without idle DWs
+  function automatic void oor_burst_send(int n);
+    for (int i = 0; i < n; i++) begin
+      flight[1].push_back(kus_dl_pkt::from_dllp(kus_dllp::make_acknak(
+          i[0], seq_t'(partner.next_rcv_seq + 200 + i))));
+      flight_time[1].push_back(cycle + LATENCY);
+    end
+  endfunction
+
+  // Every one of a burst counts, however many share a beat
+  task automatic oor_bursts();
+    int idle_pct;
+    int total;
+    idle_pct = rx_idle_pct;
+    rx_idle_pct = 0;
+    oor_seen_count = 0;
+    oor_seen_most = 0;
+    oor_seen_seq.delete();
+    oor_seen_nak.delete();
+    total = 0;
+    for (int n = 1; n <= 4 * WIDTH; n++) begin
+      oor_burst_send(n);
+      total += n;
+      wait_cycles(40);
+      if (oor_seen_count != total) begin
+        fail($sformatf("burst of %0d out-of-range Acks and Naks: %0d counted in all, expected %0d",
+                       n, oor_seen_count, total));
+        break;
+      end
+    end
+    $display("%0t: bursts of 1 to %0d out-of-range Acks and Naks: %0d counted, at most %0d in a beat",
+             $time, 4 * WIDTH, oor_seen_count, oor_seen_most);
+    if (oor_seen_most <= 2 * WIDTH) begin
+      fail($sformatf("no beat carried more than %0d out-of-range Acks and Naks", 2 * WIDTH));
+    end
+    rx_idle_pct = idle_pct;
+    oor_seen_count = 0;
+    oor_seen_most = 0;
+    oor_seen_seq.delete();
+    oor_seen_nak.delete();
+  endtask
+
   // Out-of-range Ack and Nak from the partner
   task automatic test_oor();
     seq_t sent_seq[$];
@@ -1203,6 +1246,9 @@ module tb_kus_dll
     if (oor_seen_seq.size() == 0 || oor_seen_seq[0] != seq_t'(partner.next_rcv_seq + 100)) begin
       fail("the first of the burst was not the one reported");
     end
+
+    // Bursts of 1 to 16 out of range that reach the slot in one beat
+    oor_bursts();
 
     // With the slot sending, an Ack followed at once by an older one: the older one lies behind the
     // ACKD_SEQ that the first one set, so it is out of range. The partner sends no TLPs meanwhile, so

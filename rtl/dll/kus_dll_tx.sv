@@ -61,7 +61,7 @@ module kus_dll_tx
     output logic                             o_ev_oor,
     output logic                             o_ev_oor_is_nak,
     output seq_t                             o_ev_oor_seq,
-    output logic  [      2:0]                o_ev_oor_count
+    output logic  [OOR_W-1:0]                o_ev_oor_count
 );
 
   localparam int LANE_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;

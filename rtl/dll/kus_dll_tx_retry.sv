@@ -43,7 +43,7 @@ module kus_dll_tx_retry
     output logic                        o_ev_oor,
     output logic                        o_ev_oor_is_nak,
     output seq_t                        o_ev_oor_seq,
-    output logic [      2:0]            o_ev_oor_count
+    output logic [OOR_W-1:0]            o_ev_oor_count
 );
 
   localparam int LANE_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
@@ -165,10 +165,6 @@ module kus_dll_tx_retry
   logic       ack_nak;
   logic       ack_moves;
   logic       ack_all;
-  logic       oor_any;
-  logic       oor_nak;
-  seq_t       oor_seq;
-  logic [2:0] oor_count;
 
   always_comb begin
     ack_any   = ack_valid_r;
@@ -178,21 +174,9 @@ module kus_dll_tx_retry
     ack_all   = ack_any ? ack_seq_r == i_nts - 1'b1 : i_outstanding == '0;
   end
 
-  // Report the Acks and Naks out of range, the count saturated at the field width
-  logic [2:0] oor_count_sat;
-
-  if (OOR_W > 3) begin : g_oor_sat
-    assign oor_count_sat = (|i_oor_count[OOR_W-1:3]) ? 3'd7 : i_oor_count[2:0];
-  end else begin : g_oor_fit
-    assign oor_count_sat = i_oor_count;
-  end
-
-  always_comb begin
-    oor_any   = i_oor_count != '0;
-    oor_nak   = i_oor_nak;
-    oor_seq   = i_oor_seq;
-    oor_count = oor_count_sat;
-  end
+  // Report every Ack and Nak out of range
+  logic oor_any;
+  assign oor_any = i_oor_count != '0;
 
   // Retry control: purge, REPLAY_TIMER, REPLAY_NUM and replay start
   logic [      1:0] replay_num_r;
@@ -216,7 +200,7 @@ module kus_dll_tx_retry
   logic             ev_oor_r;
   logic             ev_oor_nak_r;
   seq_t             ev_oor_seq_r;
-  logic [      2:0] ev_oor_count_r;
+  logic [OOR_W-1:0] ev_oor_count_r;
 
   assign purge_ack = ack_any && ack_moves;
   assign all_acked = ack_all;
@@ -330,9 +314,9 @@ module kus_dll_tx_retry
       ev_rollover_r  <= rollover && !i_purge;
       ev_nak_rcvd_r  <= ack_any && ack_nak && !i_purge;
       ev_oor_r       <= oor_any && !i_purge;
-      ev_oor_nak_r   <= oor_nak;
-      ev_oor_seq_r   <= oor_seq;
-      ev_oor_count_r <= i_purge ? 3'd0 : oor_count;
+      ev_oor_nak_r   <= i_oor_nak;
+      ev_oor_seq_r   <= i_oor_seq;
+      ev_oor_count_r <= i_purge ? '0 : i_oor_count;
     end
   end
 
