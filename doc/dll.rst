@@ -911,16 +911,19 @@ scheduled and not yet started joins that replay, so REPLAY_NUM counts each
 replay once, however many Naks ask for it. A Nak that frees frames clears
 REPLAY_NUM first, and the replay it schedules counts 1.
 
-When REPLAY_NUM rolls over from 3 to 0, ``o_retrain`` and
-``o_ev_replay_rollover`` pulse for one cycle, as entry 2022.05.23 asks. While
-PL_LinkUp stays high through the retraining, the buffer, ACKD_SEQ, REPLAY_NUM
-and REPLAY_TIMER are kept. The replay that the rollover scheduled waits until
-the retrain is complete (``i_retrain_busy`` low), not only for
-``i_phy_tx_ready``, because a PHY can keep its transmit ready while it
-retrains. The stack holds ``i_retrain_busy`` from the request until PL_LinkUp
-has fallen and risen again, or for 1,024 cycles when it stays high. A replay
-already on the link when the rollover comes is finished. A fall of PL_LinkUp
-is DL_Down, which purges everything.
+When REPLAY_NUM rolls over from 3 to 0, ``o_ev_replay_rollover`` pulses for
+one cycle, as entry 2022.05.23 asks. A replay in progress is stopped. The
+arbiter finishes the frame in progress and then takes no further replayed
+frame, and the replay reader is cleared. ``o_retrain`` pulses for one cycle
+once no frame is open at the arbiter and no TLP segment is left between stage
+B and ``o_phy_tx``, so no TLP starts on the link after the retrain request,
+even if the PHY keeps its transmit ready while it retrains. While PL_LinkUp
+stays high through the retraining, the buffer, ACKD_SEQ, REPLAY_NUM and
+REPLAY_TIMER are kept. The replay that the rollover scheduled waits until the
+retrain is complete (``i_retrain_busy`` low) and then resends every
+unacknowledged frame from the oldest. The stack holds ``i_retrain_busy`` from
+the request until PL_LinkUp has fallen and risen again, or for 1,024 cycles
+when it stays high. A fall of PL_LinkUp is DL_Down, which purges everything.
 
 ``o_idle`` is high when every frame is acknowledged, no replay is due, the
 input buffer and the DLLP offers are empty and no frame is in progress or in

@@ -246,6 +246,11 @@ module tb_kus_dll
   int dl_drops[SIDES];
   int four_start_beats;
   int tx_tlp_id;
+  bit retrain_by_slot;
+  bit oldest_due;
+  int starts_in_retrain;
+  int oldest_misses;
+  seq_t oldest_acked;
 
   function automatic void fail(string what);
     errors++;
@@ -364,6 +369,26 @@ module tb_kus_dll
     end
   endfunction
 
+  // No TLP starts while a retrain that side 0 asked for runs, and the first one after it is the
+  // oldest unacknowledged
+  function automatic void check_retrain_start(seg_t seg);
+    seq_t seq;
+    seq = seg.data[11:0];
+    if (retrain_by_slot && retrain_left > 0) begin
+      starts_in_retrain++;
+      if (starts_in_retrain <= 3) begin
+        fail($sformatf("side 0 starts TLP %0d while the retrain it asked for runs", seq));
+      end
+    end else if (oldest_due) begin
+      oldest_due = 0;
+      if (seq != seq_t'(oldest_acked + 1) && seq != seq_t'(monitor[0].acked + 1)) begin
+        oldest_misses++;
+        fail($sformatf("first TLP after the retrain is %0d, oldest unacknowledged is %0d", seq,
+                       monitor[0].acked + 1));
+      end
+    end
+  endfunction
+
   // Take the DUT's transmit beats
   function automatic void collect_tx(int s);
     kus_dl_pkt pkt;
@@ -385,6 +410,7 @@ module tb_kus_dll
       if (!linkup) continue;
       if (phy_tx[s][k].sop) begin
         starts++;
+        if (s == 0 && !phy_tx[s][k].dllp) check_retrain_start(phy_tx[s][k]);
         rank = priority_rank(s, phy_tx[s][k]);
         if (rank < 0) begin
           if (last_rank > 6) fail($sformatf("side %0d: UpdateFC after a new TLP or PM DLLP", s));
@@ -542,6 +568,7 @@ module tb_kus_dll
             retrain_left = retrain_cycles;
             flush_channel();
             retrains++;
+            if (s == 0) retrain_by_slot = 1;
           end
         end
         retrain_q[s] = retrain[s];
@@ -581,6 +608,11 @@ module tb_kus_dll
         if (retrain_left == 0 && retrain_by_ref) begin
           partner.retrain_done();
           retrain_by_ref = 0;
+        end
+        if (retrain_left == 0 && retrain_by_slot) begin
+          retrain_by_slot = 0;
+          oldest_due = 1;
+          oldest_acked = monitor[0].acked;
         end
       end
       retrain_replay_starts = count_replay[0];
@@ -1106,8 +1138,8 @@ module tb_kus_dll
 
   // REPLAY_NUM rollover during a replay, twice, with the PHY ready while the link retrains and a
   // retrain longer than a replay of the whole buffer. Every replay counts once however many Naks
-  // ask for it, so four replays start from one rollover to the next, and none starts while the
-  // link retrains.
+  // ask for it, so four replays start from one rollover to the next. No TLP starts while the link
+  // retrains, and the first one after it is the oldest unacknowledged.
   task automatic test_rollover();
     int  delivered;
     int  replays;
@@ -1125,7 +1157,10 @@ module tb_kus_dll
     if (count_rollover[0] == 0) fail("REPLAY_NUM never rolled over");
     else if (!mid_replay) fail("REPLAY_NUM rolled over outside a replay");
     else $display("%0t: REPLAY_NUM rolled over during a replay after %0d replays", $time, replays);
-    wait_cycles(10);
+
+    // The request follows the end of the frame in progress through the transmit pipeline
+    for (int i = 0; i < 200 && count_retrain_req[0] == 0; i++) @(posedge clk);
+    wait_cycles(2);
     if (count_retrain_req[0] == 0) fail("no retraining requested at the rollover");
     if (retrains == 0) fail("the link did not retrain");
 
@@ -1141,6 +1176,8 @@ module tb_kus_dll
     $display("%0t: corruption stops after %0d replays", $time, count_replay[0]);
     wait_cycles(3000);
     if (streams[0].delivered == delivered) fail("the replay did not resume after retraining");
+    $display("%0t: %0d TLPs started while the slot's retrains ran, %0d retrains resumed elsewhere than the oldest",
+             $time, starts_in_retrain, oldest_misses);
     run_traffic(4000);
     if (dl_drops[0] != 0 || count_dl_down[0] != 0) fail("the rollover took the link down");
     drain();
@@ -1616,6 +1653,10 @@ module tb_kus_dll
     linkdown_cycles = 100;
     reset_hold_link = 0;
     four_start_beats = 0;
+    retrain_by_slot = 0;
+    oldest_due = 0;
+    starts_in_retrain = 0;
+    oldest_misses = 0;
     fc_early = 0;
     fc_late = 0;
     fc_sent_total = 0;

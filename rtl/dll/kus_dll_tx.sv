@@ -206,6 +206,9 @@ module kus_dll_tx
   logic [WIDTH-1:0]                rpl_rd_en;
   logic [WIDTH-1:0][RB_ADDR_W-1:0] rpl_rd_addr;
   logic                            rb_write;
+  logic                            replay_take;
+  logic                            rpl_cut;
+  logic                            tlp_in_flight;
 
   // Arbitrate each beat
   kus_dll_tx_arb #(
@@ -236,6 +239,7 @@ module kus_dll_tx
       .o_rpl_pop       (rpl_pop),
       .i_replay_req    (replay_req),
       .i_replay_active (replay_active),
+      .i_replay_take   (replay_take),
       .i_ackd          (ackd),
       .i_tail          (tail),
       .o_take_acknak   (take_acknak),
@@ -557,6 +561,19 @@ module kus_dll_tx
 
   assign o_nts = nts;
 
+  // Track TLP segments from stage B to o_phy_tx
+  logic out_tlp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_purge) begin
+      out_tlp_r <= 1'b0;
+    end else if (advance) begin
+      out_tlp_r <= delay_any_r[DELAY-1];
+    end
+  end
+
+  assign tlp_in_flight = (b_any_r && (|pipe_tlp)) || (delay_any_r != '0) || out_tlp_r;
+
   // DLLP handshakes
   assign o_acknak_sent = acknak_load;
   assign o_fc_sent = fc_load;
@@ -589,12 +606,15 @@ module kus_dll_tx
       .i_index_seq         (b_seq_r),
       .i_index_pos         (b_pos_r),
       .i_rpl_busy          (rpl_busy),
+      .i_tlp_in_flight     (tlp_in_flight),
       .o_ackd              (ackd),
       .o_tail              (tail),
       .o_replay_req        (replay_req),
       .o_replay_active     (replay_active),
       .o_rpl_start         (rpl_start),
       .o_rpl_start_pos     (rpl_start_pos),
+      .o_replay_take       (replay_take),
+      .o_rpl_cut           (rpl_cut),
       .o_retrain           (o_retrain),
       .o_ev_replay         (o_ev_replay),
       .o_ev_replay_timeout (o_ev_replay_timeout),
@@ -614,7 +634,7 @@ module kus_dll_tx
   ) u_replay (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_flush     (i_purge),
+      .i_flush     (i_purge || rpl_cut),
       .i_lanes     (lanes_r),
       .i_start     (rpl_start),
       .i_start_pos (rpl_start_pos),

@@ -37,6 +37,7 @@ module kus_dll_tx_arb
     output logic                         o_rpl_pop,
     input  logic                         i_replay_req,
     input  logic                         i_replay_active,
+    input  logic                         i_replay_take,
     input  seq_t                         i_ackd,
     input  logic  [PTR_W-1:0]            i_tail,
     output logic                         o_take_acknak,
@@ -288,8 +289,8 @@ module kus_dll_tx_arb
       pos = pos + 1'b1;
     end
 
-    // Replayed frames
-    if (!done && use_replay && i_replay_active && avail) begin
+    // Replayed frames, none after a rollover has stopped the replay
+    if (!done && use_replay && i_replay_take && avail) begin
       take = take_of(view, first, lanes - pos, 1'b0);
       for (int slot = 0; slot < WIDTH; slot++) begin
         if (slot >= int'(pos) && slot < int'(pos) + int'(take)) begin
@@ -607,6 +608,8 @@ module kus_dll_tx_arb
       cont_r    <= 1'b0;
       drain_r   <= i_purge_drain;
       new_off_r <= '0;
+      rpl_off_r <= '0;
+    end else if (!i_replay_active) begin
       rpl_off_r <= '0;
     end
   end

@@ -29,12 +29,15 @@ module kus_dll_tx_retry
     input  seq_t [WIDTH-1:0]            i_index_seq,
     input  logic [WIDTH-1:0][PTR_W-1:0] i_index_pos,
     input  logic                        i_rpl_busy,
+    input  logic                        i_tlp_in_flight,
     output seq_t                        o_ackd,
     output logic [PTR_W-1:0]            o_tail,
     output logic                        o_replay_req,
     output logic                        o_replay_active,
     output logic                        o_rpl_start,
     output logic [PTR_W-1:0]            o_rpl_start_pos,
+    output logic                        o_replay_take,
+    output logic                        o_rpl_cut,
     output logic                        o_retrain,
     output logic                        o_ev_replay,
     output logic                        o_ev_replay_timeout,
@@ -193,6 +196,15 @@ module kus_dll_tx_retry
   logic             rollover;
   logic             start_read;
   logic             retrain_r;
+  logic             retrain_due_r;
+  logic             retrain_go;
+  logic             replay_stop_r;
+  logic             replay_cut;
+  logic             replay_done;
+  logic             rpl_cut_r;
+  logic             replay_take_r;
+  logic             replay_active_nxt;
+  logic             replay_stop_nxt;
   logic             ev_replay_r;
   logic             ev_timeout_r;
   logic             ev_rollover_r;
@@ -212,10 +224,35 @@ module kus_dll_tx_retry
   assign pending = replay_req_r && !start_read_r;
   assign rollover = trigger && !pending && !purge_ack && replay_num_r == 2'd3;
 
-  // Hold the replay until the retrain is complete. The local request covers the cycle before the
+  // End a replay when the reader is done, or at a rollover once its frame in progress is taken
+  assign replay_done = replay_active_r && !i_rpl_busy && !(i_cont && i_cont_replay);
+  assign replay_cut = replay_stop_r && !(i_cont && i_cont_replay);
+
+  // Request the retrain once the frame in progress has left for the PHY. No frame starts after
+  // the request, also when the PHY keeps its transmit ready in Recovery.
+  assign retrain_go = retrain_due_r && !replay_stop_r && !i_cont && !i_tlp_in_flight;
+
+  // Start the reader at the oldest unacknowledged frame, and stop a replay that REPLAY_NUM rolls
+  // over in
+  always_comb begin
+    replay_active_nxt = replay_active_r;
+    if (start_read_r) begin
+      replay_active_nxt = 1'b1;
+    end else if (replay_cut || replay_done) begin
+      replay_active_nxt = 1'b0;
+    end
+    replay_stop_nxt = replay_stop_r;
+    if (rollover && (start_read_r || (replay_active_r && !replay_done))) begin
+      replay_stop_nxt = 1'b1;
+    end else if (replay_cut) begin
+      replay_stop_nxt = 1'b0;
+    end
+  end
+
+  // Hold the replay until the retrain is complete. The local request covers the cycles before the
   // slot's retrain hold rises.
   assign start_read = replay_req_r && !replay_active_r && !start_read_r && !purge_ack &&
-                      !retrain_r && !i_retrain_busy &&
+                      !retrain_due_r && !retrain_r && !i_retrain_busy &&
                       !tail_read_r && !(i_cont && !i_cont_replay) && !i_write_pending &&
                       (i_outstanding != '0);
 
@@ -233,6 +270,10 @@ module kus_dll_tx_retry
       replay_timer_r  <= '0;
       replay_req_r    <= 1'b0;
       replay_active_r <= 1'b0;
+      replay_stop_r   <= 1'b0;
+      replay_take_r   <= 1'b0;
+      retrain_due_r   <= 1'b0;
+      rpl_cut_r       <= 1'b0;
       tail_read_r     <= 1'b0;
       tail_hit_r      <= 1'b0;
       tail_hit_pos_r  <= '0;
@@ -240,6 +281,7 @@ module kus_dll_tx_retry
       idx_rbank_r     <= '0;
     end else begin
       tail_read_r    <= purge_ack && !all_acked;
+      rpl_cut_r      <= replay_cut;
       tail_hit_r     <= ack_hit;
       tail_hit_pos_r <= ack_hit_pos;
       start_read_r   <= start_read;
@@ -282,18 +324,31 @@ module kus_dll_tx_retry
         replay_req_r <= 1'b0;
       end
 
-      // Start the reader at the oldest unacknowledged frame
+      // Replay state. The arbiter takes replayed frames on its own copy of the replay flag, so
+      // that the stop adds no term to the arbitration.
       if (start_read_r) begin
-        replay_req_r    <= trigger;
-        replay_active_r <= 1'b1;
-      end else if (replay_active_r && !i_rpl_busy && !(i_cont && i_cont_replay)) begin
-        replay_active_r <= 1'b0;
+        replay_req_r <= trigger;
+      end
+      replay_active_r <= replay_active_nxt;
+      replay_stop_r   <= replay_stop_nxt;
+      replay_take_r   <= replay_active_nxt && !replay_stop_nxt;
+
+      // Hold the retrain request until the link is clear
+      if (rollover) begin
+        retrain_due_r <= 1'b1;
+      end else if (retrain_go) begin
+        retrain_due_r <= 1'b0;
       end
     end
   end
 
   assign o_rpl_start = start_read_r && !i_purge;
   assign o_rpl_start_pos = idx_pick;
+  assign o_replay_take = replay_take_r;
+
+  // Clear the reader a cycle after the cut, from a register. Nothing pops it meanwhile, because
+  // the arbiter holds no replayed frame open and takes none.
+  assign o_rpl_cut = rpl_cut_r;
 
   // Events
   always_ff @(posedge i_clk) begin
@@ -308,7 +363,7 @@ module kus_dll_tx_retry
       ev_oor_seq_r   <= '0;
       ev_oor_count_r <= '0;
     end else begin
-      retrain_r      <= rollover && !i_purge;
+      retrain_r      <= retrain_go && !i_purge;
       ev_replay_r    <= o_rpl_start;
       ev_timeout_r   <= timeout && !i_purge;
       ev_rollover_r  <= rollover && !i_purge;
@@ -343,6 +398,18 @@ module kus_dll_tx_retry
   a_no_replay_in_retrain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_purge)
                    i_retrain_busy |-> !start_read);
+
+  a_stop_in_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_purge)
+                   replay_stop_r |-> replay_active_r);
+
+  a_take_while_replaying :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   replay_take_r == (replay_active_r && !replay_stop_r));
+
+  a_no_replay_before_retrain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_purge)
+                   retrain_due_r |-> !start_read);
 
   a_oor_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_oor_r == (ev_oor_count_r != '0));
