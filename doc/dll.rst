@@ -926,8 +926,10 @@ the request until PL_LinkUp has fallen and risen again, or for 1,024 cycles
 when it stays high. A fall of PL_LinkUp is DL_Down, which purges everything.
 
 ``o_idle`` is high when every frame is acknowledged, no replay is due, the
-input buffer and the DLLP offers are empty and no frame is in progress or in
-the pipeline.
+input buffer is empty and no TLP is in progress or in the pipeline. DLLPs do
+not count, so the port's own Acks and UpdateFC keepalives do not restart the
+L1 idle count. The slot lowers ``i_tx_idle`` of ``kus_dlcm`` also in every
+cycle in which the receiver passes a TLP on ``o_tlp``.
 
 ``i_purge`` resets NEXT_TRANSMIT_SEQ to 0, ACKD_SEQ to 4095, the buffer
 pointers, REPLAY_NUM, REPLAY_TIMER and the replay, also when a REPLAY_NUM
@@ -1168,7 +1170,8 @@ Signals between the three modules
    * - ``kus_dll_tx``
      - ``kus_dlcm``
      - ``o_idle``
-     - ``i_tx_idle``: every TLP sent is acknowledged.
+     - ``i_tx_idle``: every TLP sent is acknowledged and none is queued or
+       in progress, and no TLP is received (``kus_stack_slot``).
    * - ``kus_dll_rx``
      - ``kus_dlcm``
      - ``o_fifo_level``

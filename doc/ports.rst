@@ -447,7 +447,7 @@ Read data arrive one cycle after a read.
    output logic [WIDTH-1:0][SEG_BITS-1:0] o_rb_wdata,
    input  logic [WIDTH-1:0][SEG_BITS-1:0] i_rb_rdata,
    output logic                          o_retrain,    // REPLAY_NUM rolled over
-   output logic                          o_idle,       // nothing unacknowledged, no TLP in progress
+   output logic                          o_idle,       // nothing unacknowledged, no TLP queued or in progress
    output logic                          o_ev_replay,
    output logic                          o_ev_replay_timeout,
    output logic                          o_ev_replay_rollover,

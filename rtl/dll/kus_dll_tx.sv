@@ -662,9 +662,10 @@ module kus_dll_tx
 
   assign o_ev_nak_sent = ev_nak_sent_r;
 
-  assign o_idle = (outstanding == '0) && !cont && !replay_req && !replay_active && !b_any_r &&
-                  (delay_any_r == '0) && !write_pending_r && in_empty && !acknak_offer_r &&
-                  !fc_offer_r && !pm_offer_r;
+  // Idle for L1 looks at TLPs only. DLLPs, among them the port's own UpdateFC keepalive, do not
+  // count.
+  assign o_idle = (outstanding == '0) && !cont && !replay_req && !replay_active &&
+                  !tlp_in_flight && !write_pending_r && in_empty;
 
   // Assertions
   if (RB_BANK_WORDS < MAX_FRAME_SEGS) begin : g_size_check

@@ -254,7 +254,7 @@ module kus_stack_slot
       .o_pm_dllp           (pm_dllp),
       .i_pm_sent           (pm_sent),
       .i_tx_pending        (i_tx_pending),
-      .i_tx_idle           (tx_idle),
+      .i_tx_idle           (tx_idle && !o_tlp[0].valid),
       .o_pl_l1_enter       (o_pl_l1_enter),
       .o_pl_l1_exit        (o_pl_l1_exit),
       .o_l1_block          (o_l1_block),
