@@ -821,13 +821,18 @@ beat inside a frame while ``i_phy_tx_ready`` is asserted, as long as
 
 Each DLLP request is first taken into an offer register of its kind (Ack or
 Nak, FC, PM or feature), and the arbiter places only registered offers. A
-request is taken while the register of its kind is empty, and
-``o_acknak_sent``, ``o_fc_sent`` and ``o_pm_sent`` are asserted in that cycle,
-with the content sampled in that cycle. The DLLP is placed in a later beat, in
-the order above. A kind therefore sends at most one DLLP every two cycles, and
-a DLLP reaches ``o_phy_tx`` one cycle later than a direct placement would
-allow. Nothing is taken in the cycle of ``i_purge``, which also empties the
-offer registers. ``o_ev_nak_sent`` pulses in the cycle after a Nak is placed.
+request is taken while the register of its kind is empty, with the content
+sampled in that cycle, and the DLLP is placed in a later beat, in the order
+above. ``o_acknak_sent`` and ``o_fc_sent`` are asserted in the cycle of the
+take, so these kinds send at most one DLLP every two cycles, and a DLLP reaches
+``o_phy_tx`` one cycle later than a direct placement would allow.
+``o_pm_sent`` is asserted only in the cycle in which the PHY takes the PM or
+feature DLLP from ``o_phy_tx``, because the L1 handshake must not go on before
+its DLLP is on the link. A PM request is therefore held for the whole pipeline,
+and one PM or feature DLLP is in the pipeline at a time. Nothing is taken in
+the cycle of ``i_purge``, which also empties the offer registers and drops a
+PM DLLP in the pipeline without asserting ``o_pm_sent``. ``o_ev_nak_sent``
+pulses in the cycle after a Nak is placed.
 
 ``RB_BANK_WORDS`` must be at least ``MAX_FRAME_SEGS`` (17), which elaboration
 checks. New frames are taken only while ``i_tlp_enable`` is asserted, no replay is
@@ -951,8 +956,8 @@ link is back starts a new frame, and that frame must be sent.
 Timing of the transmitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` (unit ``kus_dll_tx``) gives a worst setup slack of -158.6 ps
-at the ASAP7 slow corner, with 385 failing endpoints (+63.0 ps by the layout
+``make synth`` (unit ``kus_dll_tx``) gives a worst setup slack of -97.5 ps
+at the ASAP7 slow corner, with 253 failing endpoints (+47.0 ps by the layout
 estimate). The DLLP requests, ``i_purge``, ``i_tlp_enable``,
 ``i_retrain_busy`` and ``i_replay_limit`` come from registers of
 ``kus_dll_rx``, ``kus_dlcm``, ``kus_stack_slot`` and the register block, and
@@ -968,22 +973,26 @@ replay reader's sizing and the RAM address outputs no longer fail.
 
    * - Path
      - Slack (ps)
-   * - The input buffer's offset through the beat arbiter (35 logic levels)
-       to the replay flag of the open frame
-     - -158.6
-   * - The same to the sequence numbers and buffer positions of stage B
-     - -121.7
-   * - The same through the pop to the input buffer's head markers
-     - -116.2
-   * - The same through the pop to the replay FIFO's head markers
-     - -94.6
+   * - The replay FIFO head's offset through the beat arbiter (36 logic
+       levels) to the replay flag of the open frame
+     - -97.5
+   * - The same to the sequence numbers of stage B (32 logic levels)
+     - -87.3
+   * - The same to the open-frame flag (34 logic levels)
+     - -79.5
+   * - The replay reader's frame count through the start chain to the
+       replay FIFO's head markers
+     - -69.2
 
 The offer registers, the head markers and the registered RAM pins alone gave
 -163.0 ps with 1,300 failing endpoints. Registering both source heads for
 stage B, instead of the selected view, gave -189.0 ps and was not kept. The
 arbitration of one beat, from the continuation of the open frame through the
 DLLPs and the frame takes to the numbering of the new segments, remains in
-one cycle and must be split over two stages to meet the clock.
+one cycle and must be split over two stages to meet the clock. Its worst
+slack moves by up to about 150 ps with small logic changes elsewhere in the
+unit, so a difference of that size between two runs does not measure a
+change of the arbiter.
 
 Control and management
 ----------------------
@@ -1112,9 +1121,12 @@ PM_Request_Ack arrives within ``fc_init_period`` cycles, which also pulses
 
 Without ``UPSTREAM`` the port answers PM_Enter_L1, and also
 PM_Active_State_Request_L1 when ``KUS_EN_ASPM_L1`` and ``aspm_l1_en`` are set
-and ``i_tx_pending`` is low. It waits for ``i_tx_idle``, sends PM_Request_Ack
-repeatedly, asserts ``o_pl_l1_enter`` after the first one is sent and waits for
-``i_pl_l1``, for at most ``fc_init_period`` cycles.
+and ``i_tx_pending`` is low. It waits for ``i_tx_idle`` and sends
+PM_Request_Ack repeatedly until ``i_pl_l1`` rises. ``o_pl_l1_enter`` rises
+when the first PM_Request_Ack has left on ``o_phy_tx`` (``i_pm_sent``) and is
+held until ``i_pl_l1``. When no PM_Request_Ack has left within
+``fc_init_period`` cycles, the port returns to L0 and pulses
+``o_ev_dl_protocol``.
 
 A PM_Active_State_Request_L1 that such a port does not accept in L0 pulses
 ``o_as_nak_send``, and the configuration block sends the partner a

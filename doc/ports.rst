@@ -440,7 +440,7 @@ Read data arrive one cycle after a read.
    output logic                          o_fc_sent,
    input  logic                          i_pm_req,     // PM or feature DLLP, held until sent
    input  dllp_t                         i_pm_dllp,
-   output logic                          o_pm_sent,
+   output logic                          o_pm_sent,    // the DLLP left on o_phy_tx
    output logic [WIDTH-1:0]              o_rb_en,
    output logic [WIDTH-1:0]              o_rb_we,
    output logic [WIDTH-1:0][RB_ADDR_W-1:0] o_rb_addr,

@@ -143,9 +143,11 @@ module kus_dlcm_pm
           end
         end
         PM_ACKING: begin
+          // Give up only while no PM_Request_Ack has left, so that o_pl_l1_enter is held until
+          // i_pl_l1 once it rises
           if (i_pl_l1) begin
             state_r <= PM_L1;
-          end else if (wait_r >= i_timeout) begin
+          end else if (!acked_r && wait_r >= i_timeout) begin
             state_r <= PM_L0;
             error_r <= 1'b1;
           end
@@ -174,7 +176,7 @@ module kus_dlcm_pm
     end
   end
 
-  // Request DLLP, held until sent and repeated while the handshake waits
+  // Request DLLP, held until it has left on the link and repeated while the handshake waits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_r   <= 1'b0;
@@ -234,6 +236,10 @@ module kus_dlcm_pm
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
       state_r == PM_REQUEST && aspm_r && i_rcvd_as_nak && !i_rcvd_req_ack |=> state_r == PM_L0
       && !error_r);
+
+  a_l1_enter_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_active)
+                   o_pl_l1_enter && !i_pl_l1 |=> o_pl_l1_enter);
 
   a_exit_only_in_l1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_pl_l1_exit) |-> i_pl_l1);

@@ -67,6 +67,7 @@ module kus_dll_tx
   localparam int LANE_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
   localparam int PTR_W = RB_ADDR_W + $clog2(WIDTH) + 1;
   localparam int DELAY = 5;
+  localparam int PM_STAGES = DELAY + 2;
   localparam int CNT_W = $clog2(WIDTH + 1);
 
   logic advance;
@@ -111,8 +112,10 @@ module kus_dll_tx
   // DLLP offers
   // Each DLLP request is taken into a register of its kind while that register is free, and the
   // arbiter places only registered DLLPs, so the request inputs stop here and the handshakes do
-  // not wait for the arbitration. A request is reported sent when it is taken, with the contents
-  // of that cycle. A kind therefore sends at most one DLLP every two cycles.
+  // not wait for the arbitration. An Ack, Nak or FC request is reported sent when it is taken,
+  // with the contents of that cycle, so these kinds send at most one DLLP every two cycles. A PM
+  // request is reported sent only when its DLLP leaves on o_phy_tx, because the L1 handshake
+  // waits for the DLLP itself. One PM DLLP is in the pipeline at a time.
   logic  acknak_offer_r;
   logic  acknak_nak_r;
   seq_t  acknak_seq_r;
@@ -127,10 +130,12 @@ module kus_dll_tx
   logic  take_acknak;
   logic  take_fc;
   logic  take_pm;
+  logic  [PM_STAGES-1:0] pm_stage_r;
+  logic  pm_left;
 
   assign acknak_load = i_acknak_req && !i_purge && !acknak_offer_r;
   assign fc_load = i_fc_req && !i_purge && !fc_offer_r;
-  assign pm_load = i_pm_req && !i_purge && !pm_offer_r;
+  assign pm_load = i_pm_req && !i_purge && !pm_offer_r && pm_stage_r == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_purge) begin
@@ -561,6 +566,17 @@ module kus_dll_tx
 
   assign o_nts = nts;
 
+  // Follow a PM DLLP from the take to o_phy_tx
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_purge) begin
+      pm_stage_r <= '0;
+    end else if (advance) begin
+      pm_stage_r <= {pm_stage_r[PM_STAGES-2:0], take_pm};
+    end
+  end
+
+  assign pm_left = advance && pm_stage_r[PM_STAGES-1] && !i_purge;
+
   // Track TLP segments from stage B to o_phy_tx
   logic out_tlp_r;
 
@@ -577,7 +593,7 @@ module kus_dll_tx
   // DLLP handshakes
   assign o_acknak_sent = acknak_load;
   assign o_fc_sent = fc_load;
-  assign o_pm_sent = pm_load;
+  assign o_pm_sent = pm_left;
 
   // Purge, REPLAY_TIMER, REPLAY_NUM and index table
   kus_dll_tx_retry #(
@@ -716,6 +732,13 @@ module kus_dll_tx
 
   a_pm_sent_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pm_sent |-> i_pm_req);
+
+  a_pm_one_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({pm_offer_r, pm_stage_r}));
+
+  a_pm_left_on_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_purge)
+                   o_pm_sent |-> o_phy_tx[0].valid);
 
   a_fc_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_purge)
