@@ -1299,6 +1299,102 @@ of the Nak loop) to its last queued write.
        in every window of 2,000 cycles, every write delivered 64 cycles after
        the sources stopped.
 
+Data link layer rules
+=====================
+
+The rows of ``dv/suites/top_dll.tsv`` check single rules of the data link
+layer at the ports and registers, each with the figure or rule of
+``doc/interface.rst`` or ``doc/registers.rst`` as the expected value. They run
+in the simulator only. Where a rule gives no time, the test states its
+allowance for the pipelines and prints it next to the value it measured. The
+PHY model and the link partner have these knobs for them, all off by default:
+transmit ready paced at the line rate (``tx_paced``), ready kept high in
+Recovery (``ready_in_recovery``), DLLPs placed together from DW 0 of one
+receive beat (``rx_burst``), a log of the cycle and sequence number of every
+TLP frame start on the transmit stream (``log_tx_starts``), TLPs sent beyond
+the switch's credits (``credit_overrun``), a partner that sends no InitFC2 and
+no UpdateFC for a while after DL_Active (``silent_fc_cycles``) and a longer
+UpdateFC keepalive (``keepalive_cycles``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 62 22
+
+   * - Test
+     - What it does and checks
+     - Rows
+   * - ``dll_replay_ready``
+     - ``REPLAY_TIMER`` is 1,075 and port 1's partner withholds its Acks.
+       The host sends one 1-DW write to port 1, first with transmit ready
+       always high and then with ready paced at the link's line rate (82% of
+       cycles at 32 GT/s x16, 5% at 2.5 GT/s x16). The replay of the frame
+       must start 1,075 cycles after the frame, within 16 cycles and 12 beat
+       times at the line rate, because both frames cross the transmit
+       pipeline, which moves only with ready. Prints ``REPLAY_GAP``.
+     - ``top_dll_replay_ready``, ``top_dll_replay_ready_2g5``
+   * - ``dll_l1_ack_first``
+     - Port 1's card sends PM_Enter_L1 (``+kind=pm``) or, with ASPM L1
+       enabled in its bridge, PM_Active_State_Request_L1 (``+kind=aspm``)
+       every 16 cycles until it sees PM_Request_Ack. The PHY model enters L1
+       when ``o_pl_l1_enter`` rises and it has nothing of its own to send, and
+       raises ``i_pl_l1`` eight cycles later. The first PM_Request_Ack must be
+       on the link before ``o_pl_l1_enter`` rises, at least one must have
+       been sent when the link enters L1, and ``o_pl_l1_enter`` must stay high
+       until ``i_pl_l1``. Prints ``L1_ACK_FIRST``.
+     - ``top_dll_l1_ack_first``, ``top_dll_l1_ack_first_aspm``,
+       ``top_min_dll_l1_ack_first``
+   * - ``dll_up_l1_idle``
+     - Every downstream card is absent, the host's partner sends its
+       UpdateFC keepalive only every 40,000 cycles, and ``L1_IDLE`` and
+       ``FC_UPDATE_PERIOD`` keep their reset values (6,000 and 60). With ASPM
+       L1 enabled in bridge 0 (``+kind=aspm``) port 0 must send
+       PM_Active_State_Request_L1, and with bridge 0 in D3hot
+       (``+kind=d3hot``) PM_Enter_L1, from 100 cycles before to 300 cycles
+       after ``L1_IDLE`` cycles past the last TLP, Ack or Nak on its link,
+       and the link must then enter L1. The minimum build must send no ASPM
+       request. Prints ``UP_L1_IDLE``.
+     - ``top_dll_up_l1_aspm``, ``top_min_dll_up_l1_aspm``,
+       ``top_dll_up_l1_d3hot``
+   * - ``dll_acknak_range``
+     - After ``CNT_CLEAR``, port 1's partner sends bursts of 1 to 16
+       out-of-range Acks and Naks, each burst in one x16 receive beat with
+       idle beats between, and then 404 of them at the line rate.
+       ``ACKNAK_RANGE`` of ``PORT1_REPLAY_COUNT`` must rise by the number
+       sent, read 32 cycles after each burst, and ``ACKNAK_RANGE`` and
+       ``DL_PROTOCOL`` of ``PORT1_ERR_STATUS`` must be set.
+     - ``top_dll_acknak_range``
+   * - ``dll_rx_overflow``
+     - Port 1's partner, with Scaled FC off (``+scaled=0``, 127 posted
+       headers advertised) or on (``+scaled=1``, 320), sends 1-DW writes to
+       port 5, whose partner offers 8 posted headers and releases none, until
+       the switch has returned no credit for 300 cycles and the partner's
+       limit is spent. It then sends 1, 2, 3 or 4 writes beyond the limit, one
+       trial each, after as many writes to the host so that the credits
+       returned before the fill differ by trial. 64 cycles after the last of
+       them ``RX_OVERFLOW`` of port 1 must be set, none of them may reach
+       port 5 once it releases its credits, and the credits offered at idle
+       must be back at their InitFC values. Prints ``RX_OVERFLOW``.
+     - ``top_dll_rx_overflow``, ``top_dll_rx_overflow_scaled``
+   * - ``dll_init2_tlp``
+     - Port 1 relinks with a partner that sends no InitFC2 and no UpdateFC
+       for 3,000 cycles after it is DL_Active. 50 to 150 cycles after that
+       it sends one posted write to the host, which makes the port
+       DL_Active, so Set_Slot_Power_Limit must reach the partner within 500
+       cycles of the write's start on the link. Prints ``INIT2_TLP``.
+     - ``top_dll_init2_tlp``
+   * - ``dll_rollover_cut``
+     - ``REPLAY_TIMER`` is 40,000 and the partner of port 1 (or port 5 with
+       ``+port=5``) withholds its Acks. The host sends 40 to 55 writes of 512
+       bytes, and the partner then sends a Nak naming the sequence number
+       before the first of them every 30 to 70 cycles, until REPLAY_NUM
+       rolls over inside a replay and ``o_pl_retrain`` rises. Recovery lasts
+       100 to 300 cycles, with ready low or, with ``+recovery_ready=1``,
+       high. No TLP frame may start from 12 cycles (the transmit pipeline)
+       after the retrain request to the end of Recovery, and the first frames
+       after it must be every write from the oldest unacknowledged one, in
+       order. Prints ``ROLLOVER_CUT``.
+     - ``top_dll_rollover_cut``, ``top_dll_rollover_cut_ready``
+
 Throughput runs
 ===============
 

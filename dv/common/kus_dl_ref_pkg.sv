@@ -734,6 +734,7 @@ package kus_dl_ref_pkg;
     int fc_update_period;
     int release_delay_max;  // cycles before a received TLP's credits are released
     bit hold_release[NUM_CLS];  // keep the credits of a class until cleared
+    int keepalive_cycles;  // longest gap between UpdateFCs of a type, 0 for 16 update periods
 
     // Fault knobs: percentages, and one-shot requests by the testbench
     int corrupt_lcrc_pct;
@@ -743,6 +744,10 @@ package kus_dl_ref_pkg;
     int nullify_pct;  // send a TLP nullified first, then again good
     int corrupt_next_tlps;  // corrupt the LCRC of the next n new TLPs sent
     int skip_acks;  // suppress the next n Acks entirely
+    int credit_overrun;  // send the next n TLPs that the partner's credits do not cover
+    int overrun_sent;
+    int silent_fc_cycles;  // send no InitFC2, and no UpdateFC for this long after DL_Active
+    longint silent_until;
     bit oor_pending;
     bit oor_nak_q[$];
     seq_t oor_seq_q[$];
@@ -853,6 +858,11 @@ package kus_dl_ref_pkg;
       nullify_pct = 0;
       corrupt_next_tlps = 0;
       skip_acks = 0;
+      credit_overrun = 0;
+      overrun_sent = 0;
+      silent_fc_cycles = 0;
+      silent_until = 0;
+      keepalive_cycles = 0;
       oor_pending = 0;
       oor_nak_q.delete();
       oor_seq_q.delete();
@@ -1121,9 +1131,15 @@ package kus_dl_ref_pkg;
     endfunction
 
     function bit tlp_allowed(kus_tlp tlp);
+      if (((next_transmit_seq - ackd_seq - 1) & 12'hFFF) >= 2047) return 0;
+      if (credit_overrun > 0) return 1;
+      return tlp_covered(tlp);
+    endfunction
+
+    // The partner's limit covers the TLP whole
+    function bit tlp_covered(kus_tlp tlp);
       int     c = int'(tlp.cls());
       longint need_data = tlp.dat_credits();
-      if (((next_transmit_seq - ackd_seq - 1) & 12'hFFF) >= 2047) return 0;
       if (!limit_hdr_inf[c] && limit[c].hdr - consumed[c].hdr < 1) return 0;
       if (!limit_data_inf[c] && limit[c].data - consumed[c].data < need_data) return 0;
       return 1;
@@ -1169,7 +1185,7 @@ package kus_dl_ref_pkg;
       end
 
       // Urgent UpdateFC
-      if (state == REF_ACTIVE) begin
+      if (state == REF_ACTIVE && cycle >= silent_until) begin
         for (int c = 0; c < NUM_CLS; c++) begin
           if (update_urgent[c] && !(hdr_infinite(c) && data_infinite(c))) return send_update(c);
         end
@@ -1194,16 +1210,18 @@ package kus_dl_ref_pkg;
       end
 
       // InitFC sets and other UpdateFCs
-      if ((state == REF_INIT1 || state == REF_INIT2) && init_phase > 0) begin
+      if ((state == REF_INIT1 || (state == REF_INIT2 && silent_fc_cycles == 0)) && init_phase > 0)
+      begin
         cls_e c = cls_e'(3 - init_phase);
         init_phase--;
         return kus_dl_pkt::from_dllp(fc_dllp((state == REF_INIT1) ? DK_INITFC1 : DK_INITFC2, c));
       end
-      if (state == REF_ACTIVE) begin
+      if (state == REF_ACTIVE && cycle >= silent_until) begin
         for (int c = 0; c < NUM_CLS; c++) begin
           if (hdr_infinite(c) && data_infinite(c)) continue;
           if ((update_due[c] && update_timer[c] >= fc_update_period) ||
-              keepalive_timer[c] >= 16 * fc_update_period) begin
+              keepalive_timer[c] >= ((keepalive_cycles > 0) ? keepalive_cycles :
+                                     16 * fc_update_period)) begin
             return send_update(c);
           end
         end
@@ -1255,8 +1273,15 @@ package kus_dl_ref_pkg;
       void'(tx_queue.pop_front());
       head_nullified = 0;
       c = int'(tlp.cls());
-      consumed[c].hdr += 1;
-      consumed[c].data += tlp.dat_credits();
+
+      // A TLP beyond the partner's limit is discarded there and takes no credit
+      if (credit_overrun > 0 && !tlp_covered(tlp)) begin
+        credit_overrun--;
+        overrun_sent++;
+      end else begin
+        consumed[c].hdr += 1;
+        consumed[c].data += tlp.dat_credits();
+      end
       if (c == CLS_P && !limit_hdr_inf[c] && limit[c].hdr - consumed[c].hdr + 1 > max_outstanding_hdr)
       begin
         max_outstanding_hdr = int'(limit[c].hdr - consumed[c].hdr + 1);
@@ -1374,6 +1399,7 @@ package kus_dl_ref_pkg;
 
     function void go_active();
       if (state != REF_ACTIVE) note("DL_Active");
+      if (state != REF_ACTIVE && silent_fc_cycles > 0) silent_until = cycle + silent_fc_cycles;
       state = REF_ACTIVE;
       for (int c = 0; c < NUM_CLS; c++) keepalive_timer[c] = 0;
     endfunction

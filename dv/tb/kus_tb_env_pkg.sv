@@ -873,6 +873,7 @@ package kus_tb_env_pkg;
     int lost;
     int pm_acks_sent;
     int pm_requests_seen;
+    dllp_kind_e last_pm_request;
     bit pm_ack_enable;
     longint credit_blocked;
     longint source_empty;
@@ -907,6 +908,7 @@ package kus_tb_env_pkg;
       lost = 0;
       pm_acks_sent = 0;
       pm_requests_seen = 0;
+      last_pm_request = DK_NOP;
       pm_ack_enable = 1;
       credit_blocked = 0;
       source_empty = 0;
@@ -1044,6 +1046,7 @@ package kus_tb_env_pkg;
           if (dllp.kind == DK_PM_REQ_ACK) pm_req_acks_seen++;
           if (dllp.kind == DK_PM_AS_REQ_L1 || dllp.kind == DK_PM_ENTER_L1) begin
             pm_requests_seen++;
+            last_pm_request = dllp.kind;
             if (pm_ack_enable) begin
               kus_dllp reply = new(DK_PM_REQ_ACK);
               pm_queue.push_back(kus_dl_pkt::from_dllp(reply));

@@ -100,6 +100,13 @@ package kus_tb_phy_pkg;
     bit align_nullified;  // align nullified TLPs only
     bit rx_paced;  // hand over each receive beat at the link rate, idle beats inside packets
     bit rx_paced_any_dw;  // a paced PHY starts TLPs at any DW, not only at segment boundaries
+    bit tx_paced;  // transmit ready in the share of cycles that the line rate fills, idle or not
+    bit ready_in_recovery;  // transmit ready stays up in Recovery as in L0
+    kus_dl_pkt rx_burst[$];  // DLLPs placed together from DW 0 of one receive beat
+    int rx_bursts;  // bursts placed so far
+    bit log_tx_starts;  // record the cycle and sequence number of every TLP frame start sent
+    longint tx_start_cycle[$];
+    int tx_start_seq[$];
 
     // State
     phy_state_e state;
@@ -110,6 +117,7 @@ package kus_tb_phy_pkg;
     longint tx_budget;
     longint pace_budget;
     bit pace_dllp_open;
+    longint tx_pace;
     rx_dw_t rx_dws[$];
     bit rx_corrupt;
     bit tx_corrupt;
@@ -171,6 +179,11 @@ package kus_tb_phy_pkg;
       align_nullified = 0;
       rx_paced = 0;
       rx_paced_any_dw = 0;
+      tx_paced = 0;
+      ready_in_recovery = 0;
+      rx_bursts = 0;
+      log_tx_starts = 0;
+      tx_pace = 0;
       pace_budget = 0;
       pace_dllp_open = 0;
       state = PHY_DOWN;
@@ -416,6 +429,16 @@ package kus_tb_phy_pkg;
           rx_budget += rate_milli();
           if (rx_budget > cap) rx_budget = cap;
         end
+        // Place a burst of DLLPs from DW 0, all in this beat
+        if (state == PHY_L0 && rx_burst.size() > 0 && rx_dws.size() == 0) begin
+          for (int k = 0; k < width / 2 && rx_burst.size() > 0; k++) begin
+            pkt = rx_burst.pop_front();
+            start_info.push_back(0);
+            pkt_to_dws(pkt, rx_dws);
+            rx_bytes += 8;
+          end
+          rx_bursts++;
+        end
         if (force_pkt != null && cycle == force_cycle && rx_dws.size() == 0) begin
           start_info.push_back(force_pkt.is_dllp ? 0 : force_pkt.data.size() / 4);
           pkt_to_dws(force_pkt, rx_dws);
@@ -425,7 +448,7 @@ package kus_tb_phy_pkg;
         end
         while (used < width) begin
           if (rx_dws.size() == 0) begin
-            if (state != PHY_L0 || rx_budget <= 0) break;
+            if (state != PHY_L0 || rx_budget <= 0 || rx_burst.size() > 0) break;
             pkt = user.tx_pull();
             if (pkt == null) break;
             if (pkt.drop) continue;
@@ -472,7 +495,13 @@ package kus_tb_phy_pkg;
       end
 
       // Transmit direction
-      if (state == PHY_L0) begin
+      if (state == PHY_L0 && tx_paced) begin
+        // Take one beat of the slot each time the line has carried one
+        tx_pace += rate_milli();
+        if (tx_pace > 2 * 4000 * width) tx_pace = 2 * 4000 * width;
+        vif.tx_ready = tx_pace >= 4000 * width;
+        if (vif.tx_ready) tx_pace -= 4000 * width;
+      end else if (state == PHY_L0 || (state == PHY_RECOVERY && ready_in_recovery)) begin
         tx_budget += rate_milli();
         if (tx_budget > cap) tx_budget = cap;
         vif.tx_ready = (tx_budget > 0) && ($urandom_range(99) < ready_pct);
@@ -526,6 +555,10 @@ package kus_tb_phy_pkg;
         if (gap) kus_tb_log::error($sformatf("port %0d: transmit segments not a prefix", port));
         valid_count++;
         if (seg.sop) tx_first_cycle = cycle;
+        if (seg.sop && !seg.dllp && log_tx_starts) begin
+          tx_start_cycle.push_back(cycle);
+          tx_start_seq.push_back(int'(seg.data[11:0]));
+        end
         if (measure) begin
           segs_used++;
           if (!(seg.sop && seg.dllp)) segs_tlp++;

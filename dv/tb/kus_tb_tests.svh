@@ -22,6 +22,7 @@
 `include "kus_tb_tests_adm.svh"
 `include "kus_tb_tests_race.svh"
 `include "kus_tb_tests_accept.svh"
+`include "kus_tb_tests_dll.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -90,6 +91,9 @@ task automatic run_test(string name);
     "cfg1_link_down": test_cfg1_link_down();
     "cov_regs", "cov_route", "cov_hp", "cov_traffic": run_test_cov(name);
     "race_rebif", "perf_x4_acks", "perf_reads": run_test_race(name);
+    "dll_replay_ready", "dll_l1_ack_first", "dll_up_l1_idle", "dll_acknak_range", "dll_rx_overflow",
+        "dll_init2_tlp", "dll_rollover_cut":
+    run_test_dll(name);
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask

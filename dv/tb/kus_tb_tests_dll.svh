@@ -1,0 +1,693 @@
+// Data link layer rules at the top level
+
+localparam logic [15:0] DLL_REPLAY_TIMER = 16'h0020;
+localparam logic [15:0] DLL_L1_IDLE = 16'h0030;
+localparam logic [15:0] DLL_CNT_CLEAR = 16'h0050;
+
+function automatic logic [15:0] err_status_addr(int port);
+  return 16'(16'h0400 + 16 * port);
+endfunction
+
+// Cycles the line takes to carry one transmit beat of a port, rounded up
+function int dll_beat_cycles(int port);
+  int bytes_milli = 4000 * SEG_DWS * int'(phy[port].vif.slot_segs);
+  return (bytes_milli + phy[port].rate_milli() - 1) / phy[port].rate_milli();
+endfunction
+
+// Frame starts that a port's PHY logged at or after a cycle
+function int dll_first_start(int port, longint from);
+  foreach (phy[port].tx_start_cycle[i]) if (phy[port].tx_start_cycle[i] >= from) return i;
+  return -1;
+endfunction
+
+// One posted write to a port with its Acks withheld. The replay must come REPLAY_TIMER cycles
+// after the TLP, whatever the transmit ready pattern. Both frames cross the transmit pipeline,
+// which moves only with ready, so the allowance is 16 cycles and 12 beats at the line rate.
+task automatic dll_replay_gap(int port, bit paced, int limit);
+  kus_tb_phy ph = phy[port];
+  int beat = paced ? dll_beat_cycles(port) : 1;
+  int allowance = 16 + 12 * beat;
+  int waited = 0;
+  int seen;
+  longint gap;
+  string how = paced ? $sformatf("paced at speed %0d x%0d (one beat every %0d cycles)", ph.speed,
+                                 ph.lanes, beat) : "always ready";
+
+  // Send the write with the Acks withheld
+  ph.tx_paced = paced;
+  ph.tx_start_cycle.delete();
+  ph.tx_start_seq.delete();
+  ph.log_tx_starts = 1;
+  agent[port].dl.skip_acks = 1000000;
+  seen = node[port].writes_seen;
+  node[0].write_mem(node[port].slice_base(0, 0) + 64'(512 * (paced ? 1 : 0)), 1, port);
+  kus_tb_log::info($sformatf("port %0d %s: one write, Acks withheld, REPLAY_TIMER %0d", port,
+                             how, limit));
+
+  // Wait for the frame and its replay
+  while (ph.tx_start_seq.size() < 2 && waited < 6 * limit + 2000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (ph.tx_start_seq.size() == 0) begin
+    kus_tb_log::error($sformatf("port %0d %s: the write never left the switch", port, how));
+  end else if (ph.tx_start_seq.size() == 1) begin
+    kus_tb_log::error($sformatf({"port %0d %s: no replay within %0d cycles of the TLP at cycle ",
+                                 "%0d, expected one after %0d to %0d cycles"}, port, how,
+                                cycle - ph.tx_start_cycle[0], ph.tx_start_cycle[0],
+                                limit - allowance, limit + allowance));
+  end else begin
+    gap = ph.tx_start_cycle[1] - ph.tx_start_cycle[0];
+    $display("REPLAY_GAP port %0d %s: seq %0d at cycle %0d, replay of seq %0d at %0d, %0d cycles, expected %0d to %0d",
+             port, how, ph.tx_start_seq[0], ph.tx_start_cycle[0], ph.tx_start_seq[1],
+             ph.tx_start_cycle[1], gap, limit - allowance, limit + allowance);
+    if (ph.tx_start_seq[1] != ph.tx_start_seq[0]) begin
+      kus_tb_log::error($sformatf("port %0d %s: frame after seq %0d is seq %0d, expected its replay",
+                                  port, how, ph.tx_start_seq[0], ph.tx_start_seq[1]));
+    end
+    if (gap < limit - allowance || gap > limit + allowance) begin
+      kus_tb_log::error($sformatf("port %0d %s: replay %0d cycles after the TLP, expected %0d to %0d (REPLAY_TIMER %0d, allowance %0d)",
+                                  port, how, gap, limit - allowance, limit + allowance, limit,
+                                  allowance));
+    end
+  end
+
+  // Let the Acks through again and drain
+  ph.log_tx_starts = 0;
+  agent[port].dl.skip_acks = 0;
+  wait_idle(60000);
+  ph.tx_paced = 0;
+  if (node[port].writes_seen != seen + 1) begin
+    kus_tb_log::error($sformatf("port %0d: %0d writes delivered, expected 1",
+                                port, node[port].writes_seen - seen));
+  end
+endtask
+
+// REPLAY_TIMER with transmit ready always high, then paced at the line rate (+speed=N)
+task automatic test_dll_replay_ready();
+  localparam int PORT = 1;
+  localparam int LIMIT = 1075;
+  int speed;
+  if ($value$plusargs("speed=%d", speed)) phy[PORT].card_speed = speed;
+  bring_up();
+  wait_idle();
+  apb.write(DLL_REPLAY_TIMER, LIMIT);
+  dll_replay_gap(PORT, 0, LIMIT);
+  dll_replay_gap(PORT, 1, LIMIT);
+  apb.write(DLL_REPLAY_TIMER, 900);
+  check_credits_idle();
+endtask
+
+// What the L1 watcher saw
+bit dll_watch_on;
+int dll_acks_base;
+longint dll_ack_cycle;
+longint dll_enter_cycle;
+longint dll_l1_cycle;
+int dll_acks_at_l1;
+
+// Follow o_pl_l1_enter, i_pl_l1 and the PM_Request_Acks on the link of a port
+task automatic dll_watch_l1(int port);
+  bit enter_was = 0;
+  dll_acks_base = agent[port].pm_req_acks_seen;
+  dll_ack_cycle = -1;
+  dll_enter_cycle = -1;
+  dll_l1_cycle = -1;
+  dll_acks_at_l1 = -1;
+  dll_watch_on = 1;
+  while (dll_watch_on) begin
+    wait_cycles(1);
+    if (dll_ack_cycle < 0 && agent[port].pm_req_acks_seen > dll_acks_base) dll_ack_cycle = cycle;
+    if (phy[port].vif.l1_enter === 1'b1 && dll_enter_cycle < 0) dll_enter_cycle = cycle;
+    if (phy[port].vif.l1 === 1'b1 && dll_l1_cycle < 0) begin
+      dll_l1_cycle = cycle;
+      dll_acks_at_l1 = agent[port].pm_req_acks_seen - dll_acks_base;
+    end
+    if (enter_was && phy[port].vif.l1_enter !== 1'b1 && dll_l1_cycle < 0) begin
+      kus_tb_log::error($sformatf("port %0d: o_pl_l1_enter fell %0d cycles after it rose, without i_pl_l1",
+                                  port, cycle - dll_enter_cycle));
+    end
+    enter_was = phy[port].vif.l1_enter === 1'b1;
+  end
+endtask
+
+// A downstream port asked for L1 (+kind=pm for PM_Enter_L1, aspm for ASPM) must have sent
+// PM_Request_Ack before it raises o_pl_l1_enter, and hold the request until i_pl_l1
+task automatic test_dll_l1_ack_first();
+  localparam int PORT = 1;
+  localparam int LIMIT = 1500;
+  string kind;
+  bit aspm;
+  bit acked;
+  if (!$value$plusargs("kind=%s", kind)) kind = "pm";
+  aspm = (kind == "aspm");
+  bring_up();
+  wait_idle();
+  if (aspm) cfg_write(INT_BUS, PORT - 1, 12'h070, 32'h0000_0002, 4'h1);
+  fork
+    dll_watch_l1(PORT);
+  join_none
+
+  // The card repeats its request every 16 cycles until it sees PM_Request_Ack
+  kus_tb_log::info($sformatf("port %0d: card sends %s every 16 cycles", PORT,
+                             aspm ? "PM_Active_State_Request_L1" : "PM_Enter_L1"));
+  card_requests_l1(PORT, !aspm, LIMIT, acked);
+  if (acked) wait_l1(PORT, 500, aspm ? "ASPM L1" : "PCI-PM L1");
+  else wait_cycles(500);
+  dll_watch_on = 0;
+  wait_cycles(2);
+
+  $display("L1_ACK_FIRST port %0d %s: first PM_Request_Ack on the link at cycle %0d, o_pl_l1_enter at %0d, i_pl_l1 at %0d with %0d PM_Request_Acks sent",
+           PORT, kind, dll_ack_cycle, dll_enter_cycle, dll_l1_cycle, dll_acks_at_l1);
+  if (dll_ack_cycle < 0) begin
+    kus_tb_log::error($sformatf("port %0d: no PM_Request_Ack on the link within %0d cycles", PORT,
+                                LIMIT));
+  end
+  if (dll_enter_cycle < 0) begin
+    kus_tb_log::error($sformatf("port %0d: o_pl_l1_enter never rose", PORT));
+  end else if (dll_ack_cycle < 0 || dll_enter_cycle <= dll_ack_cycle) begin
+    kus_tb_log::error($sformatf("port %0d: o_pl_l1_enter rose at cycle %0d, before the first PM_Request_Ack left (cycle %0d)",
+                                PORT, dll_enter_cycle, dll_ack_cycle));
+  end
+  if (dll_l1_cycle >= 0 && dll_acks_at_l1 < 1) begin
+    kus_tb_log::error($sformatf("port %0d: link in L1 at cycle %0d with %0d PM_Request_Acks on the link, expected at least 1",
+                                PORT, dll_l1_cycle, dll_acks_at_l1));
+  end
+  if (dll_l1_cycle < 0) kus_tb_log::error($sformatf("port %0d: the link never entered L1", PORT));
+
+  // A host write wakes the port
+  host_write_read(PORT, 16, 2);
+  wait_idle();
+endtask
+
+// Port 0 with every downstream card absent and ASPM L1 enabled (+kind=aspm), or bridge 0 in
+// D3hot (+kind=d3hot), at the reset values of L1_IDLE and FC_UPDATE_PERIOD. The host's partner
+// sends its UpdateFC keepalive only every 40,000 cycles. The port must ask for L1 L1_IDLE
+// cycles after the last TLP or Ack on its link, within 100 cycles for Ack coalescing before and
+// 300 cycles for the partner's last UpdateFC and the pipelines after.
+task automatic test_dll_up_l1_idle();
+  localparam int L1_IDLE = 6000;
+  localparam int EARLY = 100;
+  localparam int LATE = 300;
+  string kind;
+  bit aspm;
+  bit expect_request;
+  kus_dl_ref dl = agent[0].dl;
+  int requests;
+  longint activity;
+  longint last_active;
+  longint request_cycle = -1;
+  dllp_kind_e want;
+  if (!$value$plusargs("kind=%s", kind)) kind = "aspm";
+  aspm = (kind == "aspm");
+  want = aspm ? DK_PM_AS_REQ_L1 : DK_PM_ENTER_L1;
+  expect_request = !aspm || en_aspm_l1;
+  for (int p = 1; p < NUM_PORTS; p++) phy[p].vif.card_present = 1'b0;
+  dl.keepalive_cycles = 40000;
+
+  // Bring up port 0 alone
+  reset_dut();
+  wait_cycles(4);
+  wait_active('{0});
+  program_bridge(0);
+  apb.expect_read(DLL_L1_IDLE, L1_IDLE, "L1_IDLE");
+  apb.expect_read(16'h002C, 60, "FC_UPDATE_PERIOD");
+  if (aspm) begin
+    cfg_write(B0_BUS, 0, 12'h070, 32'h0000_0002, 4'h1);
+    cfg_expect(B0_BUS, 0, 12'h070, en_aspm_l1 ? 32'h2 : 32'h0, 32'h3, "bridge 0 ASPM Control");
+  end else begin
+    cfg_write(B0_BUS, 0, 12'h044, 32'h0000_0003, 4'h1);
+  end
+  kus_tb_log::info($sformatf("port 0 alone, %s, partner keepalive every %0d cycles",
+                             aspm ? "ASPM L1 enabled" : "bridge 0 in D3hot", dl.keepalive_cycles));
+
+  // Follow the TLPs and Acks on the link until the request or the end of the window
+  requests = agent[0].pm_requests_seen;
+  activity = -1;
+  last_active = cycle;
+  while (cycle < last_active + L1_IDLE + 2000) begin
+    longint now = dl.tlps_sent + dl.tlps_received + dl.acks_sent + dl.acks_received +
+        dl.naks_sent + dl.naks_received;
+    if (now != activity) begin
+      activity = now;
+      last_active = cycle;
+    end
+    if (agent[0].pm_requests_seen > requests) begin
+      request_cycle = cycle;
+      break;
+    end
+    wait_cycles(1);
+  end
+
+  $display("UP_L1_IDLE %s: link idle from cycle %0d, %s at cycle %0d, expected %s",
+           kind, last_active, (request_cycle < 0) ? "no request" :
+           agent[0].last_pm_request.name(), request_cycle,
+           expect_request ? $sformatf("%s from %0d to %0d", want.name(),
+                                      last_active + L1_IDLE - EARLY, last_active + L1_IDLE + LATE) :
+           "none");
+  if (!expect_request) begin
+    if (request_cycle >= 0) begin
+      kus_tb_log::error($sformatf("port 0 asked for L1 with %s in a build without ASPM L1",
+                                  agent[0].last_pm_request.name()));
+    end
+  end else if (request_cycle < 0) begin
+    kus_tb_log::error($sformatf("port 0: no L1 request within %0d idle cycles, expected %s after %0d",
+                                cycle - last_active, want.name(), L1_IDLE));
+  end else begin
+    if (agent[0].last_pm_request != want) begin
+      kus_tb_log::error($sformatf("port 0 sent %s, expected %s", agent[0].last_pm_request.name(),
+                                  want.name()));
+    end
+    if (request_cycle < last_active + L1_IDLE - EARLY || request_cycle > last_active + L1_IDLE + LATE)
+    begin
+      kus_tb_log::error($sformatf("port 0 asked for L1 after %0d idle cycles, expected %0d to %0d",
+                                  request_cycle - last_active, L1_IDLE - EARLY, L1_IDLE + LATE));
+    end
+    wait_l1(0, 1000, aspm ? "ASPM L1 of port 0" : "PCI-PM L1 of port 0");
+  end
+
+  // Back to D0 and L0
+  if (aspm) cfg_write(B0_BUS, 0, 12'h070, 32'h0000_0000, 4'h1);
+  else cfg_write(B0_BUS, 0, 12'h044, 32'h0000_0000, 4'h1);
+  wait_idle();
+endtask
+
+// Bursts of 1 to 16 out-of-range Acks and Naks in one x16 receive beat, then a stream of them at
+// line rate. ACKNAK_RANGE must count every one.
+task automatic test_dll_acknak_range();
+  localparam int PORT = 1;
+  localparam int STREAM = 404;
+  kus_dl_ref dl = agent[PORT].dl;
+  logic [31:0] count_old;
+  logic [31:0] count_new;
+  logic [31:0] status;
+  int total = 0;
+  int wrong = 0;
+  int waited;
+  seq_t stale;
+  bring_up();
+  wait_idle();
+  phy[PORT].idle_pct = 0;
+  apb.write(DLL_CNT_CLEAR, 32'h0);
+  apb.read(replay_count_addr(PORT), count_old);
+  if (count_old[31:16] != 0) kus_tb_log::error($sformatf("ACKNAK_RANGE %0d after CNT_CLEAR", count_old[31:16]));
+
+  // Every number but the last one acknowledged is out of range while nothing waits for an Ack
+  stale = dl.next_rcv_seq - 1 - 100;
+  for (int k = 1; k <= 16; k++) begin
+    for (int i = 0; i < k; i++) begin
+      phy[PORT].rx_burst.push_back(kus_dl_pkt::from_dllp(kus_dllp::make_acknak((i + k) % 2,
+                                                                               stale - i)));
+      link_error(PORT, "acknak_range");
+    end
+    while (phy[PORT].rx_burst.size() > 0) wait_cycles(1);
+
+    // Leave the receive pipeline and the counter 32 cycles
+    wait_cycles(32);
+    apb.read(replay_count_addr(PORT), count_new);
+    $display("ACKNAK_RANGE burst of %0d in one beat: counter rose by %0d, expected %0d", k,
+             16'(count_new[31:16] - count_old[31:16]), k);
+    if (16'(count_new[31:16] - count_old[31:16]) != k) begin
+      wrong++;
+      kus_tb_log::error($sformatf("burst of %0d out-of-range Acks and Naks in one beat: ACKNAK_RANGE rose by %0d, expected %0d",
+                                  k, 16'(count_new[31:16] - count_old[31:16]), k));
+    end
+    total += k;
+    count_old = count_new;
+  end
+  kus_tb_log::info($sformatf("%0d bursts in %0d receive beats, %0d out-of-range DLLPs, %0d counted wrong",
+                             16, phy[PORT].rx_bursts, total, wrong));
+
+  // A stream at the line rate
+  for (int i = 0; i < STREAM; i++) begin
+    dl.inject_acknak(i % 2, stale - i % 64);
+    link_error(PORT, "acknak_range");
+  end
+  waited = 0;
+  while (dl.oor_pending && waited < 2000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  wait_cycles(32);
+  apb.read(replay_count_addr(PORT), count_new);
+  $display("ACKNAK_RANGE stream of %0d at x16 line rate in %0d cycles: counter rose by %0d, expected %0d",
+           STREAM, waited, 16'(count_new[31:16] - count_old[31:16]), STREAM);
+  if (16'(count_new[31:16] - count_old[31:16]) != STREAM) begin
+    kus_tb_log::error($sformatf("stream of %0d out-of-range Acks and Naks: ACKNAK_RANGE rose by %0d",
+                                STREAM, 16'(count_new[31:16] - count_old[31:16])));
+  end
+  apb.read(err_status_addr(PORT), status);
+  if (!status[11] || !status[10]) begin
+    kus_tb_log::error($sformatf("PORT%0d_ERR_STATUS %08h without ACKNAK_RANGE and DL_PROTOCOL",
+                                PORT, status));
+  end
+  phy[PORT].idle_pct = 20;
+
+  // The link still carries traffic
+  host_write_read(PORT, 16, 4);
+  wait_idle();
+endtask
+
+// Queue one 1-DW write from src to dst
+function void dll_write1(int src, int dst, int offset);
+  node[src].write_mem(node[dst].slice_base(src, 0) + 64'(4 * offset), 1, dst);
+endfunction
+
+// Port 1 with Scaled FC off (+scaled=0) or on (+scaled=1) fills the switch with 1-DW writes to
+// port 5, whose partner holds its posted credits, and then sends 1 to 4 writes beyond the limit
+// that the switch advertised. Each must be discarded with RX_OVERFLOW and return no credit.
+task automatic test_dll_rx_overflow();
+  localparam int SRC = 1;
+  localparam int DST = 5;
+  kus_dl_ref dl = agent[SRC].dl;
+  int scaled;
+  int index = 0;
+  logic [31:0] status;
+  if (!$value$plusargs("scaled=%d", scaled)) scaled = 0;
+  dl.scaled_fc_support = scaled;
+  agent[DST].dl.adv_hdr[CLS_P] = 8;
+  agent[DST].dl.adv_data[CLS_P] = 64;
+  bring_up();
+  wait_idle();
+  node[DST].log_order = 1;
+  kus_tb_log::info($sformatf("port %0d Scaled FC %0d: %0d posted headers and %0d data credits offered at InitFC",
+                             SRC, dl.scaled_active, init_hdr[SRC][CLS_P], init_data[SRC][CLS_P]));
+
+  for (int extra = 1; extra <= 4; extra++) begin
+    int quiet = 0;
+    int waited = 0;
+    int overrun_base = dl.overrun_sent;
+    int seen = 0;
+    logic [63:0] lo = node[DST].slice_base(SRC, 0) + 64'h8000 + 64'(64 * extra);
+
+    // Writes to the host first, so that the credits returned before the fill differ by trial
+    for (int i = 0; i < extra; i++) begin
+      dll_write1(SRC, 0, index % 8192);
+      index++;
+    end
+    wait_idle();
+
+    // Spend every posted credit against the held destination
+    agent[DST].dl.hold_release[CLS_P] = 1;
+    node[DST].order_log.delete();
+    while (quiet < 300 && waited < 20000) begin
+      longint left = dl.limit[CLS_P].hdr - dl.consumed[CLS_P].hdr - dl.tx_queue.size();
+      if (left > 0) begin
+        repeat (left) begin
+          dll_write1(SRC, DST, index % 8192);
+          index++;
+        end
+        quiet = 0;
+      end else if (dl.tx_queue.size() == 0) begin
+        quiet++;
+      end
+      wait_cycles(1);
+      waited++;
+    end
+    kus_tb_log::info($sformatf("trial %0d: posted header limit %0d reached, nothing returned for 300 cycles",
+                               extra, dl.limit[CLS_P].hdr));
+    if (dl.limit[CLS_P].hdr != dl.consumed[CLS_P].hdr) begin
+      kus_tb_log::error($sformatf("trial %0d: %0d posted headers still offered after the fill",
+                                  extra, dl.limit[CLS_P].hdr - dl.consumed[CLS_P].hdr));
+    end
+
+    // Writes beyond the limit, known to nobody but this test
+    dl.credit_overrun = extra;
+    for (int i = 0; i < extra; i++) begin
+      kus_tlp tlp = node[SRC].new_tlp();
+      tlp.fmt = FMT_4DW_D;
+      tlp.tlp_type = TYPE_MEM;
+      tlp.length = 10'd1;
+      tlp.address = lo + 64'(4 * i);
+      tlp.first_be = 4'hF;
+      tlp.last_be = 4'h0;
+      tlp.payload.push_back($urandom);
+      agent[SRC].send(tlp);
+      agent[SRC].sent_tlps.delete(tlp.id);
+      link_error(SRC, "overflow");
+    end
+    // Give the last of them 64 cycles from the link to the error status register
+    waited = 0;
+    while (dl.credit_overrun > 0 && waited < 3000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    wait_cycles(64);
+    apb.read(err_status_addr(SRC), status);
+    kus_tb_log::info($sformatf("trial %0d: %0d writes beyond the limit sent, PORT%0d_ERR_STATUS %08h",
+                               extra, dl.overrun_sent - overrun_base, SRC, status));
+    if (!status[4]) begin
+      kus_tb_log::error($sformatf("trial %0d: PORT%0d_ERR_STATUS %08h without RX_OVERFLOW after %0d writes beyond the limit",
+                                  extra, SRC, status, extra));
+    end
+
+    // Release the destination, and look for the writes beyond the limit there
+    agent[DST].dl.hold_release[CLS_P] = 0;
+    wait_idle(40000);
+    foreach (node[DST].order_log[i]) begin
+      logic [63:0] addr = hdr_addr(node[DST].order_log[i].hdr);
+      if (addr >= lo && addr < lo + 64'(4 * extra)) seen++;
+    end
+    $display("RX_OVERFLOW trial %0d, Scaled FC %0d: %0d writes beyond the advertised limit sent, %0d delivered (expected 0), ERR_STATUS %08h (RX_OVERFLOW %0d, expected 1)",
+             extra, dl.scaled_active, dl.overrun_sent - overrun_base, seen, status, status[4]);
+    if (dl.overrun_sent - overrun_base != extra) begin
+      kus_tb_log::error($sformatf("trial %0d: the partner sent %0d writes beyond the limit",
+                                  extra, dl.overrun_sent - overrun_base));
+    end
+    if (seen != 0) begin
+      kus_tb_log::error($sformatf("trial %0d: %0d of %0d writes beyond the advertised limit were forwarded",
+                                  extra, seen, extra));
+    end
+    apb.write(err_status_addr(SRC), 32'hFFFF_FFFF);
+
+    // The discarded writes returned no credit
+    check_credits_idle();
+  end
+endtask
+
+// Port 1 relinks with a partner that sends no InitFC2 and no UpdateFC for 3,000 cycles, and one
+// posted write 50 to 150 cycles after it is DL_Active. The write makes the port DL_Active, so
+// Set_Slot_Power_Limit must follow within 500 cycles of the write's start on the link, an
+// allowance for the receive path, the local port and the transmit path.
+task automatic test_dll_init2_tlp();
+  localparam int PORT = 1;
+  localparam int SILENT = 3000;
+  localparam int ALLOWANCE = 500;
+  kus_dl_ref dl = agent[PORT].dl;
+  int waited = 0;
+  int id;
+  int seen;
+  longint active_cycle;
+  longint write_cycle;
+  longint sspl_cycle = -1;
+  bring_up();
+  wait_idle();
+  node[PORT].log_order = 1;
+
+  // Relink with the quiet partner
+  dl.silent_fc_cycles = SILENT;
+  phy[PORT].card_enable = 0;
+  wait_cycles(40);
+  node[PORT].order_log.delete();
+  phy[PORT].card_enable = 1;
+  while (dl.state != REF_ACTIVE && waited < 5000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (dl.state != REF_ACTIVE) begin
+    kus_tb_log::error($sformatf("port %0d: partner not DL_Active within 5000 cycles", PORT));
+    return;
+  end
+  active_cycle = cycle;
+  kus_tb_log::info($sformatf("port %0d: partner DL_Active on the switch's InitFC2, silent for %0d cycles",
+                             PORT, SILENT));
+
+  // One posted write to host memory
+  wait_cycles($urandom_range(150, 50));
+  seen = node[0].writes_seen;
+  dll_write1(PORT, 0, 16);
+  id = agent[PORT].next_id - 1;
+  waited = 0;
+  while (!agent[PORT].start_cycle.exists(id) && waited < 1000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  write_cycle = agent[PORT].start_cycle.exists(id) ? agent[PORT].start_cycle[id] : cycle;
+
+  // Set_Slot_Power_Limit follows the write
+  waited = 0;
+  while (waited < SILENT + 500) begin
+    if (msg_index(PORT, MSG_SET_SLOT_POWER) >= 0) begin
+      sspl_cycle = node[PORT].order_log[msg_index(PORT, MSG_SET_SLOT_POWER)].first_cycle;
+      break;
+    end
+    wait_cycles(1);
+    waited++;
+  end
+  $display("INIT2_TLP port %0d: partner DL_Active at cycle %0d, write at %0d, Set_Slot_Power_Limit at %0d, %0d cycles after the write (expected at most %0d)",
+           PORT, active_cycle, write_cycle, sspl_cycle, sspl_cycle - write_cycle, ALLOWANCE);
+  if (sspl_cycle < 0) begin
+    kus_tb_log::error($sformatf("port %0d: no Set_Slot_Power_Limit within %0d cycles of the write",
+                                PORT, cycle - write_cycle));
+  end else if (sspl_cycle - write_cycle > ALLOWANCE) begin
+    kus_tb_log::error($sformatf("port %0d: Set_Slot_Power_Limit %0d cycles after the write received in FC_INIT2, expected at most %0d",
+                                PORT, sspl_cycle - write_cycle, ALLOWANCE));
+  end
+
+  // The write arrives, and the link carries traffic
+  while (cycle < active_cycle + SILENT + 100) wait_cycles(16);
+  dl.silent_fc_cycles = 0;
+  wait_idle();
+  if (node[0].writes_seen != seen + 1) kus_tb_log::error("the write from port 1 never reached the host");
+  host_write_read(PORT, 16, 4);
+  wait_idle();
+endtask
+
+// REPLAY_NUM rolls over inside a replay of 40 to 55 writes of 512 bytes (+port=N, and
+// +recovery_ready=1 keeps transmit ready up in Recovery). No frame may start after those that
+// the transmit pipeline holds at the retrain request (12 cycles) until the retrain is complete,
+// and the first TLP after it is the oldest unacknowledged one, followed by the rest in order.
+task automatic test_dll_rollover_cut();
+  localparam int PIPELINE = 12;
+  int port;
+  int recovery_ready;
+  int count = $urandom_range(55, 40);
+  kus_dl_ref dl;
+  kus_tb_phy ph;
+  seq_t first;
+  int waited = 0;
+  int naks = 0;
+  int late = 0;
+  int resume;
+  longint request_cycle = -1;
+  longint recovered_cycle = -1;
+  if (!$value$plusargs("port=%d", port)) port = 1;
+  if (!$value$plusargs("recovery_ready=%d", recovery_ready)) recovery_ready = 0;
+  dl = agent[port].dl;
+  ph = phy[port];
+  bring_up();
+  wait_idle();
+  apb.write(DLL_REPLAY_TIMER, 40000);
+  ph.recovery_cycles = $urandom_range(300, 100);
+  ph.ready_in_recovery = recovery_ready;
+  node[port].log_order = 1;
+  node[port].order_log.delete();
+
+  // Writes sent once and never acknowledged
+  dl.skip_acks = 1000000;
+  first = dl.next_rcv_seq;
+  for (int i = 0; i < count; i++) begin
+    while (!agent[0].queue_room()) wait_cycles(1);
+    node[0].write_mem(node[port].slice_base(0, 0) + 64'(512 * i), 128, port);
+  end
+  while (dl.next_rcv_seq != seq_t'(first + count) && waited < 5000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  kus_tb_log::info($sformatf("port %0d: %0d writes of 512 bytes from seq %0d received, none acknowledged, Recovery %0d cycles with ready %s",
+                             port, dl.next_rcv_seq - first, first, ph.recovery_cycles,
+                             recovery_ready ? "high" : "low"));
+
+  // Naks naming the sequence number before the first write until the retrain request
+  ph.tx_start_cycle.delete();
+  ph.tx_start_seq.delete();
+  ph.log_tx_starts = 1;
+  waited = 0;
+  while (request_cycle < 0 && waited < 4000) begin
+    int gap = $urandom_range(70, 30);
+    dl.inject_acknak(1, first - 1);
+    naks++;
+    repeat (gap) begin
+      wait_cycles(1);
+      waited++;
+      if (ph.vif.retrain === 1'b1) begin
+        request_cycle = cycle;
+        break;
+      end
+    end
+  end
+  if (request_cycle < 0) begin
+    kus_tb_log::error($sformatf("port %0d: no retrain request after %0d Naks", port, naks));
+    return;
+  end
+
+  // Wait for the end of Recovery and the replay after it
+  waited = 0;
+  while (recovered_cycle < 0 && waited < 2000) begin
+    wait_cycles(1);
+    waited++;
+    if (ph.vif.recovered === 1'b1) recovered_cycle = cycle;
+  end
+  waited = 0;
+  while (recovered_cycle >= 0 && waited < 3000) begin
+    resume = dll_first_start(port, recovered_cycle);
+    if (resume >= 0 && ph.tx_start_cycle.size() - resume >= count) break;
+    wait_cycles(1);
+    waited++;
+  end
+
+  // Frames started after the request, before and after the retrain
+  foreach (ph.tx_start_cycle[i]) begin
+    if (ph.tx_start_cycle[i] >= request_cycle + PIPELINE && ph.tx_start_cycle[i] < recovered_cycle)
+    begin
+      late++;
+    end
+  end
+  resume = dll_first_start(port, recovered_cycle);
+  $display("ROLLOVER_CUT port %0d, ready %s in Recovery: %0d Naks, retrain requested at cycle %0d, Recovery ended at %0d, %0d frames started between them after the %0d-cycle pipeline (expected 0), first TLP after it seq %0d (expected %0d)",
+           port, recovery_ready ? "high" : "low", naks, request_cycle, recovered_cycle, late,
+           PIPELINE, (resume < 0) ? -1 : ph.tx_start_seq[resume], first);
+  if (late > 0) begin
+    kus_tb_log::error($sformatf("port %0d: %0d TLP frames started between the retrain request at cycle %0d and the end of Recovery at %0d",
+                                port, late, request_cycle, recovered_cycle));
+  end
+  if (recovered_cycle < 0) begin
+    kus_tb_log::error($sformatf("port %0d: Recovery never ended", port));
+  end else if (resume < 0) begin
+    kus_tb_log::error($sformatf("port %0d: no TLP after the retrain", port));
+  end else begin
+    for (int i = 0; i < count; i++) begin
+      int want = int'(seq_t'(first + i));
+      if (resume + i >= ph.tx_start_seq.size()) begin
+        kus_tb_log::error($sformatf("port %0d: %0d frames replayed after the retrain, expected %0d",
+                                    port, i, count));
+        break;
+      end
+      if (ph.tx_start_seq[resume+i] != want) begin
+        kus_tb_log::error($sformatf("port %0d: frame %0d after the retrain is seq %0d, expected %0d (the oldest unacknowledged is %0d)",
+                                    port, i, ph.tx_start_seq[resume+i], want, first));
+        break;
+      end
+    end
+  end
+
+  // Acknowledge everything and find each write once, in order
+  ph.log_tx_starts = 0;
+  dl.skip_acks = 0;
+  apb.write(DLL_REPLAY_TIMER, 900);
+  wait_idle(60000);
+  if (node[port].order_log.size() != count) begin
+    kus_tb_log::error($sformatf("%0d writes delivered at port %0d, expected %0d",
+                                node[port].order_log.size(), port, count));
+  end
+  foreach (node[port].order_log[i]) begin
+    if (hdr_addr(node[port].order_log[i].hdr) != node[port].slice_base(0, 0) + 64'(512 * i)) begin
+      kus_tb_log::error($sformatf("write %0d delivered out of order at port %0d", i, port));
+      break;
+    end
+  end
+  check_credits_idle();
+endtask
+
+task automatic run_test_dll(string name);
+  case (name)
+    "dll_replay_ready": test_dll_replay_ready();
+    "dll_l1_ack_first": test_dll_l1_ack_first();
+    "dll_up_l1_idle": test_dll_up_l1_idle();
+    "dll_acknak_range": test_dll_acknak_range();
+    "dll_rx_overflow": test_dll_rx_overflow();
+    "dll_init2_tlp": test_dll_init2_tlp();
+    "dll_rollover_cut": test_dll_rollover_cut();
+    default: kus_tb_log::error({"unknown test ", name});
+  endcase
+endtask
