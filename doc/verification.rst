@@ -1337,7 +1337,7 @@ UpdateFC keepalive (``keepalive_cycles``).
        enabled in its bridge, PM_Active_State_Request_L1 (``+kind=aspm``)
        every 16 cycles until it sees PM_Request_Ack. The PHY model enters L1
        when ``o_pl_l1_enter`` rises and it has nothing of its own to send, and
-       raises ``i_pl_l1`` eight cycles later. The first PM_Request_Ack must be
+       raises ``i_pl_l1`` eight cycles later (24 in the ASPM row). The first PM_Request_Ack must be
        on the link before ``o_pl_l1_enter`` rises, at least one must have
        been sent when the link enters L1, and ``o_pl_l1_enter`` must stay high
        until ``i_pl_l1``. Prints ``L1_ACK_FIRST``.

@@ -132,14 +132,17 @@ task automatic dll_watch_l1(int port);
 endtask
 
 // A downstream port asked for L1 (+kind=pm for PM_Enter_L1, aspm for ASPM) must have sent
-// PM_Request_Ack before it raises o_pl_l1_enter, and hold the request until i_pl_l1
+// PM_Request_Ack before it raises o_pl_l1_enter, and hold the request until i_pl_l1, which the
+// PHY raises 8 cycles (+l1_delay=N) after it starts to enter L1
 task automatic test_dll_l1_ack_first();
   localparam int PORT = 1;
   localparam int LIMIT = 1500;
   string kind;
   bit aspm;
   bit acked;
+  int delay;
   if (!$value$plusargs("kind=%s", kind)) kind = "pm";
+  if ($value$plusargs("l1_delay=%d", delay)) phy[PORT].l1_entry_cycles = delay;
   aspm = (kind == "aspm");
   bring_up();
   wait_idle();
