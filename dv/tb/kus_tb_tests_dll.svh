@@ -14,7 +14,7 @@ function int dll_beat_cycles(int port);
   return (bytes_milli + phy[port].rate_milli() - 1) / phy[port].rate_milli();
 endfunction
 
-// Frame starts that a port's PHY logged at or after a cycle
+// Index of the first frame start that a port's PHY logged at or after a cycle, -1 for none
 function int dll_first_start(int port, longint from);
   foreach (phy[port].tx_start_cycle[i]) if (phy[port].tx_start_cycle[i] >= from) return i;
   return -1;
@@ -564,6 +564,7 @@ task automatic test_dll_rollover_cut();
   int resume;
   longint request_cycle = -1;
   longint recovered_cycle = -1;
+  logic [31:0] status;
   if (!$value$plusargs("port=%d", port)) port = 1;
   if (!$value$plusargs("recovery_ready=%d", recovery_ready)) recovery_ready = 0;
   dl = agent[port].dl;
@@ -662,6 +663,11 @@ task automatic test_dll_rollover_cut();
         break;
       end
     end
+  end
+
+  apb.read(err_status_addr(port), status);
+  if (!status[2]) begin
+    kus_tb_log::error($sformatf("PORT%0d_ERR_STATUS %08h without REPLAY_ROLLOVER", port, status));
   end
 
   // Acknowledge everything and find each write once, in order
