@@ -456,7 +456,7 @@ Read data arrive one cycle after a read.
    output logic                          o_ev_oor,
    output logic                          o_ev_oor_is_nak,
    output seq_t                          o_ev_oor_seq,
-   output logic [OOR_W-1:0]              o_ev_oor_count  // out of range in the beat
+   output logic [DLLP_CNT_W-1:0]         o_ev_oor_count  // out of range in the beat
 
 A frame whose ``eop`` segment arrives with ``nullify`` set is sent with its
 LCRC inverted and the nullify marker set, and its sequence number and replay

@@ -16,7 +16,7 @@ package kus_pkg;
   localparam int LOCAL_SOURCE = 3;
 
   // Width of a count of the DLLPs in one beat of a x16 slot
-  localparam int BEAT_DLLP_W = $clog2(BEAT_SEGS * SEG_DWS / 2 + 1);
+  localparam int DLLP_CNT_W = $clog2(BEAT_SEGS * SEG_DWS / 2 + 1);
 
   // Buffer sizes of the full build
   localparam int HDR_ENTRIES_MAX = 736;
@@ -437,7 +437,7 @@ package kus_pkg;
     logic oor_acknak;
     logic oor_is_nak;
     seq_t oor_seq;
-    logic [BEAT_DLLP_W-1:0] oor_count;
+    logic [DLLP_CNT_W-1:0] oor_count;
     logic dl_protocol;
     logic dl_down;
   } dl_ev_t;

@@ -53,7 +53,7 @@ module tb_kus_dll
   logic ev_oor[SIDES];
   logic ev_oor_is_nak[SIDES];
   seq_t ev_oor_seq[SIDES];
-  logic [BEAT_DLLP_W-1:0] ev_oor_count[SIDES];
+  logic [DLLP_CNT_W-1:0] ev_oor_count[SIDES];
   logic ev_dl_protocol[SIDES];
   logic ev_dl_down[SIDES];
   int agent_errors[SIDES];

@@ -43,7 +43,7 @@ module tb_kus_dll_prio
   logic idle;
   logic [7:0] events;
   seq_t oor_seq;
-  logic [BEAT_DLLP_W-1:0] oor_count;
+  logic [DLLP_CNT_W-1:0] oor_count;
 
   always #1 clk = !clk;
 

@@ -65,7 +65,7 @@ module tb_kus_dll_slot
     output logic                   o_ev_oor,
     output logic                   o_ev_oor_is_nak,
     output seq_t                   o_ev_oor_seq,
-    output logic       [BEAT_DLLP_W-1:0] o_ev_oor_count,
+    output logic       [DLLP_CNT_W-1:0] o_ev_oor_count,
     output logic                   o_ev_dl_protocol,
     output logic                   o_ev_dl_down,
     output int                     o_errors
@@ -76,13 +76,6 @@ module tb_kus_dll_slot
   logic                                tlp_enable;
   logic                                purge;
   localparam int OOR_W = $clog2(WIDTH * SEG_DWS / 2 + 1);
-
-  logic [OOR_W-1:0] ev_oor_count;
-
-  always_comb begin
-    o_ev_oor_count = '0;
-    o_ev_oor_count[OOR_W-1:0] = ev_oor_count;
-  end
 
   logic                                acknak_valid;
   logic                                acknak_rcvd_nak;
@@ -199,7 +192,7 @@ module tb_kus_dll_slot
       .o_ev_oor            (o_ev_oor),
       .o_ev_oor_is_nak     (o_ev_oor_is_nak),
       .o_ev_oor_seq        (o_ev_oor_seq),
-      .o_ev_oor_count      (ev_oor_count)
+      .o_ev_oor_count      (o_ev_oor_count)
   );
 
   kus_dlcm #(

@@ -72,7 +72,7 @@ module kus_csr_port
     oor_port = '0;
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
       if (oor_event[port]) begin
-        oor_many = oor_any || i_dl_ev[port].oor_count > BEAT_DLLP_W'(1);
+        oor_many = oor_any || i_dl_ev[port].oor_count > DLLP_CNT_W'(1);
         oor_any  = 1'b1;
         oor_port = 4'(port);
       end
@@ -106,7 +106,7 @@ module kus_csr_port
   endfunction
 
   function automatic logic [15:0] count_add(logic [15:0] value, logic clear,
-                                            logic [BEAT_DLLP_W-1:0] amount);
+                                            logic [DLLP_CNT_W-1:0] amount);
     logic [15:0] summed;
     summed = (value > 16'hFFFF - 16'(amount)) ? 16'hFFFF : value + 16'(amount);
     return clear ? 16'(amount) : summed;

@@ -7,6 +7,7 @@ module kus_dll_tx
   import kus_pkg::dllp_t;
   import kus_pkg::SEG_BITS;
   import kus_pkg::MAX_FRAME_SEGS;
+  import kus_pkg::DLLP_CNT_W;
   import kus_pkg::DLLP_ACK;
   import kus_pkg::DLLP_NAK;
   import kus_crc_pkg::*;
@@ -61,7 +62,7 @@ module kus_dll_tx
     output logic                             o_ev_oor,
     output logic                             o_ev_oor_is_nak,
     output seq_t                             o_ev_oor_seq,
-    output logic  [OOR_W-1:0]                o_ev_oor_count
+    output logic  [DLLP_CNT_W-1:0]           o_ev_oor_count
 );
 
   localparam int LANE_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
@@ -214,6 +215,7 @@ module kus_dll_tx
   logic                            replay_take;
   logic                            rpl_cut;
   logic                            tlp_in_flight;
+  logic [OOR_W-1:0]                ev_oor_count;
 
   // Arbitrate each beat
   kus_dll_tx_arb #(
@@ -639,8 +641,14 @@ module kus_dll_tx
       .o_ev_oor            (o_ev_oor),
       .o_ev_oor_is_nak     (o_ev_oor_is_nak),
       .o_ev_oor_seq        (o_ev_oor_seq),
-      .o_ev_oor_count      (o_ev_oor_count)
+      .o_ev_oor_count      (ev_oor_count)
   );
+
+  // Widen the out-of-range count to the event field
+  always_comb begin
+    o_ev_oor_count = '0;
+    o_ev_oor_count[OOR_W-1:0] = ev_oor_count;
+  end
 
   // Replay reader
   kus_dll_tx_replay #(

@@ -163,11 +163,11 @@ module kus_dll_tx_retry
 
   // Take the combined Ack or Nak of a beat. The receiver has already dropped the ones outside
   // ACKD_SEQ to NEXT_TRANSMIT_SEQ-1, and the ACKD_SEQ kept here is never ahead of its own.
-  logic       ack_any;
-  seq_t       ack_seq;
-  logic       ack_nak;
-  logic       ack_moves;
-  logic       ack_all;
+  logic ack_any;
+  seq_t ack_seq;
+  logic ack_nak;
+  logic ack_moves;
+  logic ack_all;
 
   always_comb begin
     ack_any   = ack_valid_r;

@@ -119,7 +119,7 @@ module kus_stack_slot
   logic                                ev_oor;
   logic                                ev_oor_is_nak;
   seq_t                                ev_oor_seq;
-  logic  [     OOR_W-1:0]              ev_oor_count;
+  logic  [DLLP_CNT_W-1:0]              ev_oor_count;
 
   // Retrain hold
   logic                                retrain_r;
@@ -331,7 +331,7 @@ module kus_stack_slot
     o_dl_ev.oor_acknak      = ev_oor;
     o_dl_ev.oor_is_nak      = ev_oor_is_nak;
     o_dl_ev.oor_seq         = ev_oor_seq;
-    o_dl_ev.oor_count[OOR_W-1:0] = ev_oor_count;
+    o_dl_ev.oor_count       = ev_oor_count;
     o_dl_ev.dl_protocol     = ev_dl_protocol;
     o_dl_ev.dl_down         = ev_dl_down;
   end
