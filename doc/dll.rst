@@ -761,7 +761,8 @@ Transmitter
 
 ``kus_dll_tx`` advances only in cycles with ``i_phy_tx_ready`` asserted. Every
 stage, the replay RAM writes excepted, holds its contents otherwise, until
-``i_purge`` drops them.
+``i_purge`` drops them. REPLAY_TIMER is the exception and counts every core
+clock cycle.
 
 The beats of ``i_tlp`` first enter a two-entry input buffer
 (``kus_dll_tx_in``), which takes a beat whenever it has room, also while
@@ -820,13 +821,18 @@ beat inside a frame while ``i_phy_tx_ready`` is asserted, as long as
 
 Each DLLP request is first taken into an offer register of its kind (Ack or
 Nak, FC, PM or feature), and the arbiter places only registered offers. A
-request is taken while the register of its kind is empty, and
-``o_acknak_sent``, ``o_fc_sent`` and ``o_pm_sent`` are asserted in that cycle,
-with the content sampled in that cycle. The DLLP is placed in a later beat, in
-the order above. A kind therefore sends at most one DLLP every two cycles, and
-a DLLP reaches ``o_phy_tx`` one cycle later than a direct placement would
-allow. Nothing is taken in the cycle of ``i_purge``, which also empties the
-offer registers. ``o_ev_nak_sent`` pulses in the cycle after a Nak is placed.
+request is taken while the register of its kind is empty, with the content
+sampled in that cycle, and the DLLP is placed in a later beat, in the order
+above. ``o_acknak_sent`` and ``o_fc_sent`` are asserted in the cycle of the
+take, so these kinds send at most one DLLP every two cycles, and a DLLP reaches
+``o_phy_tx`` one cycle later than a direct placement would allow.
+``o_pm_sent`` is asserted only in the cycle in which the PHY takes the PM or
+feature DLLP from ``o_phy_tx``, because the L1 handshake must not go on before
+its DLLP is on the link. A PM request is therefore held for the whole pipeline,
+and one PM or feature DLLP is in the pipeline at a time. Nothing is taken in
+the cycle of ``i_purge``, which also empties the offer registers and drops a
+PM DLLP in the pipeline without asserting ``o_pm_sent``. ``o_ev_nak_sent``
+pulses in the cycle after a Nak is placed.
 
 ``RB_BANK_WORDS`` must be at least ``MAX_FRAME_SEGS`` (17), which elaboration
 checks. New frames are taken only while ``i_tlp_enable`` is asserted, no replay is
@@ -883,7 +889,8 @@ behind an earlier in-range one of the same beat is out of range, because that
 one has already moved ACKD_SEQ past it. The sequence numbers of a beat are
 ordered pairwise in the registering stage, which is exact because fewer than
 2,048 frames are outstanding. The last one taken sets ACKD_SEQ. Ones out of
-range are ignored. ``o_ev_oor_count`` gives their number in the beat, and the first
+range are ignored. ``o_ev_oor_count`` gives their number in the beat, up to 16
+at x16, and the first
 of them is reported on ``o_ev_oor`` with ``o_ev_oor_is_nak`` and
 ``o_ev_oor_seq``, so the register block counts every one and logs the first.
 When ACKD_SEQ moves, the buffer space up to the end of the acknowledged frame
@@ -895,9 +902,10 @@ up to the write pointer and takes precedence over a read still in flight.
 
 An in-range Nak, or REPLAY_TIMER reaching ``i_replay_limit``, schedules a
 replay of every unacknowledged frame, increments REPLAY_NUM and restarts
-REPLAY_TIMER. REPLAY_TIMER counts cycles with ``i_phy_tx_ready`` asserted
-while frames are unacknowledged, no replay is due or running and no retrain is
-held.
+REPLAY_TIMER. REPLAY_TIMER counts core clock cycles, whatever
+``i_phy_tx_ready`` does, while frames are unacknowledged, no replay is due or
+running and ``i_retrain_busy`` is low. The slot asserts ``i_retrain_busy``
+while a retrain request is held and while the link is in L1 (``i_pl_l1``).
 
 A Nak during a replay is handled as PCIe Daily Q&A, May 2022 archive, entry
 2022.05.22 gives the transmitter's rule: a Nak starts a replay from the frame
@@ -908,20 +916,25 @@ scheduled and not yet started joins that replay, so REPLAY_NUM counts each
 replay once, however many Naks ask for it. A Nak that frees frames clears
 REPLAY_NUM first, and the replay it schedules counts 1.
 
-When REPLAY_NUM rolls over from 3 to 0, ``o_retrain`` and
-``o_ev_replay_rollover`` pulse for one cycle, as entry 2022.05.23 asks. While
-PL_LinkUp stays high through the retraining, the buffer, ACKD_SEQ, REPLAY_NUM
-and REPLAY_TIMER are kept. The replay that the rollover scheduled waits until
-the retrain is complete (``i_retrain_busy`` low), not only for
-``i_phy_tx_ready``, because a PHY can keep its transmit ready while it
-retrains. The stack holds ``i_retrain_busy`` from the request until PL_LinkUp
-has fallen and risen again, or for 1,024 cycles when it stays high. A replay
-already on the link when the rollover comes is finished. A fall of PL_LinkUp
-is DL_Down, which purges everything.
+When REPLAY_NUM rolls over from 3 to 0, ``o_ev_replay_rollover`` pulses for
+one cycle, as entry 2022.05.23 asks. A replay in progress is stopped. The
+arbiter finishes the frame in progress and then takes no further replayed
+frame, and the replay reader is cleared. ``o_retrain`` pulses for one cycle
+once no frame is open at the arbiter and no TLP segment is left between stage
+B and ``o_phy_tx``, so no TLP starts on the link after the retrain request,
+even if the PHY keeps its transmit ready while it retrains. While PL_LinkUp
+stays high through the retraining, the buffer, ACKD_SEQ, REPLAY_NUM and
+REPLAY_TIMER are kept. The replay that the rollover scheduled waits until the
+retrain is complete (``i_retrain_busy`` low) and then resends every
+unacknowledged frame from the oldest. The stack holds ``i_retrain_busy`` from
+the request until PL_LinkUp has fallen and risen again, or for 1,024 cycles
+when it stays high. A fall of PL_LinkUp is DL_Down, which purges everything.
 
 ``o_idle`` is high when every frame is acknowledged, no replay is due, the
-input buffer and the DLLP offers are empty and no frame is in progress or in
-the pipeline.
+input buffer is empty and no TLP is in progress or in the pipeline. DLLPs do
+not count, so the port's own Acks and UpdateFC keepalives do not restart the
+L1 idle count. The slot lowers ``i_tx_idle`` of ``kus_dlcm`` also in every
+cycle in which the receiver passes a TLP on ``o_tlp``.
 
 ``i_purge`` resets NEXT_TRANSMIT_SEQ to 0, ACKD_SEQ to 4095, the buffer
 pointers, REPLAY_NUM, REPLAY_TIMER and the replay, also when a REPLAY_NUM
@@ -943,8 +956,8 @@ link is back starts a new frame, and that frame must be sent.
 Timing of the transmitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` (unit ``kus_dll_tx``) gives a worst setup slack of -158.6 ps
-at the ASAP7 slow corner, with 385 failing endpoints (+63.0 ps by the layout
+``make synth`` (unit ``kus_dll_tx``) gives a worst setup slack of -97.5 ps
+at the ASAP7 slow corner, with 253 failing endpoints (+47.0 ps by the layout
 estimate). The DLLP requests, ``i_purge``, ``i_tlp_enable``,
 ``i_retrain_busy`` and ``i_replay_limit`` come from registers of
 ``kus_dll_rx``, ``kus_dlcm``, ``kus_stack_slot`` and the register block, and
@@ -960,22 +973,26 @@ replay reader's sizing and the RAM address outputs no longer fail.
 
    * - Path
      - Slack (ps)
-   * - The input buffer's offset through the beat arbiter (35 logic levels)
-       to the replay flag of the open frame
-     - -158.6
-   * - The same to the sequence numbers and buffer positions of stage B
-     - -121.7
-   * - The same through the pop to the input buffer's head markers
-     - -116.2
-   * - The same through the pop to the replay FIFO's head markers
-     - -94.6
+   * - The replay FIFO head's offset through the beat arbiter (36 logic
+       levels) to the replay flag of the open frame
+     - -97.5
+   * - The same to the sequence numbers of stage B (32 logic levels)
+     - -87.3
+   * - The same to the open-frame flag (34 logic levels)
+     - -79.5
+   * - The replay reader's frame count through the start chain to the
+       replay FIFO's head markers
+     - -69.2
 
 The offer registers, the head markers and the registered RAM pins alone gave
 -163.0 ps with 1,300 failing endpoints. Registering both source heads for
 stage B, instead of the selected view, gave -189.0 ps and was not kept. The
 arbitration of one beat, from the continuation of the open frame through the
 DLLPs and the frame takes to the numbering of the new segments, remains in
-one cycle and must be split over two stages to meet the clock.
+one cycle and must be split over two stages to meet the clock. Its worst
+slack moves by up to about 150 ps with small logic changes elsewhere in the
+unit, so a difference of that size between two runs does not measure a
+change of the arbiter.
 
 Control and management
 ----------------------
@@ -1104,9 +1121,12 @@ PM_Request_Ack arrives within ``fc_init_period`` cycles, which also pulses
 
 Without ``UPSTREAM`` the port answers PM_Enter_L1, and also
 PM_Active_State_Request_L1 when ``KUS_EN_ASPM_L1`` and ``aspm_l1_en`` are set
-and ``i_tx_pending`` is low. It waits for ``i_tx_idle``, sends PM_Request_Ack
-repeatedly, asserts ``o_pl_l1_enter`` after the first one is sent and waits for
-``i_pl_l1``, for at most ``fc_init_period`` cycles.
+and ``i_tx_pending`` is low. It waits for ``i_tx_idle`` and sends
+PM_Request_Ack repeatedly until ``i_pl_l1`` rises. ``o_pl_l1_enter`` rises
+when the first PM_Request_Ack has left on ``o_phy_tx`` (``i_pm_sent``) and is
+held until ``i_pl_l1``. When no PM_Request_Ack has left within
+``fc_init_period`` cycles, the port returns to L0 and pulses
+``o_ev_dl_protocol``.
 
 A PM_Active_State_Request_L1 that such a port does not accept in L0 pulses
 ``o_as_nak_send``, and the configuration block sends the partner a
@@ -1162,7 +1182,8 @@ Signals between the three modules
    * - ``kus_dll_tx``
      - ``kus_dlcm``
      - ``o_idle``
-     - ``i_tx_idle``: every TLP sent is acknowledged.
+     - ``i_tx_idle``: every TLP sent is acknowledged and none is queued or
+       in progress, and no TLP is received (``kus_stack_slot``).
    * - ``kus_dll_rx``
      - ``kus_dlcm``
      - ``o_fifo_level``

@@ -423,7 +423,7 @@ Read data arrive one cycle after a read.
    output logic                          o_tlp_ready,
    output seg_t [WIDTH-1:0]              o_phy_tx,
    input  logic                          i_phy_tx_ready,
-   input  logic                          i_retrain_busy, // retrain held by the stack
+   input  logic                          i_retrain_busy, // retrain held by the stack, or L1
    input  logic                          i_tlp_enable,
    input  logic                          i_purge,
    input  logic [15:0]                   i_replay_limit,
@@ -444,14 +444,14 @@ Read data arrive one cycle after a read.
    output logic                          o_fc_sent,
    input  logic                          i_pm_req,     // PM or feature DLLP, held until sent
    input  dllp_t                         i_pm_dllp,
-   output logic                          o_pm_sent,
+   output logic                          o_pm_sent,    // the DLLP left on o_phy_tx
    output logic [WIDTH-1:0]              o_rb_en,
    output logic [WIDTH-1:0]              o_rb_we,
    output logic [WIDTH-1:0][RB_ADDR_W-1:0] o_rb_addr,
    output logic [WIDTH-1:0][SEG_BITS-1:0] o_rb_wdata,
    input  logic [WIDTH-1:0][SEG_BITS-1:0] i_rb_rdata,
    output logic                          o_retrain,    // REPLAY_NUM rolled over
-   output logic                          o_idle,       // nothing unacknowledged, no TLP in progress
+   output logic                          o_idle,       // nothing unacknowledged, no TLP queued or in progress
    output logic                          o_ev_replay,
    output logic                          o_ev_replay_timeout,
    output logic                          o_ev_replay_rollover,
@@ -460,7 +460,7 @@ Read data arrive one cycle after a read.
    output logic                          o_ev_oor,
    output logic                          o_ev_oor_is_nak,
    output seq_t                          o_ev_oor_seq,
-   output logic [2:0]                    o_ev_oor_count  // out of range in the beat
+   output logic [DLLP_CNT_W-1:0]         o_ev_oor_count  // out of range in the beat
 
 A frame whose ``eop`` segment arrives with ``nullify`` set is sent with its
 LCRC inverted and the nullify marker set, and its sequence number and replay

@@ -53,7 +53,7 @@ module tb_kus_dll
   logic ev_oor[SIDES];
   logic ev_oor_is_nak[SIDES];
   seq_t ev_oor_seq[SIDES];
-  logic [2:0] ev_oor_count[SIDES];
+  logic [DLLP_CNT_W-1:0] ev_oor_count[SIDES];
   logic ev_dl_protocol[SIDES];
   logic ev_dl_down[SIDES];
   int agent_errors[SIDES];
@@ -246,6 +246,11 @@ module tb_kus_dll
   int dl_drops[SIDES];
   int four_start_beats;
   int tx_tlp_id;
+  bit retrain_by_slot;
+  bit oldest_due;
+  int starts_in_retrain;
+  int oldest_misses;
+  seq_t oldest_acked;
 
   function automatic void fail(string what);
     errors++;
@@ -364,6 +369,26 @@ module tb_kus_dll
     end
   endfunction
 
+  // No TLP starts while a retrain that side 0 asked for runs, and the first one after it is the
+  // oldest unacknowledged
+  function automatic void check_retrain_start(seg_t seg);
+    seq_t seq;
+    seq = seg.data[11:0];
+    if (retrain_by_slot && retrain_left > 0) begin
+      starts_in_retrain++;
+      if (starts_in_retrain <= 3) begin
+        fail($sformatf("side 0 starts TLP %0d while the retrain it asked for runs", seq));
+      end
+    end else if (oldest_due) begin
+      oldest_due = 0;
+      if (seq != seq_t'(oldest_acked + 1) && seq != seq_t'(monitor[0].acked + 1)) begin
+        oldest_misses++;
+        fail($sformatf("first TLP after the retrain is %0d, oldest unacknowledged is %0d", seq,
+                       monitor[0].acked + 1));
+      end
+    end
+  endfunction
+
   // Take the DUT's transmit beats
   function automatic void collect_tx(int s);
     kus_dl_pkt pkt;
@@ -385,6 +410,7 @@ module tb_kus_dll
       if (!linkup) continue;
       if (phy_tx[s][k].sop) begin
         starts++;
+        if (s == 0 && !phy_tx[s][k].dllp) check_retrain_start(phy_tx[s][k]);
         rank = priority_rank(s, phy_tx[s][k]);
         if (rank < 0) begin
           if (last_rank > 6) fail($sformatf("side %0d: UpdateFC after a new TLP or PM DLLP", s));
@@ -542,6 +568,7 @@ module tb_kus_dll
             retrain_left = retrain_cycles;
             flush_channel();
             retrains++;
+            if (s == 0) retrain_by_slot = 1;
           end
         end
         retrain_q[s] = retrain[s];
@@ -581,6 +608,11 @@ module tb_kus_dll
         if (retrain_left == 0 && retrain_by_ref) begin
           partner.retrain_done();
           retrain_by_ref = 0;
+        end
+        if (retrain_left == 0 && retrain_by_slot) begin
+          retrain_by_slot = 0;
+          oldest_due = 1;
+          oldest_acked = monitor[0].acked;
         end
       end
       retrain_replay_starts = count_replay[0];
@@ -1106,8 +1138,8 @@ module tb_kus_dll
 
   // REPLAY_NUM rollover during a replay, twice, with the PHY ready while the link retrains and a
   // retrain longer than a replay of the whole buffer. Every replay counts once however many Naks
-  // ask for it, so four replays start from one rollover to the next, and none starts while the
-  // link retrains.
+  // ask for it, so four replays start from one rollover to the next. No TLP starts while the link
+  // retrains, and the first one after it is the oldest unacknowledged.
   task automatic test_rollover();
     int  delivered;
     int  replays;
@@ -1125,7 +1157,10 @@ module tb_kus_dll
     if (count_rollover[0] == 0) fail("REPLAY_NUM never rolled over");
     else if (!mid_replay) fail("REPLAY_NUM rolled over outside a replay");
     else $display("%0t: REPLAY_NUM rolled over during a replay after %0d replays", $time, replays);
-    wait_cycles(10);
+
+    // The request follows the end of the frame in progress through the transmit pipeline
+    for (int i = 0; i < 200 && count_retrain_req[0] == 0; i++) @(posedge clk);
+    wait_cycles(2);
     if (count_retrain_req[0] == 0) fail("no retraining requested at the rollover");
     if (retrains == 0) fail("the link did not retrain");
 
@@ -1141,10 +1176,55 @@ module tb_kus_dll
     $display("%0t: corruption stops after %0d replays", $time, count_replay[0]);
     wait_cycles(3000);
     if (streams[0].delivered == delivered) fail("the replay did not resume after retraining");
+    $display("%0t: %0d TLPs started while the slot's retrains ran, %0d retrains resumed elsewhere than the oldest",
+             $time, starts_in_retrain, oldest_misses);
     run_traffic(4000);
     if (dl_drops[0] != 0 || count_dl_down[0] != 0) fail("the rollover took the link down");
     drain();
     check_credits();
+  endtask
+
+  // Put n out-of-range Acks and Naks on the wire to the slot at once, so that they arrive back to
+  // back without idle DWs
+  function automatic void oor_burst_send(int n);
+    for (int i = 0; i < n; i++) begin
+      flight[1].push_back(kus_dl_pkt::from_dllp(kus_dllp::make_acknak(
+          i[0], seq_t'(partner.next_rcv_seq + 200 + i))));
+      flight_time[1].push_back(cycle + LATENCY);
+    end
+  endfunction
+
+  // Every one of a burst counts, however many share a beat
+  task automatic oor_bursts();
+    int idle_pct;
+    int total;
+    idle_pct = rx_idle_pct;
+    rx_idle_pct = 0;
+    oor_seen_count = 0;
+    oor_seen_most = 0;
+    oor_seen_seq.delete();
+    oor_seen_nak.delete();
+    total = 0;
+    for (int n = 1; n <= 4 * WIDTH; n++) begin
+      oor_burst_send(n);
+      total += n;
+      wait_cycles(40);
+      if (oor_seen_count != total) begin
+        fail($sformatf("burst of %0d out-of-range Acks and Naks: %0d counted in all, expected %0d",
+                       n, oor_seen_count, total));
+        break;
+      end
+    end
+    $display("%0t: bursts of 1 to %0d out-of-range Acks and Naks: %0d counted, at most %0d in a beat",
+             $time, 4 * WIDTH, oor_seen_count, oor_seen_most);
+    if (oor_seen_most <= 2 * WIDTH) begin
+      fail($sformatf("no beat carried more than %0d out-of-range Acks and Naks", 2 * WIDTH));
+    end
+    rx_idle_pct = idle_pct;
+    oor_seen_count = 0;
+    oor_seen_most = 0;
+    oor_seen_seq.delete();
+    oor_seen_nak.delete();
   endtask
 
   // Out-of-range Ack and Nak from the partner
@@ -1204,6 +1284,9 @@ module tb_kus_dll
       fail("the first of the burst was not the one reported");
     end
 
+    // Bursts of 1 to 16 out of range that reach the slot in one beat
+    oor_bursts();
+
     // With the slot sending, an Ack followed at once by an older one: the older one lies behind the
     // ACKD_SEQ that the first one set, so it is out of range. The partner sends no TLPs meanwhile, so
     // that both arrive in one beat.
@@ -1229,6 +1312,48 @@ module tb_kus_dll
              oor_seen_count);
     ref_traffic = 1;
 
+    drain();
+    check_credits();
+  endtask
+
+  // REPLAY_TIMER counts core clock cycles whatever the PHY's transmit ready does. The partner's
+  // Acks are lost, and the time-out must come REPLAY_TIMER cycles after the first TLP is taken,
+  // plus the wait for a ready cycle at the arbiter and a few cycles of pipeline.
+  task automatic test_replay_timer();
+    int     ready_pcts[3] = '{100, 82, 5};
+    int     limit = 1000;
+    int     timeouts;
+    int     margin;
+    longint taken;
+    longint expired;
+    bring_up();
+    run_traffic(1000);
+    csr.replay_timer = 16'(limit);
+    foreach (ready_pcts[i]) begin
+      drain();
+      pace = 0;
+      ch_ready_pct[0] = ready_pcts[i];
+      ch_mute_dllp[1] = 1;
+      timeouts = count_timeout[0];
+      margin = 16 + 1000 / ready_pcts[i];
+      src_enable[0] = 1;
+      do @(posedge clk); while (!(src_valid[0] && src_ready[0]));
+      taken = cycle;
+      src_enable[0] = 0;
+      while (count_timeout[0] == timeouts && cycle < taken + 40 * limit) @(posedge clk);
+      expired = cycle;
+      $display("%0t: ready in %0d%% of cycles: time-out %0d cycles after the first TLP was taken",
+               $time, ready_pcts[i], expired - taken);
+      if (count_timeout[0] == timeouts) begin
+        fail($sformatf("ready in %0d%% of cycles: no time-out in %0d cycles", ready_pcts[i],
+                       40 * limit));
+      end else if (expired - taken < limit || expired - taken > limit + margin) begin
+        fail($sformatf("ready in %0d%% of cycles: time-out after %0d cycles, expected %0d to %0d",
+                       ready_pcts[i], expired - taken, limit, limit + margin));
+      end
+      ch_ready_pct[0] = 85;
+      pace = 1;
+    end
     drain();
     check_credits();
   endtask
@@ -1528,6 +1653,10 @@ module tb_kus_dll
     linkdown_cycles = 100;
     reset_hold_link = 0;
     four_start_beats = 0;
+    retrain_by_slot = 0;
+    oldest_due = 0;
+    starts_in_retrain = 0;
+    oldest_misses = 0;
     fc_early = 0;
     fc_late = 0;
     fc_sent_total = 0;
@@ -1571,6 +1700,7 @@ module tb_kus_dll
       "dr2": test_dr2();
       "wrap": test_wrap();
       "rollover": test_rollover();
+      "replay_timer": test_replay_timer();
       "oor": test_oor();
       "nullify_tx": test_nullify_tx();
       "nullify_rx": test_nullify_rx();

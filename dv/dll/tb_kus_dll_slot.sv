@@ -65,7 +65,7 @@ module tb_kus_dll_slot
     output logic                   o_ev_oor,
     output logic                   o_ev_oor_is_nak,
     output seq_t                   o_ev_oor_seq,
-    output logic       [      2:0] o_ev_oor_count,
+    output logic       [DLLP_CNT_W-1:0] o_ev_oor_count,
     output logic                   o_ev_dl_protocol,
     output logic                   o_ev_dl_down,
     output int                     o_errors

@@ -24,6 +24,7 @@
 `include "kus_tb_tests_accept.svh"
 `include "kus_tb_tests_conform.svh"
 `include "kus_tb_tests_resets.svh"
+`include "kus_tb_tests_dll.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -98,6 +99,9 @@ task automatic run_test(string name);
     "rebif_surprise", "rebif_release", "rebif_bridges", "rebif_route", "contain_rx",
         "busy_hot_reset", "slot_poweron":
     run_test_resets(name);
+    "dll_replay_ready", "dll_l1_ack_first", "dll_up_l1_idle", "dll_acknak_range", "dll_rx_overflow",
+        "dll_init2_tlp", "dll_rollover_cut":
+    run_test_dll(name);
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask

@@ -7,6 +7,7 @@ module kus_dll_tx
   import kus_pkg::dllp_t;
   import kus_pkg::SEG_BITS;
   import kus_pkg::MAX_FRAME_SEGS;
+  import kus_pkg::DLLP_CNT_W;
   import kus_pkg::DLLP_ACK;
   import kus_pkg::DLLP_NAK;
   import kus_crc_pkg::*;
@@ -61,12 +62,13 @@ module kus_dll_tx
     output logic                             o_ev_oor,
     output logic                             o_ev_oor_is_nak,
     output seq_t                             o_ev_oor_seq,
-    output logic  [      2:0]                o_ev_oor_count
+    output logic  [DLLP_CNT_W-1:0]           o_ev_oor_count
 );
 
   localparam int LANE_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
   localparam int PTR_W = RB_ADDR_W + $clog2(WIDTH) + 1;
   localparam int DELAY = 5;
+  localparam int PM_STAGES = DELAY + 2;
   localparam int CNT_W = $clog2(WIDTH + 1);
 
   logic advance;
@@ -111,8 +113,10 @@ module kus_dll_tx
   // DLLP offers
   // Each DLLP request is taken into a register of its kind while that register is free, and the
   // arbiter places only registered DLLPs, so the request inputs stop here and the handshakes do
-  // not wait for the arbitration. A request is reported sent when it is taken, with the contents
-  // of that cycle. A kind therefore sends at most one DLLP every two cycles.
+  // not wait for the arbitration. An Ack, Nak or FC request is reported sent when it is taken,
+  // with the contents of that cycle, so these kinds send at most one DLLP every two cycles. A PM
+  // request is reported sent only when its DLLP leaves on o_phy_tx, because the L1 handshake
+  // waits for the DLLP itself. One PM DLLP is in the pipeline at a time.
   logic  acknak_offer_r;
   logic  acknak_nak_r;
   seq_t  acknak_seq_r;
@@ -127,10 +131,12 @@ module kus_dll_tx
   logic  take_acknak;
   logic  take_fc;
   logic  take_pm;
+  logic  [PM_STAGES-1:0] pm_stage_r;
+  logic  pm_left;
 
   assign acknak_load = i_acknak_req && !i_purge && !acknak_offer_r;
   assign fc_load = i_fc_req && !i_purge && !fc_offer_r;
-  assign pm_load = i_pm_req && !i_purge && !pm_offer_r;
+  assign pm_load = i_pm_req && !i_purge && !pm_offer_r && pm_stage_r == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_purge) begin
@@ -206,6 +212,10 @@ module kus_dll_tx
   logic [WIDTH-1:0]                rpl_rd_en;
   logic [WIDTH-1:0][RB_ADDR_W-1:0] rpl_rd_addr;
   logic                            rb_write;
+  logic                            replay_take;
+  logic                            rpl_cut;
+  logic                            tlp_in_flight;
+  logic [OOR_W-1:0]                ev_oor_count;
 
   // Arbitrate each beat
   kus_dll_tx_arb #(
@@ -236,6 +246,7 @@ module kus_dll_tx
       .o_rpl_pop       (rpl_pop),
       .i_replay_req    (replay_req),
       .i_replay_active (replay_active),
+      .i_replay_take   (replay_take),
       .i_ackd          (ackd),
       .i_tail          (tail),
       .o_take_acknak   (take_acknak),
@@ -557,10 +568,34 @@ module kus_dll_tx
 
   assign o_nts = nts;
 
+  // Follow a PM DLLP from the take to o_phy_tx
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_purge) begin
+      pm_stage_r <= '0;
+    end else if (advance) begin
+      pm_stage_r <= {pm_stage_r[PM_STAGES-2:0], take_pm};
+    end
+  end
+
+  assign pm_left = advance && pm_stage_r[PM_STAGES-1] && !i_purge;
+
+  // Track TLP segments from stage B to o_phy_tx
+  logic out_tlp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_purge) begin
+      out_tlp_r <= 1'b0;
+    end else if (advance) begin
+      out_tlp_r <= delay_any_r[DELAY-1];
+    end
+  end
+
+  assign tlp_in_flight = (b_any_r && (|pipe_tlp)) || (delay_any_r != '0) || out_tlp_r;
+
   // DLLP handshakes
   assign o_acknak_sent = acknak_load;
   assign o_fc_sent = fc_load;
-  assign o_pm_sent = pm_load;
+  assign o_pm_sent = pm_left;
 
   // Purge, REPLAY_TIMER, REPLAY_NUM and index table
   kus_dll_tx_retry #(
@@ -571,7 +606,6 @@ module kus_dll_tx
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_purge             (i_purge),
-      .i_advance           (advance),
       .i_retrain_busy      (i_retrain_busy),
       .i_replay_limit      (i_replay_limit),
       .i_acknak_valid      (i_rcvd_acknak_valid),
@@ -590,12 +624,15 @@ module kus_dll_tx
       .i_index_seq         (b_seq_r),
       .i_index_pos         (b_pos_r),
       .i_rpl_busy          (rpl_busy),
+      .i_tlp_in_flight     (tlp_in_flight),
       .o_ackd              (ackd),
       .o_tail              (tail),
       .o_replay_req        (replay_req),
       .o_replay_active     (replay_active),
       .o_rpl_start         (rpl_start),
       .o_rpl_start_pos     (rpl_start_pos),
+      .o_replay_take       (replay_take),
+      .o_rpl_cut           (rpl_cut),
       .o_retrain           (o_retrain),
       .o_ev_replay         (o_ev_replay),
       .o_ev_replay_timeout (o_ev_replay_timeout),
@@ -604,8 +641,14 @@ module kus_dll_tx
       .o_ev_oor            (o_ev_oor),
       .o_ev_oor_is_nak     (o_ev_oor_is_nak),
       .o_ev_oor_seq        (o_ev_oor_seq),
-      .o_ev_oor_count      (o_ev_oor_count)
+      .o_ev_oor_count      (ev_oor_count)
   );
+
+  // Widen the out-of-range count to the event field
+  always_comb begin
+    o_ev_oor_count = '0;
+    o_ev_oor_count[OOR_W-1:0] = ev_oor_count;
+  end
 
   // Replay reader
   kus_dll_tx_replay #(
@@ -615,7 +658,7 @@ module kus_dll_tx
   ) u_replay (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_flush     (i_purge),
+      .i_flush     (i_purge || rpl_cut),
       .i_lanes     (lanes_r),
       .i_start     (rpl_start),
       .i_start_pos (rpl_start_pos),
@@ -643,9 +686,10 @@ module kus_dll_tx
 
   assign o_ev_nak_sent = ev_nak_sent_r;
 
-  assign o_idle = (outstanding == '0) && !cont && !replay_req && !replay_active && !b_any_r &&
-                  (delay_any_r == '0) && !write_pending_r && in_empty && !acknak_offer_r &&
-                  !fc_offer_r && !pm_offer_r;
+  // Idle for L1 looks at TLPs only. DLLPs, among them the port's own UpdateFC keepalive, do not
+  // count.
+  assign o_idle = (outstanding == '0) && !cont && !replay_req && !replay_active &&
+                  !tlp_in_flight && !write_pending_r && in_empty;
 
   // Assertions
   if (RB_BANK_WORDS < MAX_FRAME_SEGS) begin : g_size_check
@@ -696,6 +740,13 @@ module kus_dll_tx
 
   a_pm_sent_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pm_sent |-> i_pm_req);
+
+  a_pm_one_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({pm_offer_r, pm_stage_r}));
+
+  a_pm_left_on_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_purge)
+                   o_pm_sent |-> o_phy_tx[0].valid);
 
   a_fc_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_purge)

@@ -119,7 +119,7 @@ module kus_stack_slot
   logic                                ev_oor;
   logic                                ev_oor_is_nak;
   seq_t                                ev_oor_seq;
-  logic  [           2:0]              ev_oor_count;
+  logic  [DLLP_CNT_W-1:0]              ev_oor_count;
 
   // Retrain hold
   logic                                retrain_r;
@@ -181,7 +181,7 @@ module kus_stack_slot
       .o_tlp_ready         (eg_tlp_ready),
       .o_phy_tx            (o_phy_tx),
       .i_phy_tx_ready      (i_phy_tx_ready),
-      .i_retrain_busy      (retrain_r),
+      .i_retrain_busy      (retrain_r || i_pl_l1),
       .i_tlp_enable        (tlp_enable),
       .i_purge             (purge),
       .i_replay_limit      (i_csr_dl.replay_timer),
@@ -254,7 +254,7 @@ module kus_stack_slot
       .o_pm_dllp           (pm_dllp),
       .i_pm_sent           (pm_sent),
       .i_tx_pending        (i_tx_pending),
-      .i_tx_idle           (tx_idle),
+      .i_tx_idle           (tx_idle && !o_tlp[0].valid),
       .o_pl_l1_enter       (o_pl_l1_enter),
       .o_pl_l1_exit        (o_pl_l1_exit),
       .o_l1_block          (o_l1_block),
