@@ -70,6 +70,9 @@ segment pipeline below then checks the LCRC and the sequence number of every
 TLP again and commits it. Nothing is taken into the TLP path while
 ``i_pl_linkup`` is low or ``i_purge`` is asserted, and only ``i_purge`` clears
 the DLLP intake, whose copy of ACKD_SEQ must move with the transmitter's.
+The purge clears every valid flag of the intake, from the DLLP starts on, so a
+DLLP received before DL_Down either leaves the intake by the purge cycle or is
+dropped, and none meets the purged ACKD_SEQ.
 
 The filter is flushed and held at sequence 0 while ``i_tlp_enable`` is low,
 as the sequence stage discards every TLP then, so both copies of NEXT_RCV_SEQ
@@ -1012,7 +1015,9 @@ Control and management
 In every state but DL_Inactive a fall of ``i_pl_linkup`` is DL_Down:
 ``o_purge`` and ``o_ev_dl_down`` pulse for one cycle and the state returns to
 DL_Inactive. ``o_tlp_enable`` and ``o_fc_limit_valid`` are high in FC_INIT2
-and DL_Active, and ``o_dl_up`` in DL_Active.
+and DL_Active, and ``o_dl_up`` in DL_Active. The received DLLPs are
+ignored while ``i_pl_linkup`` is low and in the cycle of ``o_purge``, because
+what arrives then was received before DL_Down.
 
 Flow control
 ~~~~~~~~~~~~

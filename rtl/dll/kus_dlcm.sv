@@ -69,6 +69,7 @@ module kus_dlcm
   logic                     rx_enter_l1;
   logic                     rx_as_req_l1;
   logic                     rx_req_ack;
+  logic                     purge_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -92,7 +93,8 @@ module kus_dlcm
       rx_enter_l1        <= 1'b0;
       rx_as_req_l1       <= 1'b0;
       rx_req_ack         <= 1'b0;
-      if (i_pl_linkup) begin
+      // Drop what the receiver delivers in the purge cycle, which was received before DL_Down
+      if (i_pl_linkup && !purge_r) begin
         if (i_rcvd_feature_valid) begin
           rx_feature        <= 1'b1;
           rx_feature_ack    <= feature_word[23];
@@ -131,7 +133,6 @@ module kus_dlcm
   logic      scaled;
   logic      init_recorded;
   logic      init_sent;
-  logic      purge_r;
 
   assign scaled = i_csr_dl.scaled_fc_en && remote_valid_r && remote_scaled_r;
 

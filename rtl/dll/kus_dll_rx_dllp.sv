@@ -66,12 +66,23 @@ module kus_dll_rx_dllp
   logic  [DWS-1:0] crc_ok_r;
   dllp_t [DWS-1:0] crc_content_r;
 
+  // Clear the starts with the purge, because a DLLP taken in the purge cycle would otherwise reach
+  // the Ack stages after it and meet the purged ACKD_SEQ
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      crc_start_r <= '0;
+    end else begin
+      for (int pos = 0; pos < DWS; pos++) begin
+        crc_start_r[pos] <= prev_live_r && prev_r[pos].valid && prev_r[pos].dllp;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int pos = 0; pos < DWS; pos++) begin
       logic [15:0] next_dw;
       next_dw = (pos + 1 < DWS && pos + 1 < int'(ndw_r)) ? prev_r[(pos+1)%DWS].data[15:0] :
                 cur_r[0].data[15:0];
-      crc_start_r[pos]   <= prev_live_r && prev_r[pos].valid && prev_r[pos].dllp;
       crc_ok_r[pos]      <= dllp_crc(prev_r[pos].data) == next_dw;
       crc_content_r[pos] <= prev_r[pos].data;
     end
