@@ -72,7 +72,8 @@ TLP again and commits it. Nothing is taken into the TLP path while
 the DLLP intake, whose copy of ACKD_SEQ must move with the transmitter's.
 The purge clears every valid flag of the intake, from the DLLP starts on, so a
 DLLP received before DL_Down either leaves the intake by the purge cycle or is
-dropped, and none meets the purged ACKD_SEQ.
+dropped, and none meets the purged ACKD_SEQ. ``o_tlp_rcvd`` is high in a cycle
+whose output beat ends a good TLP.
 
 The filter is flushed and held at sequence 0 while ``i_tlp_enable`` is low,
 as the sequence stage discards every TLP then, so both copies of NEXT_RCV_SEQ
@@ -1007,7 +1008,8 @@ Control and management
        set was sent
    * - FC_INIT2
      - InitFC2-P, NP and Cpl, every ``fc_init_period`` cycles
-     - an InitFC2 or UpdateFC arrives, to DL_Active
+     - an InitFC2 or UpdateFC arrives, or a good TLP (``i_rcvd_tlp``), to
+       DL_Active
    * - DL_Active
      - UpdateFC and PM DLLPs
      - DL_Down only
@@ -1015,9 +1017,9 @@ Control and management
 In every state but DL_Inactive a fall of ``i_pl_linkup`` is DL_Down:
 ``o_purge`` and ``o_ev_dl_down`` pulse for one cycle and the state returns to
 DL_Inactive. ``o_tlp_enable`` and ``o_fc_limit_valid`` are high in FC_INIT2
-and DL_Active, and ``o_dl_up`` in DL_Active. The received DLLPs are
-ignored while ``i_pl_linkup`` is low and in the cycle of ``o_purge``, because
-what arrives then was received before DL_Down.
+and DL_Active, and ``o_dl_up`` in DL_Active. The received DLLPs and
+``i_rcvd_tlp`` are ignored while ``i_pl_linkup`` is low and in the cycle of
+``o_purge``, because what arrives then was received before DL_Down.
 
 Flow control
 ~~~~~~~~~~~~
@@ -1152,6 +1154,10 @@ Signals between the three modules
      - ``kus_dll_tx``
      - ``o_acknak_req``, ``o_acknak_nak``, ``o_acknak_seq``, ``i_acknak_sent``
      - Ack or Nak to send.
+   * - ``kus_dll_rx``
+     - ``kus_dlcm``
+     - ``o_tlp_rcvd``
+     - ``i_rcvd_tlp``: a good TLP ended, which ends FC_INIT2.
    * - ``kus_dlcm``
      - ``kus_dll_tx``
      - ``o_fc_req``, ``o_fc_urgent``, ``o_fc_dllp``, ``i_fc_sent``

@@ -379,6 +379,7 @@ rows per bank, 64). ``DWS`` is ``8 * WIDTH``, ``CNT_W`` is ``$clog2(DWS / 2 +
    input  logic [15:0]             i_acknak_limit,
    input  seq_t                    i_nts,              // NEXT_TRANSMIT_SEQ from kus_dll_tx
    output seg_t [WIDTH-1:0]        o_tlp,              // TLP frames toward the ingress buffer
+   output logic                    o_tlp_rcvd,         // o_tlp ends a good TLP
    // DLLPs of one beat, combined
    output logic                    o_rcvd_acknak_valid,
    output logic                    o_rcvd_acknak_nak,
@@ -478,6 +479,7 @@ Parameters: ``KUS_EN_ASPM_L1``, ``UPSTREAM`` (1 for port 0).
    input  logic                    i_rcvd_feature_valid,
    input  dllp_t                   i_rcvd_feature,
    input  logic [PM_KINDS-1:0]     i_rcvd_pm_valid,
+   input  logic                    i_rcvd_tlp,          // good TLP received, from kus_dll_rx
    input  csr_dl_t                 i_csr_dl,
    input  link_ctl_t               i_link_ctl,
    output dl_state_e               o_dl_state,

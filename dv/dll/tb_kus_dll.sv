@@ -16,6 +16,9 @@ module tb_kus_dll
   localparam int SIDES = 2;
   localparam int LATENCY = 8;
   localparam int LINE_RATE = 105;  // bytes per cycle of a Gen5 x16 link
+  // Cycles allowed from the partner's TLP entering its queue to DL_Active: the partner's
+  // transmitter, the link and the receive pipeline
+  localparam int INIT2_TLP_LIMIT = 200;
   localparam longint WATCHDOG_DEFAULT = 400000;
 
   logic clk = 1'b0;
@@ -199,6 +202,7 @@ module tb_kus_dll
   bit ch_corrupt_all[SIDES];  // corrupt every TLP of the direction
   bit ch_mute_dllp[SIDES];  // lose every DLLP of the direction
   bit ch_mute_initfc[SIDES];  // lose every InitFC of the direction
+  bit ch_mute_fc2[SIDES];  // lose every InitFC2 and UpdateFC of the direction
   int ch_ready_pct[SIDES];
   bit pace;
 
@@ -320,6 +324,7 @@ module tb_kus_dll
       endcase
       if (ch_mute_dllp[s]) return;
       if (ch_mute_initfc[s] && dllp.kind inside {DK_INITFC1, DK_INITFC2}) return;
+      if (ch_mute_fc2[s] && dllp.kind inside {DK_INITFC2, DK_UPDATEFC}) return;
       if (dllp.kind inside {DK_ACK, DK_NAK} && $urandom_range(99) < ch_drop_ack_pct[s]) return;
       if (dllp.kind == DK_UPDATEFC && $urandom_range(99) < ch_drop_fc_pct[s]) return;
     end else begin
@@ -893,6 +898,7 @@ module tb_kus_dll
       ch_corrupt_all[s] = 0;
       ch_mute_dllp[s] = 0;
       ch_mute_initfc[s] = 0;
+      ch_mute_fc2[s] = 0;
       src_nullify_pct[s] = 0;
     end
     ref_traffic = 0;
@@ -1341,6 +1347,43 @@ module tb_kus_dll
     check_credits();
   endtask
 
+  // A TLP ends FC_INIT2 when the partner's InitFC2 and UpdateFC DLLPs are lost
+  task automatic test_init2_tlp();
+    int waited = 0;
+    longint offered_at;
+    $display("%0t: partner's InitFC2 and UpdateFC DLLPs lost", $time);
+    while (partner.state != REF_ACTIVE && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(50 + $urandom_range(100));
+    if (partner.state != REF_ACTIVE || dl_state[0] != DL_INIT2) begin
+      fail($sformatf("partner %s and slot %s before the TLP, expected REF_ACTIVE and DL_INIT2",
+                     partner.state.name(), dl_state[0].name()));
+      return;
+    end
+
+    // Send one TLP and wait for DL_Active
+    ref_offer(1, 8);
+    offered_at = cycle;
+    waited = 0;
+    while (!dl_up[0] && waited < INIT2_TLP_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!dl_up[0]) begin
+      fail($sformatf("slot still in %s %0d cycles after the partner's TLP", dl_state[0].name(),
+                     INIT2_TLP_LIMIT));
+    end else begin
+      $display("%0t: DL_Active %0d cycles after the TLP was offered", $time, cycle - offered_at);
+    end
+    if (stat_tlp_new[1] == 0) fail("the partner sent no TLP");
+    ch_mute_fc2[1] = 0;
+    run_traffic(2000);
+    drain();
+    check_credits();
+  endtask
+
   // PL_LinkUp falls in mid-traffic and returns
   task automatic test_linkdown();
     bring_up();
@@ -1454,6 +1497,7 @@ module tb_kus_dll
         partner.adv_data = '{0, 64, 0};
       end
       "initfc_resend": ch_mute_dllp[1] = 1;
+      "init2_tlp": ch_mute_fc2[1] = 1;
       default: ;
     endcase
   endfunction
@@ -1506,6 +1550,7 @@ module tb_kus_dll
       ch_corrupt_all[s] = 0;
       ch_mute_dllp[s] = 0;
       ch_mute_initfc[s] = 0;
+      ch_mute_fc2[s] = 0;
       ch_ready_pct[s] = 85;
       last_initfc1[s] = -1;
       last_feature[s] = -1;
@@ -1580,6 +1625,7 @@ module tb_kus_dll
       "no_scaled_fc": test_no_scaled_fc();
       "infinite": test_infinite();
       "initfc_resend": test_initfc_resend();
+      "init2_tlp": test_init2_tlp();
       "linkdown": test_linkdown();
       "retrain": test_retrain();
       "reset": test_reset();

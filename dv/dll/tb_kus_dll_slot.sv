@@ -108,6 +108,7 @@ module tb_kus_dll_slot
   logic                                pl_l1_enter;
   logic                                pl_l1_exit;
   logic                                l1_block;
+  logic                                tlp_rcvd;
 
   kus_dll_rx #(
       .WIDTH(WIDTH)
@@ -122,6 +123,7 @@ module tb_kus_dll_slot
       .i_acknak_limit(i_csr_dl.acknak_timer),
       .i_nts         (nts),
       .o_tlp         (o_tlp),
+      .o_tlp_rcvd    (tlp_rcvd),
       .o_rcvd_acknak_valid (acknak_valid),
       .o_rcvd_acknak_nak   (acknak_rcvd_nak),
       .o_rcvd_acknak_seq   (acknak_rcvd_seq),
@@ -208,6 +210,7 @@ module tb_kus_dll_slot
       .i_rcvd_feature_valid(feature_valid),
       .i_rcvd_feature      (feature),
       .i_rcvd_pm_valid     (pm_valid),
+      .i_rcvd_tlp          (tlp_rcvd),
       .i_csr_dl        (i_csr_dl),
       .i_link_ctl      ('0),
       .o_dl_state      (o_dl_state),

@@ -16,6 +16,8 @@ module kus_dlcm
     input  logic                                    i_rcvd_feature_valid,
     input  dllp_t                                   i_rcvd_feature,
     input  logic        [PM_KINDS-1:0]              i_rcvd_pm_valid,
+    // good TLP received
+    input  logic                                    i_rcvd_tlp,
     // The bundle also carries the timers of the receiver and transmitter and the cut-through controls
     /* verilator lint_off UNUSEDSIGNAL */
     input  csr_dl_t                                 i_csr_dl,
@@ -69,6 +71,7 @@ module kus_dlcm
   logic                     rx_enter_l1;
   logic                     rx_as_req_l1;
   logic                     rx_req_ack;
+  logic                     rx_tlp;
   logic                     purge_r;
 
   always_ff @(posedge i_clk) begin
@@ -84,6 +87,7 @@ module kus_dlcm
       rx_enter_l1        <= 1'b0;
       rx_as_req_l1       <= 1'b0;
       rx_req_ack         <= 1'b0;
+      rx_tlp             <= 1'b0;
     end else begin
       rx_feature         <= 1'b0;
       rx_init1           <= 1'b0;
@@ -93,6 +97,7 @@ module kus_dlcm
       rx_enter_l1        <= 1'b0;
       rx_as_req_l1       <= 1'b0;
       rx_req_ack         <= 1'b0;
+      rx_tlp             <= 1'b0;
       // Drop what the receiver delivers in the purge cycle, which was received before DL_Down
       if (i_pl_linkup && !purge_r) begin
         if (i_rcvd_feature_valid) begin
@@ -120,6 +125,7 @@ module kus_dlcm
         rx_enter_l1  <= i_rcvd_pm_valid[PM_KIND_ENTER_L1];
         rx_as_req_l1 <= i_rcvd_pm_valid[PM_KIND_AS_REQ_L1];
         rx_req_ack   <= i_rcvd_pm_valid[PM_KIND_REQ_ACK];
+        rx_tlp       <= i_rcvd_tlp;
       end
     end
   end
@@ -176,7 +182,7 @@ module kus_dlcm
             end
           end
           DL_INIT2: begin
-            if (rx_init2_or_update) begin
+            if (rx_init2_or_update || rx_tlp) begin
               state_r <= DL_ACTIVE;
             end
           end

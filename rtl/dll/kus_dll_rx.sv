@@ -20,6 +20,7 @@ module kus_dll_rx
     input  logic   [        15:0]              i_acknak_limit,
     input  seq_t                               i_nts,
     output seg_t   [   WIDTH-1:0]              o_tlp,
+    output logic                               o_tlp_rcvd,
     output logic                               o_rcvd_acknak_valid,
     output logic                               o_rcvd_acknak_nak,
     output seq_t                               o_rcvd_acknak_seq,
@@ -508,6 +509,14 @@ module kus_dll_rx
     o_tlp = tlp_r;
     for (int seg = 0; seg < WIDTH; seg++) begin
       o_tlp[seg].valid = tlp_valid_r[seg];
+    end
+  end
+
+  // Flag the end of a good TLP
+  always_comb begin
+    o_tlp_rcvd = 1'b0;
+    for (int seg = 0; seg < WIDTH; seg++) begin
+      o_tlp_rcvd = o_tlp_rcvd || (tlp_valid_r[seg] && tlp_r[seg].eop && !tlp_r[seg].nullify);
     end
   end
 

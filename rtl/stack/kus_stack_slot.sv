@@ -89,6 +89,7 @@ module kus_stack_slot
   logic                                acknak_sent;
   logic                                ev_bad_tlp;
   logic                                ev_bad_dllp;
+  logic                                rcvd_tlp;
 
   // kus_dlcm toward the transmit side
   logic                                tlp_enable;
@@ -139,6 +140,7 @@ module kus_stack_slot
       .i_acknak_limit      (i_csr_dl.acknak_timer),
       .i_nts               (nts),
       .o_tlp               (o_tlp),
+      .o_tlp_rcvd          (rcvd_tlp),
       .o_rcvd_acknak_valid (rcvd_acknak_valid),
       .o_rcvd_acknak_nak   (rcvd_acknak_nak),
       .o_rcvd_acknak_seq   (rcvd_acknak_seq),
@@ -234,6 +236,7 @@ module kus_stack_slot
       .i_rcvd_feature_valid(rcvd_feature_valid),
       .i_rcvd_feature      (rcvd_feature),
       .i_rcvd_pm_valid     (rcvd_pm_valid),
+      .i_rcvd_tlp          (rcvd_tlp),
       .i_csr_dl            (i_csr_dl),
       .i_link_ctl          (i_link_ctl),
       .o_dl_state          (o_dl_state),
