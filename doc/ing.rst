@@ -139,7 +139,7 @@ always holds the whole header.
    * - Receiver overflow
      - The header and data credits of the TLP, added to those of earlier TLPs
        of the same slot and class in the beat, fit in the credits advertised
-       and not yet received.
+       and not yet received: ``i_fc_adv`` less ``o_fc_rcvd``.
 
 A TLP with Length 0 and data is counted as 256 data credits and is
 malformed. ECRC is stored in the header entry and forwarded untouched, and a
@@ -327,7 +327,15 @@ at its start and taken off ``o_fc_rcvd`` again if it ends with ``nullify``,
 from cycle 5 after the beat that holds its end.
 
 The difference ``o_fc_alloc[s] - o_fc_rcvd[s]`` is always the credits that
-the partner of slot *s* may still use. ``o_fc_rcvd`` keeps counting across a
+the block can still take from the partner of slot *s*. The partner may use
+only those that the data link layer advertised, which can be fewer: without
+Scaled FC it offers at most 127 headers and 2047 data credits of a type, and
+with it the offer is rounded down to the scale. ``i_fc_adv[s]`` is that
+advertised limit in the counters of this block, and the overflow check
+measures each TLP against ``i_fc_adv[s] - o_fc_rcvd[s]``, registered a cycle
+after the limit moves. The limit holds while the link is down, so the TLPs
+still in the parser are checked against the limit that they were sent for.
+``o_fc_rcvd`` keeps counting across a
 link drop, so the data link layer takes the received count at InitFC as the
 base of the partner's counters and subtracts it from both. Reset sets
 ``o_fc_rcvd`` to 0 and ``o_fc_alloc`` to the share. The shares are taken
@@ -493,7 +501,8 @@ Verification
 
 The unit testbench ``dv/unit/ing/tb_kus_ing.sv`` is self-checking. Its link
 partner sends random frames on every slot of each mode within the credits
-that ``o_fc_alloc`` advertises, with planted errors of every kind in the
+advertised on ``i_fc_adv``, which the testbench drives with ``o_fc_alloc``
+and the partner sees a cycle later, with planted errors of every kind in the
 Checks table, TLPs discarded by the data link layer, random release order
 and backpressure on the route queue. A reference written from this document
 predicts the route queue order and contents, every ``o_bad_valid`` report,
@@ -532,6 +541,12 @@ and compared, and cells of TLPs still arriving are read through
    * - overflow
      - The partner sends a header and a data overflow, each reported once
        and dropped.
+   * - adv-overflow
+     - In x16 mode ``i_fc_adv`` offers 127 posted headers and 2047 data
+       credits of the 320 and 2048 allocated, as the data link layer does
+       without Scaled FC. The partner uses the 127 headers, then sends four
+       1-DW writes beyond them, each reported and dropped, and
+       ``o_fc_rcvd`` must stay at 127.
    * - reset
      - Reset in mid-traffic, then a TLP in the first cycle after reset, which
        must reach ``o_rq_valid`` five cycles later.

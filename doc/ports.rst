@@ -343,6 +343,7 @@ outputs of slots 1 to 3 to zero.
    input  logic [3:0]              i_fc_init_ok,
    // partner credits
    output fc_lim_set_t [3:0]       o_fc_limit,
+   output fc_set_t [3:0]           o_fc_adv,           // as kus_dlcm, toward the ingress buffer
    output logic [3:0]              o_fc_limit_valid,
    // egress
    input  logic                    i_eg_valid,
@@ -491,6 +492,7 @@ Parameters: ``KUS_EN_ASPM_L1``, ``UPSTREAM`` (1 for port 0).
    input  logic                    i_fc_init_ok,
    input  logic                    i_rx_backlog,        // receive FIFO holds more than one beat
    output fc_lim_set_t             o_fc_limit,          // partner's credit limit
+   output fc_set_t                 o_fc_adv,            // limit advertised, in ingress counters
    output logic                    o_fc_limit_valid,
    output logic                    o_fc_req,
    output logic                    o_fc_urgent,
@@ -515,6 +517,9 @@ buffer sets ``i_fc_alloc`` to the port's share less the credits still held by
 its earlier TLPs while ``o_dl_up`` is low, so the InitFC1 values are
 ``i_fc_alloc`` as sampled on entry to DL_Init. ``o_fc_limit`` is the partner's
 limit in credits, unscaled, and ``o_fc_limit_valid`` is high from FC_INIT2 on.
+``o_fc_adv`` is the limit given to the partner, in the counters of
+``i_fc_alloc`` and ``i_fc_rcvd``, and the ingress buffer checks every received
+TLP against it.
 The crossbar resets its consumed counters while it is low. ``kus_stack_slot``
 drives ``i_rx_backlog`` from a register that compares the slot's receive FIFO
 level with one beat of the active lanes, and the header credits of
@@ -563,6 +568,7 @@ stack, reset by ``o_stack_rst_n`` of its stack. Cell *c* is in bank
    output fc_set_t [3:0]                 o_fc_alloc,
    output fc_set_t [3:0]                 o_fc_rcvd,
    output logic [3:0]                    o_fc_init_ok,
+   input  fc_set_t [3:0]                 i_fc_adv,        // limit advertised, from kus_dlcm
    output logic                          o_empty,
    output tl_ev_t [3:0]                  o_tl_ev          // rx_overflow and malformed
 

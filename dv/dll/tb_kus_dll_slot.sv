@@ -224,6 +224,7 @@ module tb_kus_dll_slot
       // from the change of i_fc_alloc
       .i_rx_backlog    (1'b0),
       .o_fc_limit      (o_fc_limit),
+      .o_fc_adv        (),
       .o_fc_limit_valid(o_fc_limit_valid),
       .o_fc_req        (fc_req),
       .o_fc_urgent     (fc_urgent),

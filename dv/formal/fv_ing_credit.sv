@@ -39,6 +39,7 @@ module fv_ing_credit
   logic [ING_LANES-1:0] overflow;
   fc_set_t [STACK_SLOTS-1:0] alloc;
   fc_set_t [STACK_SLOTS-1:0] rcvd;
+  fc_set_t [STACK_SLOTS-1:0] adv_limit;
   logic [STACK_SLOTS-1:0] init_ok;
 
   // Per class: header credits in [c][0], data credits in [c][1]
@@ -110,6 +111,12 @@ module fv_ing_credit
     cr_release = '{valid: i_release, slot: '0, cls: i_release_cls, dcr: DCR_W'(i_release_dcr)};
   end
 
+  // Advertise every allocated credit, as the link layer does below its field limits
+  always_comb begin
+    adv_limit = '0;
+    adv_limit[0] = alloc[0];
+  end
+
   kus_ing_credit #(
       .NUM_SLOTS(1)
   ) u_credit (
@@ -120,6 +127,7 @@ module fv_ing_credit
       .i_slot_up   ({3'b000, i_slot_up}),
       .i_tlp       (tlp),
       .o_overflow  (overflow),
+      .i_fc_adv    (adv_limit),
       .i_return    (cr_return),
       .i_uncount   (cr_uncount),
       .i_release   (cr_release),

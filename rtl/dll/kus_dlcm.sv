@@ -33,6 +33,8 @@ module kus_dlcm
     // receive FIFO holds more than one beat
     input  logic                                    i_rx_backlog,
     output fc_lim_set_t                             o_fc_limit,
+    // credits advertised to the partner, in the ingress counters
+    output fc_set_t                                 o_fc_adv,
     output logic                                    o_fc_limit_valid,
     output logic                                    o_fc_req,
     output logic                                    o_fc_urgent,
@@ -267,6 +269,7 @@ module kus_dlcm
       .o_init_recorded (init_recorded),
       .o_init_sent     (init_sent),
       .o_fc_limit      (o_fc_limit),
+      .o_fc_adv        (o_fc_adv),
       .o_protocol_error(fc_protocol_error),
       .o_fc_req        (o_fc_req),
       .o_fc_urgent     (o_fc_urgent),

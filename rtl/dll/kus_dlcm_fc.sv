@@ -24,6 +24,7 @@ module kus_dlcm_fc
     output logic                            o_init_recorded,
     output logic                            o_init_sent,
     output fc_lim_set_t                     o_fc_limit,
+    output fc_set_t                         o_fc_adv,
     output logic                            o_protocol_error,
     output logic                            o_fc_req,
     output logic                            o_fc_urgent,
@@ -494,6 +495,39 @@ module kus_dlcm_fc
       end
     end
   end
+
+  // Track the limit that the partner was given, in the ingress counters, for the receiver overflow
+  // check. The field drops the bits below the scale factor. The limit moves when an InitFC value
+  // is frozen or an UpdateFC is taken, ahead of the DLLP on the link, and holds while the link is
+  // down, so that the TLPs still in the ingress are checked against the limit they were sent for.
+  fc_set_t adv_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adv_limit_r <= '0;
+    end else begin
+      for (int cls = 0; cls < NUM_CLS; cls++) begin
+        logic [3:0] hdr_low;
+        logic [3:0] data_low;
+        logic [3:0] hdr_cut;
+        logic [3:0] data_cut;
+        hdr_low  = (4'd1 << shift_of(own_hdr_scale_r[cls])) - 4'd1;
+        data_low = (4'd1 << shift_of(own_data_scale_r[cls])) - 4'd1;
+        hdr_cut  = (update_adv_r[cls].hdr[3:0] - base_r[cls].hdr[3:0]) & hdr_low;
+        data_cut = (update_adv_r[cls].data[3:0] - base_r[cls].data[3:0]) & data_low;
+        if (init_phase) begin
+          adv_limit_r[cls].hdr  <= base_r[cls].hdr + (init_value_r[cls].hdr & ~FC_HDR_W'(hdr_low));
+          adv_limit_r[cls].data <= base_r[cls].data +
+              (init_value_r[cls].data & ~FC_DATA_W'(data_low));
+        end else if (active_phase && taken[cls]) begin
+          adv_limit_r[cls].hdr  <= update_adv_r[cls].hdr - FC_HDR_W'(hdr_cut);
+          adv_limit_r[cls].data <= update_adv_r[cls].data - FC_DATA_W'(data_cut);
+        end
+      end
+    end
+  end
+
+  assign o_fc_adv = adv_limit_r;
 
   // Withdraw the request in the purge cycle, because the request is only cleared after it
   assign o_fc_req = req_r && !i_purge;

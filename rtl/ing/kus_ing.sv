@@ -38,10 +38,11 @@ module kus_ing
     // release from kus_voq
     input  logic                                i_free_valid,
     input  hid_t                                i_free_hid,
-    // credits toward kus_dlcm
+    // credits toward kus_dlcm, and the limits it advertised
     output fc_set_t    [3:0]                    o_fc_alloc,
     output fc_set_t    [3:0]                    o_fc_rcvd,
     output logic       [3:0]                    o_fc_init_ok,
+    input  fc_set_t    [3:0]                    i_fc_adv,
     output logic                                o_empty,
     output tl_ev_t     [3:0]                    o_tl_ev
 );
@@ -182,6 +183,7 @@ module kus_ing
       .i_slot_up   (i_slot_up),
       .i_tlp       (tlp),
       .o_overflow  (overflow),
+      .i_fc_adv    (i_fc_adv),
       .i_return    (cr_return),
       .i_uncount   (cr_uncount_r),
       .i_release   (cr_release),

@@ -18,6 +18,8 @@ module kus_ing_credit
     // overflow check of this beat's starts
     input  ing_tlp_t   [               ING_LANES-1:0] i_tlp,
     output logic       [               ING_LANES-1:0] o_overflow,
+    // limit advertised to each partner, in the counters of this block
+    input  fc_set_t    [             STACK_SLOTS-1:0] i_fc_adv,
     // credits given back to the partner, taken back, released
     input  ing_cr_t    [               ING_LANES-1:0] i_return,
     input  ing_cr_t    [               ING_LANES-1:0] i_uncount,
@@ -64,6 +66,7 @@ module kus_ing_credit
   fc_set_t [STACK_SLOTS-1:0] rcvd_r;
   fc_set_t [STACK_SLOTS-1:0] held_r;
   fc_set_t [STACK_SLOTS-1:0] avail_r;
+  fc_set_t [STACK_SLOTS-1:0] room_r;
   fc_set_t [STACK_SLOTS-1:0] ret_r;
   fc_set_t [STACK_SLOTS-1:0] snap_r;
   fc_set_t [STACK_SLOTS-1:0] pend_r;
@@ -114,14 +117,14 @@ module kus_ing_credit
     end
   end
 
-  // Check each start against the credits left, in lane order
+  // Check each start against the advertised credits left, in lane order
   always_comb begin
     o_overflow = '0;
     pend_nxt   = '0;
     for (int j = 0; j < ING_LANES; j++) begin
       fc_cnt_t room;
       fc_cnt_t used;
-      room = avail_r[i_tlp[j].slot][i_tlp[j].cls];
+      room = room_r[i_tlp[j].slot][i_tlp[j].cls];
       used = pend_r[i_tlp[j].slot][i_tlp[j].cls];
       if (i_tlp[j].cand) begin
         o_overflow[j] = ((FC_HDR_W + 1)'(i_tlp[j].pfx_h) + (FC_HDR_W + 1)'(used.hdr)
@@ -258,6 +261,7 @@ module kus_ing_credit
       rcvd_r    <= '0;
       held_r    <= '0;
       avail_r   <= share;
+      room_r    <= '0;
       ret_r     <= '0;
       pend_r    <= '0;
       init_ok_r <= '0;
@@ -294,6 +298,11 @@ module kus_ing_credit
           free_now.data = share_r[s][c].data - held_r[s][c].data;
           rcvd_r[s][c].hdr  <= rcvd_r[s][c].hdr + pend_r[s][c].hdr - taken.hdr;
           rcvd_r[s][c].data <= rcvd_r[s][c].data + pend_r[s][c].data - taken.data;
+
+          // Keep the room under the advertised limit beside the counter it is measured from
+          room_r[s][c].hdr  <= i_fc_adv[s][c].hdr - (rcvd_r[s][c].hdr + pend_r[s][c].hdr - taken.hdr);
+          room_r[s][c].data <= i_fc_adv[s][c].data -
+              (rcvd_r[s][c].data + pend_r[s][c].data - taken.data);
           held_r[s][c].hdr  <= held_r[s][c].hdr + pend_r[s][c].hdr - back.hdr - taken.hdr;
           held_r[s][c].data <= held_r[s][c].data + pend_r[s][c].data - back.data - taken.data;
 
@@ -358,6 +367,10 @@ module kus_ing_credit
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           avail_r[s][c].hdr + held_r[s][c].hdr + ret_r[s][c].hdr == share_r[s][c].hdr &&
           avail_r[s][c].data + held_r[s][c].data + ret_r[s][c].data == share_r[s][c].data);
+
+      a_room_within_avail :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          room_r[s][c].hdr <= avail_r[s][c].hdr && room_r[s][c].data <= avail_r[s][c].data);
 
       a_held_within_share :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -57,6 +57,7 @@ module kus_stack
     input  logic        [STACK_SLOTS-1:0]      i_fc_init_ok,
     // partner credits
     output fc_lim_set_t [STACK_SLOTS-1:0]      o_fc_limit,
+    output fc_set_t     [STACK_SLOTS-1:0]      o_fc_adv,
     output logic        [STACK_SLOTS-1:0]      o_fc_limit_valid,
     // egress
     input  logic                               i_eg_valid,
@@ -260,6 +261,7 @@ module kus_stack
           .i_fc_rcvd       (i_fc_rcvd[k]),
           .i_fc_init_ok    (i_fc_init_ok[k]),
           .o_fc_limit      (o_fc_limit[k]),
+          .o_fc_adv        (o_fc_adv[k]),
           .o_fc_limit_valid(slot_limit_valid[k]),
           .i_eg_valid      (eg_valid_r && (eg_slot_r == slot_t'(k))),
           .i_eg_beat       (eg_beat_r),
@@ -321,6 +323,7 @@ module kus_stack
       assign o_rx_overflow[k] = 1'b0;
       assign slot_remote_feature[k] = '0;
       assign o_fc_limit[k] = '0;
+      assign o_fc_adv[k] = '0;
       assign slot_limit_valid[k] = 1'b0;
       assign o_eg_ret[k] = '0;
       assign slot_ur_valid[k] = 1'b0;

@@ -42,6 +42,7 @@ module kus_stack_slot
     input  fc_set_t                                        i_fc_rcvd,
     input  logic                                           i_fc_init_ok,
     output fc_lim_set_t                                    o_fc_limit,
+    output fc_set_t                                        o_fc_adv,
     output logic                                           o_fc_limit_valid,
     // egress
     input  logic                                           i_eg_valid,
@@ -248,6 +249,7 @@ module kus_stack_slot
       .i_fc_init_ok        (i_fc_init_ok),
       .i_rx_backlog        (rx_backlog_r),
       .o_fc_limit          (o_fc_limit),
+      .o_fc_adv            (o_fc_adv),
       .o_fc_limit_valid    (o_fc_limit_valid),
       .o_fc_req            (fc_req),
       .o_fc_urgent         (fc_urgent),

@@ -139,6 +139,7 @@ module kus_top
   fc_set_t [NUM_STACKS-1:0][3:0] fc_alloc;
   fc_set_t [NUM_STACKS-1:0][3:0] fc_rcvd;
   logic [NUM_STACKS-1:0][3:0] fc_init_ok;
+  fc_set_t [NUM_STACKS-1:0][3:0] fc_adv;
   logic [NUM_STACKS-1:0] ing_empty;
   tl_ev_t [NUM_STACKS-1:0][3:0] ing_tl_ev;
   logic [NUM_STACKS-1:0] rq_valid;
@@ -347,6 +348,7 @@ module kus_top
         .i_fc_rcvd        (fc_rcvd[stack]),
         .i_fc_init_ok     (fc_init_ok[stack]),
         .o_fc_limit       (slot_fc_limit[stack]),
+        .o_fc_adv         (fc_adv[stack]),
         .o_fc_limit_valid (slot_fc_limit_valid[stack]),
         .i_eg_valid       (eg_write[stack]),
         .i_eg_slot        (eg_slot[stack]),
@@ -391,6 +393,7 @@ module kus_top
         .o_fc_alloc    (fc_alloc[stack]),
         .o_fc_rcvd     (fc_rcvd[stack]),
         .o_fc_init_ok  (fc_init_ok[stack]),
+        .i_fc_adv      (fc_adv[stack]),
         .o_empty       (ing_empty[stack]),
         .o_tl_ev       (ing_tl_ev[stack])
     );

@@ -198,6 +198,9 @@ module tb_kus_ing;
   fc_set_t [3:0] fc_alloc;
   fc_set_t [3:0] fc_rcvd;
   logic [3:0] fc_init_ok;
+  fc_set_t [3:0] fc_adv;
+  fc_set_t [3:0] fc_adv_r;
+  fc_set_t [3:0] adv_cut = '0;
   logic empty;
   tl_ev_t [3:0] tl_ev;
 
@@ -234,6 +237,7 @@ module tb_kus_ing;
       .o_fc_alloc    (fc_alloc),
       .o_fc_rcvd     (fc_rcvd),
       .o_fc_init_ok  (fc_init_ok),
+      .i_fc_adv      (fc_adv),
       .o_empty       (empty),
       .o_tl_ev       (tl_ev)
   );
@@ -333,13 +337,28 @@ module tb_kus_ing;
     return full >> shift;
   endfunction
 
+  // Advertise the allocated credits less adv_cut, as the link layer does at its field limits, and
+  // let the partner see the advertisement a cycle later
+  always_comb begin
+    for (int s = 0; s < 4; s++) begin
+      for (int c = 0; c < 3; c++) begin
+        fc_adv[s][c].hdr  = fc_alloc[s][c].hdr - adv_cut[s][c].hdr;
+        fc_adv[s][c].data = fc_alloc[s][c].data - adv_cut[s][c].data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fc_adv_r <= fc_adv;
+  end
+
   // Credits the partner still may use
   function automatic int room_h(int s, int c);
-    return int'(12'(fc_alloc[s][c].hdr - 12'(consumed_h[s][c])));
+    return int'(12'(fc_adv_r[s][c].hdr - 12'(consumed_h[s][c])));
   endfunction
 
   function automatic int room_d(int s, int c);
-    return int'(16'(fc_alloc[s][c].data - 16'(consumed_d[s][c])));
+    return int'(16'(fc_adv_r[s][c].data - 16'(consumed_d[s][c])));
   endfunction
 
   // Make a TLP of one kind, with an error planted when asked
@@ -1310,6 +1329,40 @@ module tb_kus_ing;
     check_idle("overflow");
   endtask
 
+  // The partner sends beyond an advertised limit that lies below the allocation: the x16 posted
+  // share of 320 headers and 2048 data credits offered as 127 and 2047 without Scaled FC
+  task automatic run_adv_overflow();
+    tlp_c t;
+    $display("[%0d] phase adv-overflow: TLPs beyond an advertised limit below the allocation",
+             cycle);
+    do_reset(BIF_X16, 3);
+    set_traffic(0, 0, 0, 0, 100, 100, 0);
+    hold_frees = 1'b1;
+    adv_cut[0][0].hdr = 12'd193;
+    adv_cut[0][0].data = 16'd1;
+    repeat (10) step();
+    fill_class(0, K_MWR, 1, 1'b0);
+    repeat (SETTLE) step();
+    $display("[%0d] adv-overflow: %0d posted headers used of 127 advertised", cycle,
+             consumed_h[0][0]);
+    if (consumed_h[0][0] != 127) fail("the partner did not use the advertised headers");
+    for (int i = 0; i < 4; i++) begin
+      t = make_tlp(0, K_MWR, E_NONE, 1, 1'b0);
+      t.overflow = 1'b1;
+      send(t);
+    end
+    repeat (SETTLE) step();
+    if (fc_rcvd[0][0].hdr != 12'd127) begin
+      fail($sformatf("%0d posted headers received, expected the 127 advertised",
+                     fc_rcvd[0][0].hdr));
+    end
+    adv_cut = '0;
+    hold_frees = 1'b0;
+    free_pct = 60;
+    drain(100000);
+    check_idle("adv-overflow");
+  endtask
+
   // Reset in mid-traffic, then a TLP in the first cycle after reset
   task automatic run_reset();
     tlp_c t;
@@ -1373,6 +1426,7 @@ module tb_kus_ing;
     run_stalled_cpl();
     run_slot_down();
     run_overflow();
+    run_adv_overflow();
     run_reset();
     finish_test();
   end
