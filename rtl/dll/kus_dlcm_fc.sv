@@ -516,7 +516,7 @@ module kus_dlcm_fc
         hdr_cut  = (update_adv_r[cls].hdr[3:0] - base_r[cls].hdr[3:0]) & hdr_low;
         data_cut = (update_adv_r[cls].data[3:0] - base_r[cls].data[3:0]) & data_low;
         if (init_phase) begin
-          adv_limit_r[cls].hdr  <= base_r[cls].hdr + (init_value_r[cls].hdr & ~FC_HDR_W'(hdr_low));
+          adv_limit_r[cls].hdr <= base_r[cls].hdr + (init_value_r[cls].hdr & ~FC_HDR_W'(hdr_low));
           adv_limit_r[cls].data <= base_r[cls].data +
               (init_value_r[cls].data & ~FC_DATA_W'(data_low));
         end else if (active_phase && taken[cls]) begin

@@ -298,13 +298,14 @@ module kus_ing_credit
           free_now.data = share_r[s][c].data - held_r[s][c].data;
           rcvd_r[s][c].hdr  <= rcvd_r[s][c].hdr + pend_r[s][c].hdr - taken.hdr;
           rcvd_r[s][c].data <= rcvd_r[s][c].data + pend_r[s][c].data - taken.data;
-
-          // Keep the room under the advertised limit beside the counter it is measured from
-          room_r[s][c].hdr  <= i_fc_adv[s][c].hdr - (rcvd_r[s][c].hdr + pend_r[s][c].hdr - taken.hdr);
-          room_r[s][c].data <= i_fc_adv[s][c].data -
-              (rcvd_r[s][c].data + pend_r[s][c].data - taken.data);
           held_r[s][c].hdr  <= held_r[s][c].hdr + pend_r[s][c].hdr - back.hdr - taken.hdr;
           held_r[s][c].data <= held_r[s][c].data + pend_r[s][c].data - back.data - taken.data;
+
+          // Keep the room under the advertised limit beside the counter it is measured from
+          room_r[s][c].hdr <= i_fc_adv[s][c].hdr -
+              (rcvd_r[s][c].hdr + pend_r[s][c].hdr - taken.hdr);
+          room_r[s][c].data <= i_fc_adv[s][c].data -
+              (rcvd_r[s][c].data + pend_r[s][c].data - taken.data);
 
           // Count received credits across link drops, so that the partner's credits stay the
           // difference of the two counters. Returns skip the guard while the slot is down, and
