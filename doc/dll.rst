@@ -1089,10 +1089,10 @@ partner two cycles later than before.
 
 ``o_fc_adv`` is the limit that the partner was given, per type, in the
 counters of ``i_fc_alloc`` and ``i_fc_rcvd``: the frozen InitFC value plus
-``i_fc_rcvd`` of the InitFC cycle, and then the value of each UpdateFC as it is
-taken, each rounded down to its scale as the field carries it. It moves ahead
-of the DLLP on the link and holds from DL_Down until the next InitFC values are
-frozen. The ingress checks every received TLP against it (``doc/ing.rst``).
+``i_fc_rcvd`` of the InitFC cycle, and then the value of each UpdateFC from the
+cycle after its take, each rounded down to its scale as the field carries it.
+It moves ahead of the DLLP on the link and holds from DL_Down until the next
+InitFC values are frozen. The ingress checks every received TLP against it (``doc/ing.rst``).
 
 ``o_fc_limit`` is the partner's cumulative limit in credits. A zero InitFC
 field sets ``hdr_inf`` or ``data_inf``. The partner's scale is taken from its

@@ -498,30 +498,50 @@ module kus_dlcm_fc
 
   // Track the limit that the partner was given, in the ingress counters, for the receiver overflow
   // check. The field drops the bits below the scale factor. The limit moves when an InitFC value
-  // is frozen or an UpdateFC is taken, ahead of the DLLP on the link, and holds while the link is
-  // down, so that the TLPs still in the ingress are checked against the limit they were sent for.
-  fc_set_t adv_limit_r;
+  // is frozen, or a cycle after an UpdateFC is taken, ahead of the DLLP on the link, and holds
+  // while the link is down, so that the TLPs still in the ingress are checked against the limit
+  // they were sent for.
+  fc_set_t                    adv_limit_r;
+  fc_set_t                    adv_taken_r;
+  fc_set_t                    adv_cut_r;
+  logic    [NUM_CLS-1:0]      adv_take_r;
+  logic    [NUM_CLS-1:0][3:0] hdr_low;
+  logic    [NUM_CLS-1:0][3:0] data_low;
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      hdr_low[cls]  = (4'd1 << shift_of(own_hdr_scale_r[cls])) - 4'd1;
+      data_low[cls] = (4'd1 << shift_of(own_data_scale_r[cls])) - 4'd1;
+    end
+  end
+
+  // Keep the value of each UpdateFC and the bits its field drops, so that the limit waits for one
+  // subtract from registers rather than for a take
+  always_ff @(posedge i_clk) begin
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      adv_taken_r[cls] <= update_adv_r[cls];
+      adv_cut_r[cls].hdr  <= FC_HDR_W'((update_adv_r[cls].hdr[3:0] - base_r[cls].hdr[3:0]) &
+                                       hdr_low[cls]);
+      adv_cut_r[cls].data <= FC_DATA_W'((update_adv_r[cls].data[3:0] - base_r[cls].data[3:0]) &
+                                        data_low[cls]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      adv_take_r  <= '0;
       adv_limit_r <= '0;
     end else begin
       for (int cls = 0; cls < NUM_CLS; cls++) begin
-        logic [3:0] hdr_low;
-        logic [3:0] data_low;
-        logic [3:0] hdr_cut;
-        logic [3:0] data_cut;
-        hdr_low  = (4'd1 << shift_of(own_hdr_scale_r[cls])) - 4'd1;
-        data_low = (4'd1 << shift_of(own_data_scale_r[cls])) - 4'd1;
-        hdr_cut  = (update_adv_r[cls].hdr[3:0] - base_r[cls].hdr[3:0]) & hdr_low;
-        data_cut = (update_adv_r[cls].data[3:0] - base_r[cls].data[3:0]) & data_low;
+        adv_take_r[cls] <= active_phase && taken[cls];
         if (init_phase) begin
-          adv_limit_r[cls].hdr <= base_r[cls].hdr + (init_value_r[cls].hdr & ~FC_HDR_W'(hdr_low));
+          adv_limit_r[cls].hdr <= base_r[cls].hdr +
+              (init_value_r[cls].hdr & ~FC_HDR_W'(hdr_low[cls]));
           adv_limit_r[cls].data <= base_r[cls].data +
-              (init_value_r[cls].data & ~FC_DATA_W'(data_low));
-        end else if (active_phase && taken[cls]) begin
-          adv_limit_r[cls].hdr  <= update_adv_r[cls].hdr - FC_HDR_W'(hdr_cut);
-          adv_limit_r[cls].data <= update_adv_r[cls].data - FC_DATA_W'(data_cut);
+              (init_value_r[cls].data & ~FC_DATA_W'(data_low[cls]));
+        end else if (adv_take_r[cls]) begin
+          adv_limit_r[cls].hdr  <= adv_taken_r[cls].hdr - adv_cut_r[cls].hdr;
+          adv_limit_r[cls].data <= adv_taken_r[cls].data - adv_cut_r[cls].data;
         end
       end
     end
