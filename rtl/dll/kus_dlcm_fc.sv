@@ -519,11 +519,13 @@ module kus_dlcm_fc
   // subtract from registers rather than for a take
   always_ff @(posedge i_clk) begin
     for (int cls = 0; cls < NUM_CLS; cls++) begin
+      logic [3:0] hdr_cut;
+      logic [3:0] data_cut;
+      hdr_cut  = (update_adv_r[cls].hdr[3:0] - base_r[cls].hdr[3:0]) & hdr_low[cls];
+      data_cut = (update_adv_r[cls].data[3:0] - base_r[cls].data[3:0]) & data_low[cls];
       adv_taken_r[cls] <= update_adv_r[cls];
-      adv_cut_r[cls].hdr  <= FC_HDR_W'((update_adv_r[cls].hdr[3:0] - base_r[cls].hdr[3:0]) &
-                                       hdr_low[cls]);
-      adv_cut_r[cls].data <= FC_DATA_W'((update_adv_r[cls].data[3:0] - base_r[cls].data[3:0]) &
-                                        data_low[cls]);
+      adv_cut_r[cls].hdr <= FC_HDR_W'(hdr_cut);
+      adv_cut_r[cls].data <= FC_DATA_W'(data_cut);
     end
   end
 
