@@ -70,6 +70,10 @@ segment pipeline below then checks the LCRC and the sequence number of every
 TLP again and commits it. Nothing is taken into the TLP path while
 ``i_pl_linkup`` is low or ``i_purge`` is asserted, and only ``i_purge`` clears
 the DLLP intake, whose copy of ACKD_SEQ must move with the transmitter's.
+The purge clears every valid flag of the intake, from the DLLP starts on, so a
+DLLP received before DL_Down either leaves the intake by the purge cycle or is
+dropped, and none meets the purged ACKD_SEQ. ``o_tlp_rcvd`` is high in a cycle
+whose output beat ends a good TLP.
 
 The filter is flushed and held at sequence 0 while ``i_tlp_enable`` is low,
 as the sequence stage discards every TLP then, so both copies of NEXT_RCV_SEQ
@@ -1021,7 +1025,8 @@ Control and management
        set was sent
    * - FC_INIT2
      - InitFC2-P, NP and Cpl, every ``fc_init_period`` cycles
-     - an InitFC2 or UpdateFC arrives, to DL_Active
+     - an InitFC2 or UpdateFC arrives, or a good TLP (``i_rcvd_tlp``), to
+       DL_Active
    * - DL_Active
      - UpdateFC and PM DLLPs
      - DL_Down only
@@ -1029,7 +1034,9 @@ Control and management
 In every state but DL_Inactive a fall of ``i_pl_linkup`` is DL_Down:
 ``o_purge`` and ``o_ev_dl_down`` pulse for one cycle and the state returns to
 DL_Inactive. ``o_tlp_enable`` and ``o_fc_limit_valid`` are high in FC_INIT2
-and DL_Active, and ``o_dl_up`` in DL_Active.
+and DL_Active, and ``o_dl_up`` in DL_Active. The received DLLPs and
+``i_rcvd_tlp`` are ignored while ``i_pl_linkup`` is low and in the cycle of
+``o_purge``, because what arrives then was received before DL_Down.
 
 Flow control
 ~~~~~~~~~~~~
@@ -1096,6 +1103,13 @@ is that ``i_fc_alloc`` limited to the field range above ``i_fc_rcvd`` of the
 same cycle. The two-cycle
 age is a change of the unit's timing at ``i_fc_alloc``: a release reaches the
 partner two cycles later than before.
+
+``o_fc_adv`` is the limit that the partner was given, per type, in the
+counters of ``i_fc_alloc`` and ``i_fc_rcvd``: the frozen InitFC value plus
+``i_fc_rcvd`` of the InitFC cycle, and then the value of each UpdateFC from the
+cycle after its take, each rounded down to its scale as the field carries it.
+It moves ahead of the DLLP on the link and holds from DL_Down until the next
+InitFC values are frozen. The ingress checks every received TLP against it (``doc/ing.rst``).
 
 ``o_fc_limit`` is the partner's cumulative limit in credits. A zero InitFC
 field sets ``hdr_inf`` or ``data_inf``. The partner's scale is taken from its
@@ -1167,6 +1181,10 @@ Signals between the three modules
      - ``kus_dll_tx``
      - ``o_acknak_req``, ``o_acknak_nak``, ``o_acknak_seq``, ``i_acknak_sent``
      - Ack or Nak to send.
+   * - ``kus_dll_rx``
+     - ``kus_dlcm``
+     - ``o_tlp_rcvd``
+     - ``i_rcvd_tlp``: a good TLP ended, which ends FC_INIT2.
    * - ``kus_dlcm``
      - ``kus_dll_tx``
      - ``o_fc_req``, ``o_fc_urgent``, ``o_fc_dllp``, ``i_fc_sent``

@@ -16,6 +16,8 @@ module kus_dlcm
     input  logic                                    i_rcvd_feature_valid,
     input  dllp_t                                   i_rcvd_feature,
     input  logic        [PM_KINDS-1:0]              i_rcvd_pm_valid,
+    // good TLP received
+    input  logic                                    i_rcvd_tlp,
     // The bundle also carries the timers of the receiver and transmitter and the cut-through controls
     /* verilator lint_off UNUSEDSIGNAL */
     input  csr_dl_t                                 i_csr_dl,
@@ -31,6 +33,8 @@ module kus_dlcm
     // receive FIFO holds more than one beat
     input  logic                                    i_rx_backlog,
     output fc_lim_set_t                             o_fc_limit,
+    // credits advertised to the partner, in the ingress counters
+    output fc_set_t                                 o_fc_adv,
     output logic                                    o_fc_limit_valid,
     output logic                                    o_fc_req,
     output logic                                    o_fc_urgent,
@@ -69,6 +73,8 @@ module kus_dlcm
   logic                     rx_enter_l1;
   logic                     rx_as_req_l1;
   logic                     rx_req_ack;
+  logic                     rx_tlp;
+  logic                     purge_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -83,6 +89,7 @@ module kus_dlcm
       rx_enter_l1        <= 1'b0;
       rx_as_req_l1       <= 1'b0;
       rx_req_ack         <= 1'b0;
+      rx_tlp             <= 1'b0;
     end else begin
       rx_feature         <= 1'b0;
       rx_init1           <= 1'b0;
@@ -92,7 +99,9 @@ module kus_dlcm
       rx_enter_l1        <= 1'b0;
       rx_as_req_l1       <= 1'b0;
       rx_req_ack         <= 1'b0;
-      if (i_pl_linkup) begin
+      rx_tlp             <= 1'b0;
+      // Drop what the receiver delivers in the purge cycle, which was received before DL_Down
+      if (i_pl_linkup && !purge_r) begin
         if (i_rcvd_feature_valid) begin
           rx_feature        <= 1'b1;
           rx_feature_ack    <= feature_word[23];
@@ -118,6 +127,7 @@ module kus_dlcm
         rx_enter_l1  <= i_rcvd_pm_valid[PM_KIND_ENTER_L1];
         rx_as_req_l1 <= i_rcvd_pm_valid[PM_KIND_AS_REQ_L1];
         rx_req_ack   <= i_rcvd_pm_valid[PM_KIND_REQ_ACK];
+        rx_tlp       <= i_rcvd_tlp;
       end
     end
   end
@@ -131,7 +141,6 @@ module kus_dlcm
   logic      scaled;
   logic      init_recorded;
   logic      init_sent;
-  logic      purge_r;
 
   assign scaled = i_csr_dl.scaled_fc_en && remote_valid_r && remote_scaled_r;
 
@@ -175,7 +184,7 @@ module kus_dlcm
             end
           end
           DL_INIT2: begin
-            if (rx_init2_or_update) begin
+            if (rx_init2_or_update || rx_tlp) begin
               state_r <= DL_ACTIVE;
             end
           end
@@ -260,6 +269,7 @@ module kus_dlcm
       .o_init_recorded (init_recorded),
       .o_init_sent     (init_sent),
       .o_fc_limit      (o_fc_limit),
+      .o_fc_adv        (o_fc_adv),
       .o_protocol_error(fc_protocol_error),
       .o_fc_req        (o_fc_req),
       .o_fc_urgent     (o_fc_urgent),
