@@ -79,9 +79,11 @@ module kus_hpc_slot
   logic hot_reset_nxt;
 
   // Delay inputs for edge detection
+  // Presence detect is loaded from the pin during reset, so a card present from power-on or through
+  // a switch reset is no change.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      present_r <= 1'b0;
+      present_r <= i_present;
       attn_btn_r <= 1'b0;
       pwr_fault_r <= 1'b0;
       dl_up_r <= 1'b0;
