@@ -23,6 +23,8 @@ module kus_hpc
     input  logic        [   NUM_PORTS-1:0]      i_dl_up,
     input  logic        [   NUM_PORTS-1:0]      i_l1_block,
     input  logic                                i_up_hot_reset,
+    input  logic        [  NUM_STACKS-1:0]      i_stack_busy,
+    input  logic        [  NUM_STACKS-1:0]      i_stack_rst_n,
     // Only the events that trigger containment are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  dl_ev_t      [   NUM_PORTS-1:0]      i_dl_ev,
@@ -136,6 +138,8 @@ module kus_hpc
         .o_slot_sts(o_slot_sts[slot]),
         .i_link_disable_sw(i_link_ctl[slot+1].link_disable),
         .i_sec_bus_reset(i_sec_bus_reset[slot]),
+        .i_stack_busy(i_stack_busy[slot/STACK_SLOTS+1]),
+        .i_stack_rst_n(i_stack_rst_n[slot/STACK_SLOTS+1]),
         .i_port_present(i_present[slot+1]),
         .i_dl_up(i_dl_up[slot+1]),
         .i_dl_down_ev(i_dl_ev[slot+1].dl_down),
@@ -168,12 +172,14 @@ module kus_hpc
     port_state_nxt[0].l1_block = i_l1_block[0];
     port_state_nxt[0].flush = !i_dl_up[0];
 
+    // Show the ports of a re-bifurcating stack as down from the apply on
     for (int slot = 0; slot < NUM_DS_PORTS; slot++) begin
       port_state_nxt[slot+1].present = i_present[slot+1];
-      port_state_nxt[slot+1].dl_up = i_dl_up[slot+1];
+      port_state_nxt[slot+1].dl_up = i_dl_up[slot+1] && !i_stack_busy[slot/STACK_SLOTS+1];
       port_state_nxt[slot+1].contained = o_contained[slot];
       port_state_nxt[slot+1].l1_block = i_l1_block[slot+1];
-      port_state_nxt[slot+1].flush = !i_present[slot+1] || !i_dl_up[slot+1] || o_contained[slot];
+      port_state_nxt[slot+1].flush = !i_present[slot+1] || !i_dl_up[slot+1] || o_contained[slot] ||
+          i_stack_busy[slot/STACK_SLOTS+1];
     end
 
     port_state_nxt[LOCAL_PORT].present = 1'b1;
@@ -210,6 +216,14 @@ module kus_hpc
       (!switch_rst_n_r && !i_up_hot_reset) [* SWITCH_RESET_CYCLES] |=> switch_rst_n_r;
   endproperty
   assert property (p_switch_reset_bounded);
+
+  // A port of a re-bifurcating stack cannot send
+  for (genvar slot = 0; slot < NUM_DS_PORTS; slot++) begin : g_busy_checks
+    a_busy_port_down :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $past(i_stack_busy[slot/STACK_SLOTS+1]) |-> !port_state_r[slot+1].dl_up &&
+            port_state_r[slot+1].flush);
+  end
 
   // A port that cannot send is flushed
   property p_flush_when_down;

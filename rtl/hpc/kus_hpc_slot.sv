@@ -21,6 +21,9 @@ module kus_hpc_slot
     output slot_sts_t       o_slot_sts,
     input  logic            i_link_disable_sw,
     input  logic            i_sec_bus_reset,
+    // re-bifurcation of the slot's stack
+    input  logic            i_stack_busy,
+    input  logic            i_stack_rst_n,
     // link state and errors
     input  logic            i_port_present,
     input  logic            i_dl_up,
@@ -102,9 +105,9 @@ module kus_hpc_slot
   // before the port has seen DL_Down, so the hot reset is held until the link returns.
   assign hot_reset_nxt = i_sec_bus_reset || (hot_reset_r && !(i_dl_up && !dl_up_r));
 
-  // Link is expected down when software, hot reset or containment turned it off
+  // Link is expected down when software, hot reset, containment or a stack reset turned it off
   assign link_off = i_slot_ctl.pwr_off || i_link_disable_sw || contained_r || !i_port_present ||
-      hot_reset_r || i_sec_bus_reset;
+      hot_reset_r || i_sec_bus_reset || i_stack_busy;
   assign surprise_down = i_dl_down_ev && !link_off;
 
   // Power and PERST# sequencing
@@ -162,7 +165,7 @@ module kus_hpc_slot
   always_comb begin
     contained_nxt = contained_r;
     reason_nxt = reason_r;
-    if (!i_port_present) begin
+    if (!i_port_present || !i_stack_rst_n) begin
       contained_nxt = 1'b0;
     end else if (!contained_r && i_dpc_trigger) begin
       contained_nxt = 1'b1;
@@ -240,7 +243,7 @@ module kus_hpc_slot
   // Containment holds until released
   property p_contained_held;
     @(posedge i_clk) disable iff (!i_rst_n)
-      contained_r && !i_dpc_release && i_port_present |=> contained_r;
+      contained_r && !i_dpc_release && i_port_present && i_stack_rst_n |=> contained_r;
   endproperty
   assert property (p_contained_held);
 
@@ -261,6 +264,18 @@ module kus_hpc_slot
     @(posedge i_clk) disable iff (!i_rst_n) i_sec_bus_reset || hot_reset_r |-> !o_surprise_down;
   endproperty
   assert property (p_no_surprise_in_hot_reset);
+
+  // A stack reset releases containment
+  property p_stack_reset_releases;
+    @(posedge i_clk) disable iff (!i_rst_n) !i_stack_rst_n |=> !contained_r;
+  endproperty
+  assert property (p_stack_reset_releases);
+
+  // A re-bifurcation never reports surprise down
+  property p_no_surprise_in_stack_reset;
+    @(posedge i_clk) disable iff (!i_rst_n) i_stack_busy |-> !o_surprise_down;
+  endproperty
+  assert property (p_no_surprise_in_stack_reset);
 
   // A contained port keeps its link disabled
   property p_contained_link_off;

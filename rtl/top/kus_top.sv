@@ -589,6 +589,8 @@ module kus_top
       .i_dl_up          (port_dl_up),
       .i_l1_block       (port_l1_block),
       .i_up_hot_reset   (i_pl_hot_reset[0]),
+      .i_stack_busy     (bif_busy),
+      .i_stack_rst_n    (stack_rst_n),
       .i_dl_ev          (port_dl_ev),
       .i_tl_ev          (port_tl_ev),
       .i_dpc_trigger    (dpc_trigger),
