@@ -30,6 +30,8 @@ module kus_cfg
     // routing state
     output rt_snapshot_t                         o_snapshot,
     input  bif_e         [             2:0]      i_bif_mode,
+    input  logic         [             2:0]      i_stack_busy,
+    input  logic         [             2:0]      i_stack_rst_n,
     input  logic                                 i_acs_global_en,
     // links and slots
     input  logic         [   NUM_PORTS-1:0]      i_dl_up,
@@ -129,13 +131,16 @@ module kus_cfg
     end
   end
 
-  // Hold absent bridges, and downstream bridges under bridge 0's Secondary Bus Reset, in reset
+  // Hold absent bridges, downstream bridges under bridge 0's Secondary Bus Reset, and the bridges
+  // of a stack in reset, in reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bridge_rst_n_r <= '0;
     end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        bridge_rst_n_r[p] <= present[p] && ((p == 0) || !bridge_sbr[0]);
+      bridge_rst_n_r[0] <= 1'b1;
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        bridge_rst_n_r[p] <= present[p] && !bridge_sbr[0] &&
+            i_stack_rst_n[(p-1)/STACK_SLOTS+1];
       end
     end
   end
@@ -219,7 +224,7 @@ module kus_cfg
     assign bridge_slot_sts[p]   = i_slot_sts[p-1];
     assign o_slot_ctl[p-1]      = bridge_slot_ctl[p];
     assign o_sec_bus_reset[p-1] = bridge_sbr[p] || bridge_sbr[0];
-    assign can_send[p-1]        = present[p] && i_dl_up[p];
+    assign can_send[p-1]        = present[p] && i_dl_up[p] && !i_stack_busy[(p-1)/STACK_SLOTS+1];
   end
 
   // Export the routing state one cycle after each change

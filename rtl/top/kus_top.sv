@@ -552,6 +552,8 @@ module kus_top
       .i_lfree_hid    (free_hid[LOCAL_SOURCE]),
       .o_snapshot     (snapshot),
       .i_bif_mode     (bif_mode),
+      .i_stack_busy   (bif_busy),
+      .i_stack_rst_n  (stack_rst_n),
       .i_acs_global_en(acs_global_en),
       .i_dl_up        (port_dl_up),
       .i_dl_feature   (port_remote_feature),
