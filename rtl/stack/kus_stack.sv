@@ -84,6 +84,7 @@ module kus_stack
   logic      [STACK_SLOTS-1:0][          2:0]                lanes;
   logic                                                      eg_idle;
   logic      [STACK_SLOTS-1:0]                               link_disable_r;
+  logic      [STACK_SLOTS-1:0]                               link_off_r;
 
   // Crossbar write register
   logic                                                      eg_valid_r;
@@ -163,6 +164,18 @@ module kus_stack
 
   assign o_pl_link_disable = link_disable_r;
 
+  // Hold a slot's data link layer down while its own link is disabled
+  // Link Disable, containment and slot power take the slot to DL_Down even when the partner does
+  // not answer the link disable and the PHY keeps PL_LinkUp high. The re-bifurcation disable is
+  // left out, because the sequence lets a slot stay up until the drain timer expires.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_off_r <= '0;
+    end else begin
+      link_off_r <= i_link_disable;
+    end
+  end
+
   // Register the crossbar write, refused while the stack is in reset
   always_ff @(posedge i_clk) begin
     if (!stack_rst_n) begin
@@ -238,7 +251,7 @@ module kus_stack
           .i_phy_rx        (slot_rx[k][W*SEG_DWS-1:0]),
           .o_phy_tx        (slot_tx[k][W-1:0]),
           .i_phy_tx_ready  (i_phy_tx_ready[k]),
-          .i_pl_linkup     (i_pl_linkup[k] && !bif_link_down),
+          .i_pl_linkup     (i_pl_linkup[k] && !link_off_r[k] && !bif_link_down),
           .i_pl_l1         (i_pl_l1[k]),
           .i_pl_recovered  (i_pl_recovered[k]),
           .o_pl_retrain    (o_pl_retrain[k]),
@@ -294,7 +307,7 @@ module kus_stack
 
       // Sink the inputs of a slot that this stack does not build
       assign unused_slot = ^{i_phy_tx_ready[k], i_pl_linkup[k], i_pl_l1[k], i_pl_recovered[k],
-                             i_link_ctl[k],
+                             i_link_ctl[k], link_off_r[k],
                              i_tx_pending[k], i_as_nak_rcvd[k], i_fc_alloc[k], i_fc_rcvd[k],
                              i_fc_init_ok[k], slot_rx[k], rb_rdata[k], slot_ur_pop[k],
                              ebuf_rd_seg[k]};
@@ -372,6 +385,11 @@ module kus_stack
 
   a_phy_rst_with_stack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_phy_rst_n |-> !stack_rst_n);
+
+  for (genvar k = 0; k < NUM_SLOTS; k++) begin : g_slot_checks
+    a_link_off_disabled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) link_off_r[k] |-> o_pl_link_disable[k]);
+  end
 
   a_ur_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
