@@ -9,6 +9,7 @@ module kus_csr
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
+    input  logic                               i_switch_rst_n,
     input  logic                               i_psel,
     input  logic                               i_penable,
     input  logic                               i_pwrite,
@@ -224,6 +225,7 @@ module kus_csr
   logic [STACK_DS-1:0] refused_r;
   logic [STACK_DS-1:0] apply_r;
   logic [STACK_DS-1:0] bif_busy_r;
+  logic switch_rst_n_r;
   logic [31:0] port_rd_data;
 
   // Per-stack apply checks
@@ -372,10 +374,15 @@ module kus_csr
       // Check the mode written with the apply, when the write carries one
       apply_mode[stack] = i_pstrb[0] ? bif_e'(i_pwdata[1:0]) : req_mode_r[stack];
       apply_request[stack] = ctrl_wr[stack] && i_pstrb[1] && i_pwdata[8];
-      apply_accept[stack] = apply_request[stack] && !busy_r[stack] &&
+      apply_accept[stack] = apply_request[stack] && !busy_r[stack] && i_switch_rst_n &&
           split_ok(apply_mode[stack], req_p_r[stack], req_cpl_r[stack]);
       apply_refuse[stack] = apply_request[stack] && !busy_r[stack] && !apply_accept[stack];
-      stack_done[stack] = bif_busy_r[stack] && !i_bif_busy[stack+1];
+
+      // Clear BUSY when the sequence ends, or when a switch reset ends
+      // The sequencer is held in a switch reset, which drops an apply pulse and cuts a running
+      // sequence short while the stack takes the accepted mode, so BUSY waits for that reset.
+      stack_done[stack] = busy_r[stack] && i_switch_rst_n && !i_bif_busy[stack+1] &&
+          (bif_busy_r[stack] || !switch_rst_n_r);
     end
   end
 
@@ -478,8 +485,10 @@ module kus_csr
       refused_r <= '0;
       apply_r <= '0;
       bif_busy_r <= '0;
+      switch_rst_n_r <= 1'b1;
     end else begin
       apply_r <= '0;
+      switch_rst_n_r <= i_switch_rst_n;
       for (int stack = 0; stack < STACK_DS; stack++) begin
         bif_busy_r[stack] <= i_bif_busy[stack+1];
         if (ctrl_wr[stack] && i_pstrb[0]) begin
@@ -624,5 +633,17 @@ module kus_csr
     @(posedge i_clk) disable iff (!i_rst_n) apply_accept[0] |=> apply_r[0] && busy_r[0];
   endproperty
   assert property (p_apply_pulse);
+
+  // BUSY and the sequencer agree outside a switch reset
+  for (genvar stack = 0; stack < STACK_DS; stack++) begin : g_busy_checks
+    a_busy_covers_sequence :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_bif_busy[stack+1] |-> busy_r[stack]);
+
+    a_busy_has_sequence :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_switch_rst_n && switch_rst_n_r && busy_r[stack] && !apply_r[stack] |->
+            i_bif_busy[stack+1] || bif_busy_r[stack]);
+  end
 
 endmodule

@@ -658,6 +658,7 @@ module kus_top
   ) u_csr (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_switch_rst_n   (switch_rst_n),
       .i_psel           (i_apb_psel),
       .i_penable        (i_apb_penable),
       .i_pwrite         (i_apb_pwrite),
