@@ -1014,7 +1014,9 @@ pins.
      - Behaviour
    * - Presence detect
      - Presence Detect Changed is set in the cycle after ``i_hp_present``
-       changes. The board debounces the signal.
+       changes. The board debounces the signal. The pin as it is at the end
+       of a reset is the starting point, so a card that is present through
+       the global reset or an upstream hot reset does not set it.
    * - Attention button
      - Attention Button Pressed is set when ``i_hp_attn_btn`` rises.
    * - Power fault
