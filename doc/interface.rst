@@ -754,8 +754,10 @@ ports:
   the link drop without a surprise down. ``o_hp_perst_n`` rises 64 cycles
   after power is turned on.
 * Link Disable drives ``o_pl_link_disable`` and Retrain Link
-  ``o_pl_retrain``. The port leaves DL_Active when the PHY drops
-  PL_LinkUp. A retrain request is held until the PHY pulses
+  ``o_pl_retrain``. The port leaves DL_Active two cycles after Link Disable
+  is set, even if the PHY keeps PL_LinkUp high, and takes nothing from its
+  link until Link Disable is cleared. Containment and slot power off hold
+  the port down in the same way. A retrain request is held until the PHY pulses
   ``i_pl_recovered`` at the end of Recovery or drops and raises PL_LinkUp,
   and Link Training in the bridge's Link Status clears at the same time, so
   a retrain to the same speed and width with PL_LinkUp held completes

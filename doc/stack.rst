@@ -257,6 +257,13 @@ Output                       Source
                              for a slot that the stack does not build
 ============================ ===============================================
 
+While a slot's ``i_link_disable`` is set (Link Disable, containment or slot
+power off), the stack registers it and holds the slot's PL_LinkUp input low
+from the next cycle, so the slot goes to DL_Inactive and its receive path
+discards everything, even when the partner ignores the link disable and the
+PHY keeps PL_LinkUp high. The link disable of the re-bifurcation sequence
+does not do this until the drain timer expires (see Drain timeout).
+
 Re-bifurcation
 --------------
 
