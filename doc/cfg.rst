@@ -49,7 +49,10 @@ Bridges
 
 Bridge 0 is always present. Downstream bridge *p* is present while its slot
 exists in the bifurcation mode of its stack (``i_bif_mode``), and it is held
-in reset while absent, so it returns with reset values. While Secondary Bus
+in reset while absent, so it returns with reset values. It is also held in
+reset while its stack is in the reset step of a re-bifurcation
+(``i_stack_rst_n`` low), so every bridge of the stack leaves the sequence
+with reset values. While Secondary Bus
 Reset of bridge 0 is set, every downstream bridge is held in reset and every
 bit of ``o_sec_bus_reset`` is set. Bridge 0 captures its Bus and Device Number
 from every Type 0 configuration write that it completes, and the completion
@@ -204,7 +207,8 @@ Gathering starts when the local copy of a PME_Turn_Off arrives, or at the
 first PME_TO_Ack when no copy has arrived, so it works whether or not the
 queues deliver the copy. A PME_Turn_Off that arrives while gathering is
 ignored, so a port that has already answered is not waited for again. A
-present downstream port counts as up while ``i_dl_up`` is set.
+present downstream port counts as up while ``i_dl_up`` is set and its stack
+is not re-bifurcating (``i_stack_busy`` clear).
 
 Local buffer
 ------------

@@ -704,6 +704,8 @@ A local TLP carries at most one payload DW, held in the ``digest`` field of its
    // routing state
    output rt_snapshot_t                           o_snapshot,
    input  bif_e [2:0]                             i_bif_mode,
+   input  logic [2:0]                             i_stack_busy,     // o_bif_busy of each stack
+   input  logic [2:0]                             i_stack_rst_n,    // o_stack_rst_n of each stack
    input  logic                                   i_acs_global_en,
    // links and slots
    input  logic [NUM_PORTS-1:0]                   i_dl_up,
@@ -744,6 +746,8 @@ kus_hpc
    input  logic [NUM_PORTS-1:0]                   i_dl_up,
    input  logic [NUM_PORTS-1:0]                   i_l1_block,
    input  logic                                   i_up_hot_reset,   // hot reset received on port 0
+   input  logic [2:0]                             i_stack_busy,     // o_bif_busy of each stack
+   input  logic [2:0]                             i_stack_rst_n,    // o_stack_rst_n of each stack
    input  dl_ev_t [NUM_PORTS-1:0]                 i_dl_ev,
    input  tl_ev_t [NUM_PORTS-1:0]                 i_tl_ev,
    input  logic [7:0]                             i_dpc_trigger,    // from kus_csr, pulses
@@ -757,6 +761,11 @@ kus_hpc
    output logic [NUM_PORTS-1:0]                   o_pl_hot_reset,
    output port_state_t [NUM_DESTS-1:0]            o_port_state,
    output logic                                   o_switch_rst_n    // everything but sticky state and APB
+
+While ``i_stack_busy`` of a stack is set, ``o_port_state`` shows the stack's
+ports down and flushing from the next cycle, and their DL_Down is no surprise
+down. While ``i_stack_rst_n`` is low, containment of the stack's ports is
+cleared and no trigger contains them.
 
 kus_hpc_route
 ~~~~~~~~~~~~~
