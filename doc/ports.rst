@@ -801,6 +801,7 @@ back in the ``BUILD`` register).
 
    input  logic                                   i_clk,
    input  logic                                   i_rst_n,
+   input  logic                                   i_switch_rst_n,   // o_switch_rst_n of kus_hpc
    input  logic                                   i_psel,
    input  logic                                   i_penable,
    input  logic                                   i_pwrite,
@@ -832,4 +833,6 @@ back in the ``BUILD`` register).
 
 ``o_csr_stack[s].bif_apply`` is a one-cycle pulse. ``kus_csr`` refuses a
 credit split whose worst case exceeds 1984 cells or whose headers exceed 704,
-so ``o_csr_stack`` only ever carries an accepted split.
+so ``o_csr_stack`` only ever carries an accepted split. It refuses every
+apply while ``i_switch_rst_n`` is low, because the sequencers are held in
+that reset and would drop the pulse.

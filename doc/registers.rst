@@ -731,12 +731,18 @@ apply is refused when any of these holds, with the credit fields in x16 terms:
   ones exceed 704.
 * P_HDR or CPL_HDR is below 4, or P_DATA or CPL_DATA is below 128, so that
   an x4 share holds at least one header and one 512-byte payload.
+* The switch is in the internal reset of an upstream hot reset or DL_Down of
+  port 0, which holds the stack's sequencer in reset. Apply again once that
+  reset has ended.
 
 A refused apply sets ``REFUSED`` and leaves the stack untouched. An accepted
 apply clears ``REFUSED``, copies the request into the ``_ACC`` registers and
 ``ACC_MODE``, sets ``BUSY`` and starts the re-bifurcation sequence
 described under Resets. Applying the mode already in force is allowed and resets the
-stack with the new split.
+stack with the new split. An internal reset that starts in the cycle after an
+accepted apply, or while its sequence runs, cuts the sequence short. The
+stack then takes the accepted mode and split during that reset, and ``BUSY``
+stays set until the reset ends.
 
 ``STACKn_STATUS`` (0x0124, 0x0144)
 
