@@ -50,6 +50,8 @@ module tb_kus_hpc_reset;
       .i_dl_up          ('0),
       .i_l1_block       ('0),
       .i_up_hot_reset   (1'b0),
+      .i_stack_busy     ('0),
+      .i_stack_rst_n    ('1),
       .i_dl_ev          (dl_ev),
       .i_tl_ev          (tl_ev),
       .i_dpc_trigger    ('0),
