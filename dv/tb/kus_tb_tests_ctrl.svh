@@ -607,6 +607,8 @@ endtask
 task automatic test_bif_timeout_ur();
   localparam int READS = 48;
   localparam int LIMIT_UNITS = 3;
+  // Two APB writes and the register stages from the accepted apply to the routing state
+  localparam int ROUTE_DOWN_LIMIT = 32;
   kus_tb_request taken[$];
   logic   [31:0] data;
   int            change;
@@ -614,6 +616,7 @@ task automatic test_bif_timeout_ur();
   int            sent;
   longint        start;
   longint        down_cycle;
+  longint        route_down_cycle;
   bring_up();
   wait_idle();
   watch_handover(5);
@@ -638,9 +641,14 @@ task automatic test_bif_timeout_ur();
   // Apply with the stall held past the limit, and release the partner once the stack is reset
   start = cycle;
   down_cycle = -1;
+  route_down_cycle = -1;
   fork
     begin
       while (phy[5].vif.route_up === 1'b1) wait_cycles(1);
+      route_down_cycle = cycle;
+    end
+    begin
+      while (phy[5].vif.dl_up === 1'b1) wait_cycles(1);
       down_cycle = cycle;
       while (phy[5].vif.phy_rst_n === 1'b1) wait_cycles(1);
       phy[5].ready_pct = 100;
@@ -652,6 +660,12 @@ task automatic test_bif_timeout_ur();
   kus_tb_log::info($sformatf("apply with port 5 stalled: %0d cycles, port 5 down at cycle %0d of the apply, STACK2_STATUS %08h",
                              cycle - start, down_cycle - start, data));
   if (!data[2]) kus_tb_log::error("TIMEOUT clear after the drain limit expired");
+  kus_tb_log::info($sformatf("routing closed port 5 %0d cycles after the apply's first write",
+                             route_down_cycle - start));
+  if (route_down_cycle < 0 || route_down_cycle - start > ROUTE_DOWN_LIMIT) begin
+    kus_tb_log::error($sformatf("routing closed port 5 at cycle %0d of the apply, expected within %0d",
+                                route_down_cycle - start, ROUTE_DOWN_LIMIT));
+  end
   if (down_cycle - start < LIMIT_UNITS * 1024) begin
     kus_tb_log::error($sformatf("port 5 went down %0d cycles after the apply, before the limit of %0d",
                                 down_cycle - start, LIMIT_UNITS * 1024));

@@ -143,7 +143,7 @@ module tb_kus_top;
     assign pl_width[p] = link_if[p].width;
     assign pl_l1[p] = link_if[p].l1;
     assign pl_recovered[p] = link_if[p].recovered;
-    assign link_if[p].dl_up = u_dut.port_state[p].dl_up;
+    assign link_if[p].dl_up = u_dut.port_dl_up[p];
     assign link_if[p].route_up = u_dut.route_port_state[p].dl_up;
     assign link_if[p].rx_fifo_level =
         int'(u_dut.g_stack[STACK].u_stack.g_slot[SLOT].g_on.u_slot.rx_fifo_level);
