@@ -235,7 +235,5 @@ Limits
 ------
 
 * ``i_ur_port`` is not used, as the UR completion is routed by Requester ID.
-* Containment of a port is not seen, so a contained port that stays in
-  DL_Active still counts for PME_TO_Ack gathering.
 * With no downstream port up, PME_Turn_Off gets no PME_TO_Ack unless its
   local copy arrives.
