@@ -28,6 +28,7 @@ module kus_csr_port
   logic [NUM_PORTS-1:0][CSR_ERR_BITS-1:0] err_r;
   logic [NUM_PORTS-1:0][            15:0] replay_count_r;
   logic [NUM_PORTS-1:0][            15:0] oor_count_r;
+  logic [NUM_PORTS-1:0][  DLLP_CNT_W-1:0] oor_amount_r;
   logic [NUM_PORTS-1:0][            15:0] nak_sent_r;
   logic [NUM_PORTS-1:0][            15:0] nak_rcvd_r;
   logic [NUM_PORTS-1:0][            15:0] fifo_lost_r;
@@ -112,6 +113,19 @@ module kus_csr_port
     return clear ? 16'(amount) : summed;
   endfunction
 
+  // Register the out-of-range count ahead of its adder
+  // A count that meets the clear in the adder's cycle is counted after the clear, as an event in
+  // the cycle of the clear is, so no count is lost.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oor_amount_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        oor_amount_r[port] <= i_dl_ev[port].oor_count;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       replay_count_r <= '0;
@@ -122,7 +136,7 @@ module kus_csr_port
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         replay_count_r[port] <= count_up(replay_count_r[port], i_cnt_clear, i_dl_ev[port].replay);
-        oor_count_r[port] <= count_add(oor_count_r[port], i_cnt_clear, i_dl_ev[port].oor_count);
+        oor_count_r[port] <= count_add(oor_count_r[port], i_cnt_clear, oor_amount_r[port]);
         nak_sent_r[port] <= count_up(nak_sent_r[port], i_cnt_clear, i_dl_ev[port].nak_sent);
         nak_rcvd_r[port] <= count_up(nak_rcvd_r[port], i_cnt_clear, i_dl_ev[port].nak_rcvd);
         fifo_lost_r[port] <= count_up(fifo_lost_r[port], i_cnt_clear, i_rx_overflow[port]);
