@@ -85,7 +85,6 @@ module kus_dlcm
       rx_init2_or_update <= 1'b0;
       rx_init_valid      <= '0;
       rx_update_valid    <= '0;
-      rx_fc_word         <= '0;
       rx_enter_l1        <= 1'b0;
       rx_as_req_l1       <= 1'b0;
       rx_req_ack         <= 1'b0;
@@ -111,23 +110,37 @@ module kus_dlcm
           if (i_rcvd_fc_valid[FC_KIND_INIT1][cls]) begin
             rx_init1 <= 1'b1;
             rx_init_valid[cls] <= 1'b1;
-            rx_fc_word[cls] <= dllp_to_be(i_rcvd_fc[FC_KIND_INIT1][cls]);
           end
           if (i_rcvd_fc_valid[FC_KIND_INIT2][cls]) begin
             rx_init2_or_update <= 1'b1;
             rx_init_valid[cls] <= 1'b1;
-            rx_fc_word[cls] <= dllp_to_be(i_rcvd_fc[FC_KIND_INIT2][cls]);
           end
           if (i_rcvd_fc_valid[FC_KIND_UPDATE][cls]) begin
             rx_init2_or_update <= 1'b1;
             rx_update_valid[cls] <= 1'b1;
-            rx_fc_word[cls] <= dllp_to_be(i_rcvd_fc[FC_KIND_UPDATE][cls]);
           end
         end
         rx_enter_l1  <= i_rcvd_pm_valid[PM_KIND_ENTER_L1];
         rx_as_req_l1 <= i_rcvd_pm_valid[PM_KIND_AS_REQ_L1];
         rx_req_ack   <= i_rcvd_pm_valid[PM_KIND_REQ_ACK];
         rx_tlp       <= i_rcvd_tlp;
+      end
+    end
+  end
+
+  // Keep the FC word of each class
+  // The word is read only with its valid bit, so it takes no reset, to keep the late reset off
+  // its select.
+  always_ff @(posedge i_clk) begin
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      if (i_rcvd_fc_valid[FC_KIND_INIT1][cls]) begin
+        rx_fc_word[cls] <= dllp_to_be(i_rcvd_fc[FC_KIND_INIT1][cls]);
+      end
+      if (i_rcvd_fc_valid[FC_KIND_INIT2][cls]) begin
+        rx_fc_word[cls] <= dllp_to_be(i_rcvd_fc[FC_KIND_INIT2][cls]);
+      end
+      if (i_rcvd_fc_valid[FC_KIND_UPDATE][cls]) begin
+        rx_fc_word[cls] <= dllp_to_be(i_rcvd_fc[FC_KIND_UPDATE][cls]);
       end
     end
   end

@@ -61,7 +61,9 @@ module kus_dlcm_fc
   // Own scales, fixed at the first InitFC1
   logic    [NUM_CLS-1:0][1:0] own_hdr_scale_r;
   logic    [NUM_CLS-1:0][1:0] own_data_scale_r;
+  fc_set_t                    init_value;
   fc_set_t                    init_value_r;
+  logic                       init_held_r;
   logic                       init_frozen_r;
 
   // The ingress counts received credits across link drops, so the partner's counters are the
@@ -128,6 +130,23 @@ module kus_dlcm_fc
   // The base and the scales only move before DL_Active, where no UpdateFC is built.
   fc_set_t room_offset_r;
 
+  // Add the data credits in two halves, the upper one for both carries
+  // The received count comes late from the port, and a ripple adder of the full width misses
+  // the cycle behind it.
+  localparam int DATA_LOW_W = FC_DATA_W / 2;
+  localparam int DATA_HIGH_W = FC_DATA_W - DATA_LOW_W;
+
+  function automatic logic [FC_DATA_W-1:0] add_carry_select(logic [FC_DATA_W-1:0] left,
+                                                            logic [FC_DATA_W-1:0] right);
+    logic [DATA_LOW_W:0] low;
+    logic [DATA_HIGH_W-1:0] high_carry;
+    logic [DATA_HIGH_W-1:0] high_plain;
+    low = {1'b0, left[DATA_LOW_W-1:0]} + {1'b0, right[DATA_LOW_W-1:0]};
+    high_plain = left[FC_DATA_W-1:DATA_LOW_W] + right[FC_DATA_W-1:DATA_LOW_W];
+    high_carry = left[FC_DATA_W-1:DATA_LOW_W] + right[FC_DATA_W-1:DATA_LOW_W] + 1'b1;
+    return {low[DATA_LOW_W] ? high_carry : high_plain, low[DATA_LOW_W-1:0]};
+  endfunction
+
   always_ff @(posedge i_clk) begin
     for (int cls = 0; cls < NUM_CLS; cls++) begin
       room_offset_r[cls].hdr <= (HDR_FIELD_MAX << shift_of(own_hdr_scale_r[cls])) -
@@ -135,7 +154,7 @@ module kus_dlcm_fc
       room_offset_r[cls].data <= (DATA_FIELD_MAX << shift_of(own_data_scale_r[cls])) -
           base_r[cls].data;
       room_link_r[cls].hdr <= i_fc_rcvd[cls].hdr + room_offset_r[cls].hdr;
-      room_link_r[cls].data <= i_fc_rcvd[cls].data + room_offset_r[cls].data;
+      room_link_r[cls].data <= add_carry_select(i_fc_rcvd[cls].data, room_offset_r[cls].data);
     end
   end
 
@@ -192,20 +211,31 @@ module kus_dlcm_fc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_purge || i_state == DL_INACTIVE || i_state == DL_FEATURE) begin
       init_frozen_r    <= 1'b0;
-      init_value_r     <= '0;
+      init_held_r      <= 1'b0;
       base_r           <= '0;
       own_hdr_scale_r  <= '0;
       own_data_scale_r <= '0;
     end else if (i_state == DL_INIT1 && !init_frozen_r) begin
       init_frozen_r <= i_fc_init_ok;
+      init_held_r   <= 1'b1;
       base_r        <= rcvd_q_r;
+      for (int cls = 0; cls < NUM_CLS; cls++) begin
+        own_hdr_scale_r[cls]  <= i_scaled ? hdr_need[cls] : 2'b00;
+        own_data_scale_r[cls] <= i_scaled ? data_need[cls] : 2'b00;
+      end
+    end
+  end
+
+  // Clamp the InitFC values to the field
+  // The values take no clear, and the held flag zeroes them instead, so that the late reset
+  // reaches one flag rather than the clamp of every value.
+  always_ff @(posedge i_clk) begin
+    if (i_state == DL_INIT1 && !init_frozen_r) begin
       for (int cls = 0; cls < NUM_CLS; cls++) begin
         logic [1:0] hdr_scale;
         logic [1:0] data_scale;
         hdr_scale  = i_scaled ? hdr_need[cls] : 2'b00;
         data_scale = i_scaled ? data_need[cls] : 2'b00;
-        own_hdr_scale_r[cls]   <= hdr_scale;
-        own_data_scale_r[cls]  <= data_scale;
         init_value_r[cls].hdr  <= init_offer[cls].hdr;
         init_value_r[cls].data <= init_offer[cls].data;
         if (init_offer[cls].hdr > (HDR_FIELD_MAX << shift_of(hdr_scale))) begin
@@ -217,6 +247,8 @@ module kus_dlcm_fc
       end
     end
   end
+
+  assign init_value = init_held_r ? init_value_r : '0;
 
   // Build one FC DLLP
   function automatic dllp_t fc_dllp(logic [3:0] kind, logic [1:0] hdr_scale,
@@ -245,7 +277,9 @@ module kus_dlcm_fc
 
   logic      [NUM_CLS-1:0]             pending_r;
   logic      [NUM_CLS-1:0]             urgent_r;
+  fc_set_t                             last_adv;
   fc_set_t                             last_adv_r;
+  logic      [NUM_CLS-1:0]             last_adv_held_r;
   logic      [NUM_CLS-1:0]             unreported_r;
   logic      [NUM_CLS-1:0][      15:0] age_r;
   logic      [NUM_CLS-1:0][KEEP_W-1:0] keep_r;
@@ -314,8 +348,8 @@ module kus_dlcm_fc
   always_comb begin
     for (int cls = 0; cls < NUM_CLS; cls++) begin
       released[cls] = changed_r[cls];
-      starved[cls] = ((last_adv_r[cls].hdr - rcvd_q_r[cls].hdr) < FC_HDR_W'(1)) ||
-                     ((last_adv_r[cls].data - rcvd_q_r[cls].data) < FC_DATA_W'(32));
+      starved[cls] = ((last_adv[cls].hdr - rcvd_q_r[cls].hdr) < FC_HDR_W'(1)) ||
+                     ((last_adv[cls].data - rcvd_q_r[cls].data) < FC_DATA_W'(32));
       taken[cls] = req_r && req_update_r && i_fc_sent && req_cls_r == 2'(cls);
     end
   end
@@ -323,10 +357,10 @@ module kus_dlcm_fc
   // Measure the unsent credits against the batch
   always_ff @(posedge i_clk) begin
     for (int cls = 0; cls < NUM_CLS; cls++) begin
-      batch_r[cls].hdr   <= init_value_r[cls].hdr >> BATCH_SHIFT;
-      batch_r[cls].data  <= init_value_r[cls].data >> BATCH_SHIFT;
-      unsent_r[cls].hdr  <= update_adv_r[cls].hdr - last_adv_r[cls].hdr;
-      unsent_r[cls].data <= update_adv_r[cls].data - last_adv_r[cls].data;
+      batch_r[cls].hdr   <= init_value[cls].hdr >> BATCH_SHIFT;
+      batch_r[cls].data  <= init_value[cls].data >> BATCH_SHIFT;
+      unsent_r[cls].hdr  <= update_adv_r[cls].hdr - last_adv[cls].hdr;
+      unsent_r[cls].data <= update_adv_r[cls].data - last_adv[cls].data;
     end
   end
 
@@ -353,7 +387,7 @@ module kus_dlcm_fc
     if (!i_rst_n || i_purge || i_state == DL_INACTIVE || i_state == DL_FEATURE) begin
       pending_r    <= '0;
       urgent_r     <= '0;
-      last_adv_r   <= '0;
+      last_adv_held_r <= '0;
       unreported_r <= '0;
       age_r        <= '0;
       keep_r       <= '0;
@@ -376,10 +410,7 @@ module kus_dlcm_fc
           pending_r <= '1;
           timer_r   <= '0;
         end
-        for (int cls = 0; cls < NUM_CLS; cls++) begin
-          last_adv_r[cls].hdr  <= init_value_r[cls].hdr + base_r[cls].hdr;
-          last_adv_r[cls].data <= init_value_r[cls].data + base_r[cls].data;
-        end
+        last_adv_held_r <= '1;
       end
 
       // Age the first release not yet reported. Start in the cycle the InitFC values are taken,
@@ -412,7 +443,7 @@ module kus_dlcm_fc
       if (active_phase) begin
         for (int cls = 0; cls < NUM_CLS; cls++) begin
           if (taken[cls]) begin
-            last_adv_r[cls] <= update_adv_r[cls];
+            last_adv_held_r[cls] <= 1'b1;
             keep_r[cls] <= '0;
           end else if (keep_r[cls] != '1) begin
             keep_r[cls] <= keep_r[cls] + 1'b1;
@@ -461,13 +492,33 @@ module kus_dlcm_fc
                     i_state, next_cls
                 ),
                 own_hdr_scale_r[cls],
-                init_value_r[cls].hdr,
+                init_value[cls].hdr,
                 own_data_scale_r[cls],
-                init_value_r[cls].data
+                init_value[cls].data
             );
           end
         end
       end
+    end
+  end
+
+  // Keep the last value offered to the partner
+  // The values take no clear, and their held flags zero them instead, to keep the late reset off
+  // their load logic.
+  always_ff @(posedge i_clk) begin
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      if (init_phase) begin
+        last_adv_r[cls].hdr  <= init_value[cls].hdr + base_r[cls].hdr;
+        last_adv_r[cls].data <= init_value[cls].data + base_r[cls].data;
+      end else if (active_phase && taken[cls]) begin
+        last_adv_r[cls] <= update_adv_r[cls];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      last_adv[cls] = last_adv_held_r[cls] ? last_adv_r[cls] : '0;
     end
   end
 
@@ -538,9 +589,9 @@ module kus_dlcm_fc
         adv_take_r[cls] <= active_phase && taken[cls];
         if (init_phase) begin
           adv_limit_r[cls].hdr <= base_r[cls].hdr +
-              (init_value_r[cls].hdr & ~FC_HDR_W'(hdr_low[cls]));
+              (init_value[cls].hdr & ~FC_HDR_W'(hdr_low[cls]));
           adv_limit_r[cls].data <= base_r[cls].data +
-              (init_value_r[cls].data & ~FC_DATA_W'(data_low[cls]));
+              (init_value[cls].data & ~FC_DATA_W'(data_low[cls]));
         end else if (adv_take_r[cls]) begin
           adv_limit_r[cls].hdr  <= adv_taken_r[cls].hdr - adv_cut_r[cls].hdr;
           adv_limit_r[cls].data <= adv_taken_r[cls].data - adv_cut_r[cls].data;
@@ -563,10 +614,20 @@ module kus_dlcm_fc
   logic        [NUM_CLS-1:0][2:0] hdr_shift_r;
   logic        [NUM_CLS-1:0][2:0] data_shift_r;
   logic                           protocol_error_r;
+  logic        [NUM_CLS-1:0]      record;
+  logic        [NUM_CLS-1:0]      update;
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      record[cls] = i_init_valid[cls] && !recorded_r[cls] &&
+          (i_state == DL_FEATURE || i_state == DL_INIT1);
+      update[cls] = i_update_valid[cls] && recorded_r[cls] &&
+          (i_state == DL_INIT2 || i_state == DL_ACTIVE);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_purge || i_state == DL_INACTIVE) begin
-      limit_r          <= '0;
       recorded_r       <= '0;
       hdr_shift_r      <= '0;
       data_shift_r     <= '0;
@@ -574,43 +635,16 @@ module kus_dlcm_fc
     end else begin
       protocol_error_r <= 1'b0;
       for (int cls = 0; cls < NUM_CLS; cls++) begin
-        logic [          1:0] hdr_scale;
-        logic [          1:0] data_scale;
-        logic [          7:0] hdr_field;
-        logic [         11:0] data_field;
-        logic [ FC_HDR_W-1:0] hdr_new;
-        logic [FC_DATA_W-1:0] data_new;
-        logic [ FC_HDR_W-1:0] hdr_mask;
-        logic [FC_DATA_W-1:0] data_mask;
-        hdr_scale = i_fc_word[cls][23:22];
-        hdr_field = i_fc_word[cls][21:14];
-        data_scale = i_fc_word[cls][13:12];
-        data_field = i_fc_word[cls][11:0];
-        hdr_new = FC_HDR_W'(hdr_field) << hdr_shift_r[cls];
-        data_new = FC_DATA_W'(data_field) << data_shift_r[cls];
-        hdr_mask = (FC_HDR_W'(256) << hdr_shift_r[cls]) - 1'b1;
-        data_mask = (FC_DATA_W'(4096) << data_shift_r[cls]) - 1'b1;
-
-        if (i_init_valid[cls] && !recorded_r[cls] &&
-            (i_state == DL_FEATURE || i_state == DL_INIT1)) begin
+        if (record[cls]) begin
           recorded_r[cls] <= 1'b1;
-          hdr_shift_r[cls] <= i_scaled ? shift_of(hdr_scale) : 3'd0;
-          data_shift_r[cls] <= i_scaled ? shift_of(data_scale) : 3'd0;
-          limit_r[cls].hdr_inf <= hdr_field == '0;
-          limit_r[cls].data_inf <= data_field == '0;
-          limit_r[cls].hdr <= FC_HDR_W'(hdr_field) << (i_scaled ? shift_of(hdr_scale) : 3'd0);
-          limit_r[cls].data <= FC_DATA_W'(data_field) << (i_scaled ? shift_of(data_scale) : 3'd0);
-        end else if (i_update_valid[cls] && recorded_r[cls] &&
-                     (i_state == DL_INIT2 || i_state == DL_ACTIVE)) begin
-          // Limits only grow, so the field's modulus gives the increment
-          if (!limit_r[cls].hdr_inf) begin
-            limit_r[cls].hdr <= limit_r[cls].hdr + ((hdr_new - limit_r[cls].hdr) & hdr_mask);
-          end else if (hdr_field != '0) begin
+          hdr_shift_r[cls] <= i_scaled ? shift_of(i_fc_word[cls][23:22]) : 3'd0;
+          data_shift_r[cls] <= i_scaled ? shift_of(i_fc_word[cls][13:12]) : 3'd0;
+        end else if (update[cls]) begin
+          // Flag a finite count for an infinite type
+          if (limit_r[cls].hdr_inf && i_fc_word[cls][21:14] != '0) begin
             protocol_error_r <= 1'b1;
           end
-          if (!limit_r[cls].data_inf) begin
-            limit_r[cls].data <= limit_r[cls].data + ((data_new - limit_r[cls].data) & data_mask);
-          end else if (data_field != '0) begin
+          if (limit_r[cls].data_inf && i_fc_word[cls][11:0] != '0) begin
             protocol_error_r <= 1'b1;
           end
         end
@@ -618,7 +652,51 @@ module kus_dlcm_fc
     end
   end
 
-  assign o_fc_limit = limit_r;
+  // Record and grow the limits
+  // The limits take no clear, and the recorded flags zero them instead, to keep the late reset
+  // off their update logic.
+  always_ff @(posedge i_clk) begin
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      logic [          1:0] hdr_scale;
+      logic [          1:0] data_scale;
+      logic [          7:0] hdr_field;
+      logic [         11:0] data_field;
+      logic [ FC_HDR_W-1:0] hdr_new;
+      logic [FC_DATA_W-1:0] data_new;
+      logic [ FC_HDR_W-1:0] hdr_mask;
+      logic [FC_DATA_W-1:0] data_mask;
+      hdr_scale = i_fc_word[cls][23:22];
+      hdr_field = i_fc_word[cls][21:14];
+      data_scale = i_fc_word[cls][13:12];
+      data_field = i_fc_word[cls][11:0];
+      hdr_new = FC_HDR_W'(hdr_field) << hdr_shift_r[cls];
+      data_new = FC_DATA_W'(data_field) << data_shift_r[cls];
+      hdr_mask = (FC_HDR_W'(256) << hdr_shift_r[cls]) - 1'b1;
+      data_mask = (FC_DATA_W'(4096) << data_shift_r[cls]) - 1'b1;
+
+      if (record[cls]) begin
+        limit_r[cls].hdr_inf <= hdr_field == '0;
+        limit_r[cls].data_inf <= data_field == '0;
+        limit_r[cls].hdr <= FC_HDR_W'(hdr_field) << (i_scaled ? shift_of(hdr_scale) : 3'd0);
+        limit_r[cls].data <= FC_DATA_W'(data_field) << (i_scaled ? shift_of(data_scale) : 3'd0);
+      end else if (update[cls]) begin
+        // Limits only grow, so the field's modulus gives the increment
+        if (!limit_r[cls].hdr_inf) begin
+          limit_r[cls].hdr <= limit_r[cls].hdr + ((hdr_new - limit_r[cls].hdr) & hdr_mask);
+        end
+        if (!limit_r[cls].data_inf) begin
+          limit_r[cls].data <= limit_r[cls].data + ((data_new - limit_r[cls].data) & data_mask);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      o_fc_limit[cls] = recorded_r[cls] ? limit_r[cls] : '0;
+    end
+  end
+
   assign o_init_recorded = &recorded_r;
   assign o_protocol_error = protocol_error_r;
 
@@ -651,14 +729,14 @@ module kus_dlcm_fc
 
     a_hdr_offered_within_field :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_state != DL_ACTIVE)
-                     (last_adv_r[cls].hdr - i_fc_rcvd[cls].hdr) <=
+                     (last_adv[cls].hdr - i_fc_rcvd[cls].hdr) <=
                      (HDR_FIELD_MAX << shift_of(
         own_hdr_scale_r[cls]
     )));
 
     a_data_offered_within_field :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_state != DL_ACTIVE)
-                     (last_adv_r[cls].data - i_fc_rcvd[cls].data) <=
+                     (last_adv[cls].data - i_fc_rcvd[cls].data) <=
                      (DATA_FIELD_MAX << shift_of(
         own_data_scale_r[cls]
     )));
