@@ -69,7 +69,10 @@ packets packed by DW and takes transmitted ones in 32-byte segments.
   repartitioned only under the stack reset of a re-bifurcation.
 - Hot-plug slot control, surprise-down handling and a containment subset of
   DPC, a routing hold at link-up until the port's queues leave flush mode, and
-  a re-bifurcation drain timeout. APB register block (`include/kus_regs.h`).
+  a re-bifurcation drain timeout. Link Disable, containment and slot power
+  take a port to DL_Down whatever its PHY does. A re-bifurcation closes
+  routing to the stack at the apply, returns its bridges to reset values and
+  releases its containment. APB register block (`include/kus_regs.h`).
 - Build parameters `KUS_EN_ACS`, `KUS_EN_ASPM_L1` and `KUS_EN_CUT_THROUGH`.
   The default build has all three on, the minimum build all off.
 
@@ -113,13 +116,13 @@ which one runs each step are in `tools/README.rst`.
 Targets are the requirements'. Each figure names the make target or test that
 measured it. Simulation figures are from the simulator at seed 1 on this tree
 unless a row says otherwise (the Verilator figures are from the test stage of
-a local CI run); synthesis figures are from `make synth` run one unit at a
-time, on the branch of the last change to each unit.
+a local CI run); synthesis figures are from one `make synth` run of this
+tree, with the global reset timed as a data input.
 
 | Figure | Target | Measured | Make target or test |
 |---|---|---|---|
 | Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 48 cycles in the default and the minimum build: met | `top_latency`, `top_min_latency` |
-| Egress beat utilization, writes of 4 to 512 bytes, all stacks x16, 20,000 cycles, worst port | at least 90% | 94.2% in the simulator (ports 0, 1 and 5: 94.3%, 94.2%, 94.5%) and 93.0% in Verilator (94.9%, 93.0%, 94.3%): met | `top_utilization` |
+| Egress beat utilization, memory writes with lengths drawn uniformly from 1 to 128 DW, all stacks x16, 20,000 cycles, worst port | at least 90% | 94.2% in the simulator (ports 0, 1 and 5: 94.3%, 94.2%, 94.5%) and 93.0% in Verilator (94.9%, 93.0%, 94.3%): met | `top_utilization` |
 | Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes, 10-bit tags with up to 512 reads open, completions split at the Read Completion Boundary), worst port | at least 90% | 76.7% (ports 0, 1 and 5: 82.3%, 78.2%, 76.7%): missed, asserted and listed | `top_utilization_mix` |
 | Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% at every port | 98.4% in the simulator and 93.4% in Verilator: met | `top_perf_p2p_x4` |
 | Egress beats in 2x8, prompt and 500 ns Acks (DR-4) | at least 90% at both ports | port 1 99.8% and 95.5%, port 3 99.8% and 95.7%: met | `top_perf_x8_acks` |
@@ -131,10 +134,11 @@ time, on the branch of the last change to each unit.
 | Re-bifurcation while completions and writes toward the stack are in the crossbar, swept over the cycle of the stack reset | no cell freed twice, credits back at idle | 24 trials at seeds 1 and 2 pass | `top_race_rebif` |
 | Receive storms, 20 to 52-byte TLPs against a stalled egress, FIFO peak at x16/x8/x4 | no loss, within the bounds of `doc/dll.rst` (8,098/4,049/2,025 bytes) | no loss; 36-byte peaks 3,816/2,016/1,144 bytes | `top_rx_storm_x16`, `_x8`, `_x4` |
 | Receive FIFO peak with credits returned while it holds data, then a phase of 104-byte frames, x16/x8/x4 | one beat plus 11.32 bytes per posted header credit plus the PHY model's 256 banked bytes | 3,816/2,016/1,240 bytes (simulator and Verilator); x4 misses its 1,194 and is listed; 4,320/3,276/1,692 with the guard tied low on a copy | `top_rx_release_guard_x16`, `_x8`, `_x4` |
-| Routing open for a downstream port after DL_Up | within 36 cycles | 35 cycles (previous tree) | `top_linkup_first_tlps` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit | at least 0 ps | met: `kus_route` +36.7, `kus_csr` +50.9, `kus_hpc` +207, `kus_cfg` +125.3, `kus_stack` +709.0, `kus_stack_bif` +655, `kus_stack_slot` +700.9, `kus_stack_ur` +82.9, `kus_stack_rxmap` +186, `kus_stack_rb` +683, `kus_stack_ebuf` +0.6, `kus_dll_rx_dllp` +85.8, `kus_dll_rx_filter` +77.7, `kus_dlcm` +7.5, `kus_stack_egress` +48.9; missed: `kus_xbar` -1,331.4 (best -1,088.5), `kus_ing` -255.8, `kus_dll_rx_fifo` -91.7, `kus_dll_tx` -158.6, `kus_voq` -133.8, `kus_dll_rx` -40.9 (worst paths under Known issues) | `make synth` |
+| Routing open for a downstream port after DL_Up | within 36 cycles | 36 cycles from the data link layer's DL_Up | `top_linkup_first_tlps` |
+| Rules of stack resets, containment, the configuration space and the data link layer | as `doc/interface.rst`, `doc/registers.rst` and `doc/config_space.rst` state them | 39 rows pass in the simulator at seed 1, each of which failed on the tree before its mend | `top_resets_*`, `top_conform_*`, `top_dll_*` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit, global reset timed | at least 0 ps | met: `kus_route` +16.0, `kus_csr` +101.0, `kus_hpc` +159.9, `kus_cfg` +109.7, `kus_stack` +703.5, `kus_stack_bif` +160.5, `kus_stack_slot` +700.9, `kus_stack_ur` +82.6, `kus_stack_rxmap` +185.0, `kus_stack_rb` +415.3, `kus_dll_rx_dllp` +118.8, `kus_dlcm` +25.9, `kus_stack_egress` +70.7, `kus_top` +687.5; missed: `kus_xbar` -1,195.2, `kus_voq` -339.2, `kus_ing` -206.3, `kus_dll_rx_fifo` -149.6, `kus_dll_rx` -96.5, `kus_dll_rx_filter` -54.6, `kus_dll_tx` -49.9; every path from the reset meets but those of `kus_xbar` (-421.5) and `kus_ing` (KUS_ING_RESET) (worst paths under Known issues) | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,111.0 ps (-967.0 by the layout estimate), over 20,000 failing endpoints, 3.99 M cells and 1,046 RAM macros, 2,149 s on two threads; the worst paths are the crossbar's, from an arbiter's owner register into the burst slot registers in 62 logic levels (-715.9 ps on the previous tree, whose worst path was the egress buffer's read address) | `make synth-top` |
-| Router and data link control unit after layout, global route | no negative slack | router setup +45.4 ps, hold +7.4 ps; `kus_dlcm` setup +30.1 ps, hold +0.04 ps | `make pnr` |
+| Router and data link control unit after layout, global route, slow (WC) and fast (BC) corners, global reset timed | no negative setup or hold slack at either corner | router setup +28.15 and +166.35 ps, hold +53.01 and +7.43 ps; `kus_dlcm` setup +66.74 and +536.23 ps, hold +49.25 and +0.00 ps (a flow control register's own loop at the fast corner): met | `make pnr` |
 | Proofs | decided | 7 of 8 pass: `ing_place` by induction, `dll_replay_counts` without a bound (abc pdr), and bounded with abc bmc3 `ing_credit` (depth 8), `ing_credit_return` (depth 14, past the first return advertised while the slot is up at step 13, one start a beat), `dll_replay` (depth 21), `voq_order` (8 entries, both paths, depth 9; 8 queued entries first at step 11), `ing_track` (depth 8); `ing_banks` undecided by SymbiYosys (a complete search of its reachable states at 8 cells a bank, `dv/formal/bank_reach.c`, run by hand, finds no negative space in 25,420,710 states) | `make formal` |
 | Murphi models | under 5 minutes each, every planted fault caught | Ack/Nak 2,287,528 states in 45 s, commit pipeline 134,319 states in 39 s, 11 of 11 planted faults caught (not run again on this tree) | `make model` |
 | Mutants (deliberate test bugs), 32 rows | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent by eqy (m20, m22, m27, m30), 2 waived (m29, m34), 3 known survivors (m15, m17, m32), none undecided; the whole table on this tree, 3,615 s of processor time with its baselines taken from the local CI run's test stage where it had them | `make mutants` |
@@ -157,35 +161,44 @@ time, on the branch of the last change to each unit.
 
 Tests listed in `dv/known_failures.txt` are named here with their reason.
 
-Timing (600 MHz, slow corner, `make synth`)
-- `kus_xbar` -1,331.4 ps after two attempts on the staged admission (best
-  -1,088.5 ps before it). The admission and a reservation stage a cycle later
-  are separate, but the turn end of the charge in progress reads the weights
-  and gates both the admission and the handover, 67 logic levels from
-  `i_weight` into the burst registers; the packing decision through `bp_r`
-  is at -997 ps, and the admission drives the header read in its own cycle.
-- `kus_ing` -255.8 ps: the pick of the cell free lists into their vectors,
-  23 logic levels, then the credit counters' adders for returns and
-  discarded TLPs (-203 and -191 ps).
-- `kus_dll_rx_fifo` -91.7 ps after two attempts (-203.9 before them): the
-  segment select of each lane from the head of the held rows, 29 logic
-  levels, and the ranks of a row bypassed after a take-back (-88.6 ps). The
-  drain loop itself is at -14.3 ps.
-- `kus_dll_tx` -158.6 ps: the beat arbiter, 35 logic levels from the input
-  buffer's offset to the open-frame state.
-- `kus_voq` -133.8 ps: from the open transfers' read pointer through the
-  released node and the broadcast groups into the free queue (23 levels),
-  from `i_xfer_result` into the clear prefixes (-127 ps) and through the
-  oldest open posted entry into the restamped start (-120 ps).
-- `kus_dll_rx` -40.9 ps: from the commit stage through the packing into the
-  fill count, 31 levels; the NEXT_RCV_SEQ loop is at -29.7 ps.
-- `make synth-top` misses by 1,111.0 ps on the crossbar's own worst path;
-  synthesis relaxes the whole clock at a miss this size, so the paths between
-  units behind it were not listed, and the input delays of
-  `syn/constraints.sdc` have not been checked against their drivers in a
-  flat run.
-- `make pnr` stops at its cell check for `kus_voq`, `kus_xbar` and `kus_ing`;
-  equivalence checks and gate-level simulation are not built.
+Timing (600 MHz, slow corner, `make synth`, global reset timed as a data input)
+- `kus_xbar` -1,195.2 ps after two attempts on the staged admission (best
+  -1,088.5 ps with the reset untimed): from `i_weight` through the turn end of
+  the charge in progress into the header read address `o_hdr_rd_hid`, 44
+  logic levels. Its worst reset path, into the source's `d_map`, misses by
+  421.5 ps in 13 levels, under the clock that synthesis relaxes for this unit.
+- `kus_voq` -339.2 ps: from the decoded entry register `dec_r` into the
+  overflow counters and IDO valid flags of the order block, 36 logic levels
+  (-133.8 ps with the reset untimed, on another path).
+- `kus_ing` -206.3 ps: from the release tracker's read tag into its hit flags
+  (6 levels after a RAM read), and through the held credit returns (-181.9 ps,
+  35 levels). KUS_ING_RESET_LINE
+- `kus_dll_rx_fifo` -149.6 ps after two attempts: from the gather stage's
+  carried flag into the drain's slot ranks, 28 logic levels (-91.7 ps with the
+  reset untimed).
+- `kus_dll_rx` -96.5 ps: the NEXT_RCV_SEQ loop of the sequence stage, 33
+  logic levels.
+- `kus_dll_rx_filter` -54.6 ps: from the first start register into the rank
+  registers, 24 logic levels. The unit met (+77.7 ps) with the reset untimed
+  and its logic has not changed, so synthesis builds it differently.
+- `kus_dll_tx` -49.9 ps: the beat arbiter's continuation flag, 33 logic
+  levels.
+- `kus_dlcm` meets (+25.9 ps), but its late reset paths moved from one flow
+  control value register to another with small RTL changes, missing by 8 to
+  137 ps in trial versions.
+- `make synth-top` misses by 1,111.0 ps on the crossbar's own worst path
+  (reset untimed, not run again); synthesis relaxes the whole clock at a miss
+  this size, so the paths between units behind it were not listed, and the
+  input delays of `syn/constraints.sdc` have not been checked against their
+  drivers in a flat run.
+- `make pnr` fails a unit on a missing or negative setup or hold slack at
+  either corner, and fails as a whole: it stops at its cell check for
+  `kus_voq`, `kus_xbar` and `kus_ing`, and the reduced build's synthesis
+  shows the reset path of `kus_cfg` missing by 79.0 ps through bridge
+  register fan-outs of 53 to 68 loads (timed unbuffered) and `kus_cfg_exec`
+  at -86.9 ps; those units are not laid out. Their figures are from the tree
+  before the configuration and reset changes and were not measured again.
+  Equivalence checks and gate-level simulation are not built.
 
 Throughput
 - Tray mix (`top_utilization_mix`, listed): 76.7% on the worst port. The
@@ -250,6 +263,11 @@ Receive path and data link layer
 - Each DLLP reaches the PHY one cycle after its offer register, and one DLLP
   kind is sent at most every two cycles.
 
+- `kus_dlcm_pm` keeps a PM DLLP request that is pending at DL_Down, so it can
+  be sent on the next link. The PM and Data Link Feature DLLPs share one
+  request channel to the transmitter, which is safe only while no feature
+  request is pending in DL_Active. No test covers either.
+
 Queues, ingress and configuration
 - The head and next valid flags of `kus_voq` are a few gates after registers
   and fall in the cycle of a retry end; the entries themselves are registers.
@@ -261,7 +279,14 @@ Queues, ingress and configuration
   empty, and the local port's UR completions need credits from the
   requester's port, so a port that returns no credits can hold the stack in
   quiesce past the limit. No test covers this case.
-- ARI Forwarding with a Device Number other than 0 is not tested.
+- During a re-bifurcation, a link partner that ignores the link disable keeps
+  its slot DL_Active until the drain limit, and the TLPs it sends until then
+  are forwarded. Routing sends it nothing from the apply on.
+- An attention button held, or a power fault present, through the global
+  reset is reported as an event just after it.
+- `doc/config_space.rst` sets Signaled System Error for every ERR_NONFATAL or
+  ERR_FATAL sent, where PCIe sets it only with SERR# Enable. The design and
+  `top_conform_ur_enables` follow the document.
 - `top_sbr_mid` (listed): after the Secondary Bus Reset of bridge 0 clears
   the downstream bridges' bus numbers, completions of peer-to-peer reads
   still in flight go to port 0, as `doc/interface.rst` routes a completion
@@ -276,6 +301,17 @@ Verification
   `ing_credit_return` checks one start a beat, and several starts through a
   return only in simulation; `ing_banks` is undecided in `make formal`
   (`formal_ing_banks`, listed).
+- The credit proofs advertise every allocated credit, so a receiver overflow
+  against an advertised limit below the allocation is checked only by the
+  ingress unit test and `top_dll_rx_overflow`. `dll_replay` ties the retrain
+  hold low, so it does not reach the replay stop at a REPLAY_NUM rollover.
+- `top_dll_l1_ack_first` sees only the first PM_Request_Ack, because the PHY
+  model drops its transmit ready once it starts L1 entry, and
+  `top_dll_rollover_cut` accepts frames up to 12 cycles after the retrain
+  request, where the rule allows none after the frame in progress.
+- `top_conform_ack_purge` takes the link down by a card pull only and sends
+  Acks, not Naks. Link Disable with a PHY that keeps PL_LinkUp high is not
+  tested at the top level.
 - `xbar_r5_2` reaches one commit waiting at a retry, never two, and no test
   measures the share that a deficit refund restores.
 - The switch model learns of a TLP only when the switch acknowledges it, lets
@@ -285,8 +321,8 @@ Verification
 - Reads in the traffic tests accept the bytes at their issue or after any
   later write to them, because a posted write may legally pass a read that
   waits for credits.
-- The rows of `dv/suites/top_spec.tsv` and `top_audit.tsv` run in the
-  simulator only; two top-level rows run `kus_top` in four states from X
+- The rows of `dv/suites/top_spec.tsv`, `top_audit.tsv`, `top_resets.tsv`,
+  `top_conform.tsv` and `top_dll.tsv` run in the simulator only; two top-level rows run `kus_top` in four states from X
   (`top_cov_x_x16_basic`, `top_cov_x_rx_min_phase`), every other one in two
   states from random values.
 - Mutants m15, m17 and m32 survive and are listed in
