@@ -69,6 +69,7 @@ module kus_ing_credit
   fc_set_t [STACK_SLOTS-1:0] room_r;
   fc_set_t [STACK_SLOTS-1:0] ret_r;
   fc_set_t [STACK_SLOTS-1:0] snap_r;
+  logic [STACK_SLOTS-1:0] snap_load_r;
   fc_set_t [STACK_SLOTS-1:0] pend_r;
   fc_set_t [STACK_SLOTS-1:0] pend_nxt;
   logic [STACK_SLOTS-1:0] init_ok_r;
@@ -186,16 +187,28 @@ module kus_ing_credit
   // Sample the returns of the slots that are up. Clear the sample of a slot that goes down,
   // because its returns then go to the partner at once and must not be advertised again if it
   // comes back up before the decision.
+  // Decide the load a cycle ahead, and write the load and the hold as masks rather than as an
+  // enable. An enable would be merged with the reset into one wide select, and the reset would
+  // then miss the cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_load_r <= '1;
+    end else begin
+      for (int s = 0; s < STACK_SLOTS; s++) begin
+        snap_load_r[s] <= !i_slot_up[s]
+            || (!(guard_r inside {GUARD_SAMPLE, GUARD_SUM, GUARD_COMPARE, GUARD_DECIDE})
+                && hold_r == 2'd1);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       snap_r <= '0;
     end else begin
       for (int s = 0; s < STACK_SLOTS; s++) begin
-        if (!slot_up_r[s]) begin
-          snap_r[s] <= '0;
-        end else if (guard_r == GUARD_SAMPLE) begin
-          snap_r[s] <= ret_r[s];
-        end
+        snap_r[s] <= (ret_r[s] & {$bits(fc_set_t) {snap_load_r[s] && slot_up_r[s]}}) |
+            (snap_r[s] & {$bits(fc_set_t) {!snap_load_r[s]}});
       end
     end
   end
@@ -349,6 +362,12 @@ module kus_ing_credit
   assign o_fc_init_ok = init_ok_r;
 
   // Assertions
+  for (genvar s = 0; s < STACK_SLOTS; s++) begin : g_load_checks
+    a_snap_load_ahead :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        snap_load_r[s] == (!slot_up_r[s] || guard_r == GUARD_SAMPLE));
+  end
+
   for (genvar s = 0; s < STACK_SLOTS; s++) begin : g_slot_checks
     for (genvar c = 0; c < NUM_CLS; c++) begin : g_class_checks
       a_rcvd_within_alloc_hdr :
