@@ -330,9 +330,10 @@ module kus_dlcm
   a_purge_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_purge |=> !o_purge);
 
+  // A request still pending when the link falls is dropped in the cycle after the purge
   a_pm_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || o_purge)
-                   o_pm_req && !i_pm_sent |=> o_pm_req);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_pm_req && !i_pm_sent && !o_purge && i_pl_linkup |=> o_pm_req);
 
   a_fc_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || o_purge)
