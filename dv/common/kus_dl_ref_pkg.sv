@@ -765,6 +765,8 @@ package kus_dl_ref_pkg;
     int init_timer;
     int init_phase;  // FC DLLPs of the current InitFC set still to send
     bit partner_init_seen[NUM_CLS];
+    // InitFC1 of each type from the partner since its link came up
+    bit partner_init1_sent[NUM_CLS];
     bit feature_pending;
     int feature_timer;
 
@@ -934,6 +936,7 @@ package kus_dl_ref_pkg;
       acknak_running = 0;
       for (int c = 0; c < NUM_CLS; c++) begin
         partner_init_seen[c] = 0;
+        partner_init1_sent[c] = 0;
         limit[c] = '{0, 0};
         consumed[c] = '{0, 0};
         limit_hdr_inf[c] = 0;
@@ -1362,6 +1365,15 @@ package kus_dl_ref_pkg;
         last_initfc_cycle = cycle;
       end
       if (state == REF_FEATURE && dllp.kind == DK_INITFC1) leave_feature();
+
+      // Check that the partner sent a whole InitFC1 set before its first InitFC2
+      if (dllp.kind == DK_INITFC1) partner_init1_sent[c] = 1;
+      if (dllp.kind == DK_INITFC2 && state != REF_ACTIVE &&
+          !(partner_init1_sent[0] && partner_init1_sent[1] && partner_init1_sent[2])) begin
+        error($sformatf("%s before an InitFC1 of every type (P %0d NP %0d Cpl %0d)",
+                        dllp.describe(), partner_init1_sent[0], partner_init1_sent[1],
+                        partner_init1_sent[2]));
+      end
       if (state == REF_INIT1 || (state == REF_INIT2 && dllp.kind == DK_INITFC2)) begin
         if (!partner_init_seen[c]) begin
           partner_init_seen[c] = 1;

@@ -142,7 +142,7 @@ tree, with the global reset timed as a data input.
 | Proofs | decided | 7 of 8 pass: `ing_place` by induction, `dll_replay_counts` without a bound (abc pdr), and bounded with abc bmc3 `ing_credit` (depth 8), `ing_credit_return` (depth 14, past the first return advertised while the slot is up at step 13, one start a beat), `dll_replay` (depth 21), `voq_order` (8 entries, both paths, depth 9; 8 queued entries first at step 11), `ing_track` (depth 8); `ing_banks` undecided by SymbiYosys (a complete search of its reachable states at 8 cells a bank, `dv/formal/bank_reach.c`, run by hand, finds no negative space in 25,420,710 states) | `make formal` |
 | Murphi models | under 5 minutes each, every planted fault caught | Ack/Nak 2,287,528 states in 45 s, commit pipeline 134,319 states in 39 s, 11 of 11 planted faults caught (not run again on this tree) | `make model` |
 | Mutants (deliberate test bugs), 32 rows | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent by eqy (m20, m22, m27, m30), 2 waived (m29, m34), 3 known survivors (m15, m17, m32), none undecided; the whole table on this tree, 3,615 s of processor time with its baselines taken from the local CI run's test stage where it had them | `make mutants` |
-| Line and branch coverage of the RTL, test stage's Verilator rows | 90% of lines and of branches per unit | lines 97.9% (4,948 of 5,054) and branches 96.0% (2,399 of 2,500) over 146 Verilator runs, no exclusions; every unit at 90% but `hpc` lines 76.5% (its unreached lines are property declarations), `lib` lines 84.0% (constant functions that run at elaboration) and `route` branches 87.8% (nine untaken branches, listed in `dv/coverage/known_gaps.txt`) | `make coverage` |
+| Line and branch coverage of the RTL, test stage's Verilator rows | 90% of lines and of branches per unit | lines 97.8% (5,022 of 5,135) and branches 96.0% (2,430 of 2,530) over 154 Verilator runs of a local CI run of this tree before its last three RTL changes, no exclusions; every unit at 90% but `hpc` lines 73.6% (its unreached lines are property declarations and assertions), `lib` lines 84.0% (constant functions that run at elaboration) and `route` branches 87.8% (nine untaken branches, listed in `dv/coverage/known_gaps.txt`) | `make coverage` |
 | Cover points of `dv/tb/kus_tb_cov.svh` | every bin | 318 of 326 bins (97.5%); missed: IDO and RO passes of a posted write, the DLCMSM leaving DL_Feature or DL_Init2 for DL_Inactive, the switch's non-posted data credits exhausted and refilled, a reset of stack 2 under traffic and an upstream hot reset when idle | `make coverage` |
 | CI time on 8 cores | about half an hour | missed, not measured in full: a local `.ci/run` of this tree, on this machine with a flat synthesis beside it, passed lint, elab and formal and had 267 of its 419 test runs done after 85 minutes (the coverage build of the top-level Verilator model alone took 3,316 s) when it was stopped; the other 124 simulator runs of the CI set, run on the final tree afterwards, took 10,653 s of processor time with no failure outside `dv/known_failures.txt`, and the whole mutant table 3,615 s. The top-level rows that name both simulators now run in Verilator only in CI, which takes about 8,500 s of processor time off the test stage. The last CI run, on the previous tree, took 5,286 s and failed | `.ci/run` |
 
