@@ -136,7 +136,7 @@ tree, with the global reset timed as a data input.
 | Receive FIFO peak with credits returned while it holds data, then a phase of 104-byte frames, x16/x8/x4 | one beat plus 11.32 bytes per posted header credit plus the PHY model's 256 banked bytes | 3,816/2,016/1,240 bytes (simulator and Verilator); x4 misses its 1,194 and is listed; 4,320/3,276/1,692 with the guard tied low on a copy | `top_rx_release_guard_x16`, `_x8`, `_x4` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 36 cycles from the data link layer's DL_Up | `top_linkup_first_tlps` |
 | Rules of stack resets, containment, the configuration space and the data link layer | as `doc/interface.rst`, `doc/registers.rst` and `doc/config_space.rst` state them | 39 rows pass in the simulator at seed 1, each of which failed on the tree before its mend | `top_resets_*`, `top_conform_*`, `top_dll_*` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit, global reset timed | at least 0 ps | met: `kus_route` +16.0, `kus_csr` +101.0, `kus_hpc` +159.9, `kus_cfg` +109.7, `kus_stack` +703.5, `kus_stack_bif` +160.5, `kus_stack_slot` +700.9, `kus_stack_ur` +82.6, `kus_stack_rxmap` +185.0, `kus_stack_rb` +415.3, `kus_dll_rx_dllp` +118.8, `kus_dlcm` +25.9, `kus_stack_egress` +70.7, `kus_top` +687.5; missed: `kus_xbar` -1,195.2, `kus_voq` -339.2, `kus_ing` -206.3, `kus_dll_rx_fifo` -149.6, `kus_dll_rx` -96.5, `kus_dll_rx_filter` -54.6, `kus_dll_tx` -49.9; every path from the reset meets but those of `kus_xbar` (-421.5) and `kus_ing` (KUS_ING_RESET) (worst paths under Known issues) | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit, global reset timed | at least 0 ps | met: `kus_route` +16.0, `kus_csr` +101.0, `kus_hpc` +159.9, `kus_cfg` +109.7, `kus_stack` +703.5, `kus_stack_bif` +160.5, `kus_stack_slot` +700.9, `kus_stack_ur` +82.6, `kus_stack_rxmap` +185.0, `kus_stack_rb` +415.3, `kus_dll_rx_dllp` +118.8, `kus_dlcm` +25.9, `kus_stack_egress` +70.7, `kus_top` +687.5; missed: `kus_xbar` -1,195.2, `kus_voq` -339.2, `kus_ing` -185.1, `kus_dll_rx_fifo` -149.6, `kus_dll_rx` -96.5, `kus_dll_rx_filter` -54.6, `kus_dll_tx` -49.9; every path from the reset meets but that of `kus_xbar` (-421.5); `kus_ing` from a run of that unit alone after its last change (worst paths under Known issues) | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,111.0 ps (-967.0 by the layout estimate), over 20,000 failing endpoints, 3.99 M cells and 1,046 RAM macros, 2,149 s on two threads; the worst paths are the crossbar's, from an arbiter's owner register into the burst slot registers in 62 logic levels (-715.9 ps on the previous tree, whose worst path was the egress buffer's read address) | `make synth-top` |
 | Router and data link control unit after layout, global route, slow (WC) and fast (BC) corners, global reset timed | no negative setup or hold slack at either corner | router setup +28.15 and +166.35 ps, hold +53.01 and +7.43 ps; `kus_dlcm` setup +66.74 and +536.23 ps, hold +49.25 and +0.00 ps (a flow control register's own loop at the fast corner): met | `make pnr` |
 | Proofs | decided | 7 of 8 pass: `ing_place` by induction, `dll_replay_counts` without a bound (abc pdr), and bounded with abc bmc3 `ing_credit` (depth 8), `ing_credit_return` (depth 14, past the first return advertised while the slot is up at step 13, one start a beat), `dll_replay` (depth 21), `voq_order` (8 entries, both paths, depth 9; 8 queued entries first at step 11), `ing_track` (depth 8); `ing_banks` undecided by SymbiYosys (a complete search of its reachable states at 8 cells a bank, `dv/formal/bank_reach.c`, run by hand, finds no negative space in 25,420,710 states) | `make formal` |
@@ -170,9 +170,9 @@ Timing (600 MHz, slow corner, `make synth`, global reset timed as a data input)
 - `kus_voq` -339.2 ps: from the decoded entry register `dec_r` into the
   overflow counters and IDO valid flags of the order block, 36 logic levels
   (-133.8 ps with the reset untimed, on another path).
-- `kus_ing` -206.3 ps: from the release tracker's read tag into its hit flags
-  (6 levels after a RAM read), and through the held credit returns (-181.9 ps,
-  35 levels). KUS_ING_RESET_LINE
+- `kus_ing` -185.1 ps: from the parsed TLP register into the header bank
+  select, 37 logic levels, and from the release tracker's read tag into its
+  hit flags (-178.6 ps, 6 levels after a RAM read).
 - `kus_dll_rx_fifo` -149.6 ps after two attempts: from the gather stage's
   carried flag into the drain's slot ranks, 28 logic levels (-91.7 ps with the
   reset untimed).
