@@ -97,7 +97,7 @@ The test command is `make test`.
 | `make model` | the Murphi models of `dv/model/` and their planted faults (outside CI) |
 | `make coverage` | Verilator line, branch and covergroup coverage per unit against the 90% target and per covergroup bin, with the known gaps of `dv/coverage/known_gaps.txt`; in CI it summarizes the coverage files of the test stage |
 | `make synth` | synthesis of the top and every unit for ASAP7 at 600 MHz, slow corner (outside CI) |
-| `make pnr` | the reduced build for layout, and the layout of its units up to global route (outside CI) |
+| `make pnr` | the reduced build for layout, and the layout of its units up to global route, failing a unit on a missing or negative setup or hold slack at either corner (outside CI) |
 
 `bash .ci/run` runs the tests on six cores with coverage-instrumented
 Verilator models, and lint, elab and formal one after another on the other
