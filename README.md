@@ -141,10 +141,10 @@ tree, with the global reset timed as a data input.
 | Router and data link control unit after layout, global route, slow (WC) and fast (BC) corners, global reset timed | no negative setup or hold slack at either corner | router setup +28.15 and +166.35 ps, hold +53.01 and +7.43 ps; `kus_dlcm` setup +66.74 and +536.23 ps, hold +49.25 and +0.00 ps (a flow control register's own loop at the fast corner): met | `make pnr` |
 | Proofs | decided | 7 of 8 pass: `ing_place` by induction, `dll_replay_counts` without a bound (abc pdr), and bounded with abc bmc3 `ing_credit` (depth 8), `ing_credit_return` (depth 14, past the first return advertised while the slot is up at step 13, one start a beat), `dll_replay` (depth 21), `voq_order` (8 entries, both paths, depth 9; 8 queued entries first at step 11), `ing_track` (depth 8); `ing_banks` undecided by SymbiYosys (a complete search of its reachable states at 8 cells a bank, `dv/formal/bank_reach.c`, run by hand, finds no negative space in 25,420,710 states) | `make formal` |
 | Murphi models | under 5 minutes each, every planted fault caught | Ack/Nak 2,287,528 states in 45 s, commit pipeline 134,319 states in 39 s, 11 of 11 planted faults caught (not run again on this tree) | `make model` |
-| Mutants (deliberate test bugs), 32 rows | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent by eqy (m20, m22, m27, m30), 2 waived (m29, m34), 3 known survivors (m15, m17, m32), none undecided; the whole table on this tree, 3,615 s of processor time with its baselines taken from the local CI run's test stage where it had them | `make mutants` |
-| Line and branch coverage of the RTL, test stage's Verilator rows | 90% of lines and of branches per unit | lines 97.8% (5,022 of 5,135) and branches 96.0% (2,430 of 2,530) over 154 Verilator runs of a local CI run of this tree before its last three RTL changes, no exclusions; every unit at 90% but `hpc` lines 73.6% (its unreached lines are property declarations and assertions), `lib` lines 84.0% (constant functions that run at elaboration) and `route` branches 87.8% (nine untaken branches, listed in `dv/coverage/known_gaps.txt`) | `make coverage` |
+| Mutants (deliberate test bugs), 32 rows | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent by eqy (m20, m22, m27, m30), 2 waived (m29, m34), 3 known survivors (m15, m17, m32), none undecided; the whole table in a local CI run of this tree, 1,043 s of processor time with its baselines from that run's test stage | `make mutants` |
+| Line and branch coverage of the RTL, test stage's Verilator rows | 90% of lines and of branches per unit | lines 97.8% (5,050 of 5,163) and branches 96.1% (2,459 of 2,558) over 154 Verilator runs of a local CI run of this tree, no exclusions; every unit at 90% but `hpc` lines 73.6% (its unreached lines are property declarations and assertions), `lib` lines 84.0% (constant functions that run at elaboration) and `route` branches 87.8% (nine untaken branches, listed in `dv/coverage/known_gaps.txt`) | `make coverage` |
 | Cover points of `dv/tb/kus_tb_cov.svh` | every bin | 318 of 326 bins (97.5%); missed: IDO and RO passes of a posted write, the DLCMSM leaving DL_Feature or DL_Init2 for DL_Inactive, the switch's non-posted data credits exhausted and refilled, a reset of stack 2 under traffic and an upstream hot reset when idle | `make coverage` |
-| CI time on 8 cores | about half an hour | missed, not measured in full: a local `.ci/run` of this tree, on this machine with a flat synthesis beside it, passed lint, elab and formal and had 267 of its 419 test runs done after 85 minutes (the coverage build of the top-level Verilator model alone took 3,316 s) when it was stopped; the other 124 simulator runs of the CI set, run on the final tree afterwards, took 10,653 s of processor time with no failure outside `dv/known_failures.txt`, and the whole mutant table 3,615 s. The top-level rows that name both simulators now run in Verilator only in CI, which takes about 8,500 s of processor time off the test stage. The last CI run, on the previous tree, took 5,286 s and failed | `.ci/run` |
+| CI time on 8 cores | about half an hour | 2,136 s (35.6 minutes) for a local `.ci/run` of this tree on this machine, 16,174 s of processor time: test stage 1,943 s (408 passed, 12 listed failures), lint 104 s, elab 6 s, formal 324 s, coverage 7 s, mutants 187 s; missed by about six minutes | `.ci/run` |
 
 ## Limits
 
@@ -336,8 +336,6 @@ Verification
   summary now reads Verilator's cover property points and skips them. It
   stopped at them before, which fails the coverage step; the last CI run's
   coverage step failed, but its kept output does not say why.
-- CI misses its half-hour aim: in the local run the first 219 test runs
-  took 15,186 s of processor time and the Verilator model builds 6,599 s,
-  before the change above, and the coverage build of the top-level Verilator
-  model is the longest single step. The CI run after this change was not
-  timed.
+- CI misses its half-hour aim by about six minutes (2,136 s in a local run of
+  this tree); the test stage is most of it, and the coverage build of the
+  top-level Verilator model is its longest single step.
