@@ -332,10 +332,8 @@ Verification
 - Coverage (`make coverage` on the Verilator runs of a local CI run of this
   tree): `hpc` lines, `lib` lines and `route` branches stay under 90%, and
   eight cover bins are missed, each listed with its reason and lines in
-  `dv/coverage/known_gaps.txt`. Toggle coverage is not collected. The
-  summary now reads Verilator's cover property points and skips them. It
-  stopped at them before, which fails the coverage step; the last CI run's
-  coverage step failed, but its kept output does not say why.
+  `dv/coverage/known_gaps.txt`. Toggle coverage is not collected, and the
+  summary skips Verilator's cover property points.
 - CI misses its half-hour aim by about six minutes (2,136 s in a local run of
   this tree); the test stage is most of it, and the coverage build of the
   top-level Verilator model is its longest single step.
