@@ -75,6 +75,7 @@ module kus_ing_credit
   logic [STACK_SLOTS-1:0] init_ok_r;
   guard_e guard_r;
   logic [1:0] hold_r;
+  logic guard_wrap;
   logic [STACK_SLOTS-1:0][SUM_W-1:0] slot_cells_r;
   logic [STACK_SLOTS-1:0][SUM_W-1:0] slot_hdrs_r;
   logic [SUM_W-1:0] total_cells_r;
@@ -161,6 +162,10 @@ module kus_ing_credit
     end
   end
 
+  // Last hold cycle, after which the guard samples again
+  assign guard_wrap = !(guard_r inside {GUARD_SAMPLE, GUARD_SUM, GUARD_COMPARE, GUARD_DECIDE})
+      && hold_r == 2'd1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       guard_r <= GUARD_SAMPLE;
@@ -176,7 +181,7 @@ module kus_ing_credit
         end
         default: begin
           hold_r <= hold_r - 2'd1;
-          if (hold_r == 2'd1) begin
+          if (guard_wrap) begin
             guard_r <= GUARD_SAMPLE;
           end
         end
@@ -195,9 +200,7 @@ module kus_ing_credit
       snap_load_r <= '1;
     end else begin
       for (int s = 0; s < STACK_SLOTS; s++) begin
-        snap_load_r[s] <= !i_slot_up[s]
-            || (!(guard_r inside {GUARD_SAMPLE, GUARD_SUM, GUARD_COMPARE, GUARD_DECIDE})
-                && hold_r == 2'd1);
+        snap_load_r[s] <= !i_slot_up[s] || guard_wrap;
       end
     end
   end
