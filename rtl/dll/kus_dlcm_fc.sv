@@ -63,6 +63,8 @@ module kus_dlcm_fc
   logic    [NUM_CLS-1:0][1:0] own_data_scale_r;
   fc_set_t                    init_value;
   fc_set_t                    init_value_r;
+  logic    [NUM_CLS-1:0][1:0] init_hdr_scale;
+  logic    [NUM_CLS-1:0][1:0] init_data_scale;
   logic                       init_held_r;
   logic                       init_frozen_r;
 
@@ -219,10 +221,16 @@ module kus_dlcm_fc
       init_frozen_r <= i_fc_init_ok;
       init_held_r   <= 1'b1;
       base_r        <= rcvd_q_r;
-      for (int cls = 0; cls < NUM_CLS; cls++) begin
-        own_hdr_scale_r[cls]  <= i_scaled ? hdr_need[cls] : 2'b00;
-        own_data_scale_r[cls] <= i_scaled ? data_need[cls] : 2'b00;
-      end
+      own_hdr_scale_r  <= init_hdr_scale;
+      own_data_scale_r <= init_data_scale;
+    end
+  end
+
+  // Pick the scales of the InitFC values
+  always_comb begin
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      init_hdr_scale[cls]  = i_scaled ? hdr_need[cls] : 2'b00;
+      init_data_scale[cls] = i_scaled ? data_need[cls] : 2'b00;
     end
   end
 
@@ -232,17 +240,13 @@ module kus_dlcm_fc
   always_ff @(posedge i_clk) begin
     if (i_state == DL_INIT1 && !init_frozen_r) begin
       for (int cls = 0; cls < NUM_CLS; cls++) begin
-        logic [1:0] hdr_scale;
-        logic [1:0] data_scale;
-        hdr_scale  = i_scaled ? hdr_need[cls] : 2'b00;
-        data_scale = i_scaled ? data_need[cls] : 2'b00;
         init_value_r[cls].hdr  <= init_offer[cls].hdr;
         init_value_r[cls].data <= init_offer[cls].data;
-        if (init_offer[cls].hdr > (HDR_FIELD_MAX << shift_of(hdr_scale))) begin
-          init_value_r[cls].hdr <= HDR_FIELD_MAX << shift_of(hdr_scale);
+        if (init_offer[cls].hdr > (HDR_FIELD_MAX << shift_of(init_hdr_scale[cls]))) begin
+          init_value_r[cls].hdr <= HDR_FIELD_MAX << shift_of(init_hdr_scale[cls]);
         end
-        if (init_offer[cls].data > (DATA_FIELD_MAX << shift_of(data_scale))) begin
-          init_value_r[cls].data <= DATA_FIELD_MAX << shift_of(data_scale);
+        if (init_offer[cls].data > (DATA_FIELD_MAX << shift_of(init_data_scale[cls]))) begin
+          init_value_r[cls].data <= DATA_FIELD_MAX << shift_of(init_data_scale[cls]);
         end
       end
     end
