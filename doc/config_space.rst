@@ -1009,7 +1009,8 @@ The slot registers of downstream bridge n act on slot n-1 of the hot-plug
 pins. Each pin is taken as it is at the end of a reset that clears Slot
 Status (the global reset, an upstream hot reset, a Secondary Bus Reset of
 bridge 0 or a re-bifurcation of the slot's stack), so a pin that keeps its
-level through such a reset, or changes during it, sets no event.
+level through such a reset, or changes during it up to two cycles before its
+end, sets no event.
 
 .. list-table::
    :header-rows: 1

@@ -303,9 +303,7 @@ Queues, ingress and configuration
 - During a re-bifurcation, a link partner that ignores the link disable keeps
   its slot DL_Active until the drain limit, and the TLPs it sends until then
   are forwarded. Routing sends it nothing from the apply on.
-- The slot pins pass a two-stage synchronizer, so a pin that changes in the
-  last two cycles of a reset can show as an event after it. A pin that rises
-  during a re-bifurcation's stack reset is not tested.
+- A slot pin that rises during a re-bifurcation's stack reset is not tested.
 - `top_sbr_mid` (listed): after the Secondary Bus Reset of bridge 0 clears
   the downstream bridges' bus numbers, completions of peer-to-peer reads
   still in flight go to port 0, as `doc/interface.rst` routes a completion
