@@ -1656,6 +1656,7 @@ package kus_dl_ref_pkg;
     longint ack_times[$];
     longint cycle;
     int replay_latency;
+    bit full_ack_ends_replay;  // an Ack of the newest frame may end a replay after its frame in progress
     int errors;
     int frames;
     int new_frames;
@@ -1666,6 +1667,7 @@ package kus_dl_ref_pkg;
     function new(string name);
       this.name = name;
       replay_latency = 64;
+      full_ack_ends_replay = 0;
       errors = 0;
       frames = 0;
       new_frames = 0;
@@ -1753,6 +1755,10 @@ package kus_dl_ref_pkg;
       // New TLP
       if (!any_sent || seq == seq_t'(newest + 1)) begin
         if (!any_sent && seq != 0) error($sformatf("first TLP after link-up has seq %0d", seq));
+        if (in_replay && full_ack_ends_replay && acked == newest) begin
+          // Replayed frames that were on their way at the Ack left the replay open
+          in_replay = 0;
+        end
         if (in_replay) begin
           error($sformatf("new TLP %0d before the replay reached %0d (last %0d)", seq, newest,
                           last));
