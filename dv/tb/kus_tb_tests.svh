@@ -26,6 +26,7 @@
 `include "kus_tb_tests_resets.svh"
 `include "kus_tb_tests_dll.svh"
 `include "kus_tb_tests_timer.svh"
+`include "kus_tb_tests_replay.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -105,6 +106,9 @@ task automatic run_test(string name);
         "dll_init_acks":
     run_test_dll(name);
     "dll_timer_stall", "dll_timer_x1", "dll_timer_fire": run_test_timer(name);
+    "dll_replay_timer", "dll_replay_ack_all", "dll_replay_ack_part", "dll_replay_nak",
+        "dll_replay_rollover":
+    run_test_replay(name);
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask
