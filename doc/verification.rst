@@ -1503,6 +1503,98 @@ injected while it is down.
      - ``top_dll_init_acks``, ``top_dll_init_acks_x4``,
        ``top_min_dll_init_acks``, ``top_min_dll_init_acks_x4``
 
+The replay rows (``dv/tb/kus_tb_tests_replay.svh``) record every TLP frame
+that the PHY model takes from the port, with the cycles of the beats that hold
+its first and last segment, and every ready beat with idle segments. They
+write 512-byte TLPs (17 segments a frame) from the host to one port, 40 at
+x16, 24 at x8, and 12 at x4 and on a x1 link (``+count``), with the card's Acks
+withheld, and the card sends the Acks and Naks that the test asks for at Nak
+priority. ``+port``, ``+modes``, ``+lanes``, ``+speed`` and ``+paced`` (ready
+paced at the line rate) choose the link. Every replay is checked to carry the
+frames from the oldest unacknowledged one in order, the transmit monitor
+compares each replayed frame with the original, and no ready beat from the
+start of a replay's first frame to the end of its last may have an idle
+segment. The allowance is 16 cycles and 12 beat times at the line rate for the
+transmit pipeline, plus 64 cycles for the switch to act on an Ack or Nak. The
+transmit monitor sees a frame only at its end, so these rows give it that
+allowance and two frame times as its Ack latency (``replay_latency``), and
+let an Ack of every frame end a replay after the frames already on their way
+(``full_ack_ends_replay``, off by default). Every row ends with each write delivered once and in
+order and the credits back at idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 62 22
+
+   * - Test
+     - What it does and checks
+     - Rows
+   * - ``dll_replay_timer``
+     - ``REPLAY_TIMER`` is twice a replay of the batch plus four allowances
+       and 200 cycles (``+limit``). One write is sent, and ready is held low
+       for half of ``REPLAY_TIMER`` after the beat that holds the frame's
+       first segment. Its replay must start from ``REPLAY_TIMER`` cycles
+       after the beat that holds its last segment to one allowance later.
+       The replayed frame is stalled in the same way, and the next replay is
+       timed from the end of the replayed frame. Then a batch is sent: its
+       first replay is timed from the end of its first frame, and the second
+       from the end of the first replayed frame, so neither the later frames
+       of the batch nor those of the replay restart the timer. ``REPLAYS``
+       must rise by 2 in each part, with ``REPLAY_TIMEOUT`` set. Prints
+       ``REPLAY_STALL``, ``REPLAY_TIME`` and ``REPLAY_RUN``.
+     - ``top_dll_replay_timer_x16``, ``_x8``, ``_x4``, ``_x1``,
+       ``top_dll_replay_min_timer_x4``
+   * - ``dll_replay_ack_all``
+     - A Nak starts a replay of the batch, and the card sends an Ack of every
+       TLP once the replay's second frame is on the link, while the host
+       queues four more writes. No replayed frame may start later than the
+       allowance after the Ack, fewer frames than the batch must have been
+       replayed, the frame in progress must be finished, and the new TLPs
+       must start after the last replayed frame. With the new TLPs
+       acknowledged too, ``REPLAY_TIMER`` is set to 100 and no frame may
+       leave in the next 1,000 cycles. ``REPLAYS`` must rise by 1. The row
+       fails as not reaching its corner when a whole replay would end less
+       than two frames after the bound. Prints ``REPLAY_ACK_ALL``.
+     - ``top_dll_replay_ack_all_x16``, ``_x4``, ``_x1``
+   * - ``dll_replay_ack_part``
+     - A Nak starts a replay of the batch, and at its middle the card
+       acknowledges the first three quarters while the host queues four
+       more writes. The replay must run to its end and the new TLPs must
+       follow it. The Ack restarts ``REPLAY_TIMER``, so the first timer
+       replay must start from ``REPLAY_TIMER`` cycles after the Ack to that
+       plus 64 cycles and one allowance, and it sets REPLAY_NUM to 0, so
+       exactly three timer replays must pass before the fourth expiry rolls
+       REPLAY_NUM over and ``o_pl_retrain`` rises. After Recovery every
+       unacknowledged frame is replayed. ``REPLAYS`` must rise by 5, with
+       ``REPLAY_TIMEOUT`` and ``REPLAY_ROLLOVER`` set. Prints
+       ``REPLAY_ACK_PART``.
+     - ``top_dll_replay_ack_part_x16``, ``_x8``
+   * - ``dll_replay_nak``
+     - A Nak starts a replay of the batch. In its middle a Nak purges the
+       first quarter, and in the middle of the next replay a Nak purges
+       nothing. Each replay must run to its end and be followed at once by
+       one more replay of every unacknowledged frame, the new TLPs queued
+       at the first of these Naks must start after the last replay, no
+       further replay may follow within 2,000 cycles, and ``REPLAYS`` must
+       rise by 3. Prints ``REPLAY_NEW``.
+     - ``top_dll_replay_nak_x16``, ``_x4``
+   * - ``dll_replay_rollover``
+     - ``REPLAY_TIMER`` is 40,000. Four Naks naming the frame before the
+       batch go out, the first to start replay A and each later one once
+       the replay in progress has sent half of its frames, so that the
+       second and third schedule replays B and C, and the fourth rolls
+       REPLAY_NUM over inside C. A and B must run whole. C must have started
+       before ``o_pl_retrain`` rose and sent fewer frames than the batch,
+       its last frame must have ended by the request, the request must come
+       within 64 cycles, one allowance and one frame of the fourth Nak, and
+       no TLP frame may start from the request to the end of Recovery (200
+       cycles, ready high with ``+recovery_ready=1``). Then every frame must
+       be replayed from the oldest. ``REPLAYS`` must rise by 4, the card
+       must count 4 replays, and ``REPLAY_ROLLOVER`` must be set. Prints
+       ``REPLAY_ROLLOVER``.
+     - ``top_dll_replay_rollover_x16``, ``_x8_ready``, ``_x4``, ``_x1``,
+       ``top_dll_replay_min_rollover_x16``
+
 Throughput runs
 ===============
 
