@@ -874,8 +874,8 @@ specification and are settled here:
   without AtomicOp routing support being reported.
 * Payload size is checked against 512 bytes, not the programmed
   Max_Payload_Size.
-* An Ack during a replay does not shorten it, and a Nak during a replay adds
-  one more.
+* An Ack during a replay shortens it only when it acknowledges every TLP
+  sent, and a Nak during a replay adds one more.
 * ID-routed messages are never redirected by ACS, and P2P Completion
   Redirect applies to every peer completion.
 * Error messages are coalesced per bridge and class while one waits.
