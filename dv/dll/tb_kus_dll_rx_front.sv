@@ -69,6 +69,7 @@ module tb_kus_dll_rx_front
       .i_flush        (flush),
       .i_purge        (purge),
       .i_acknak_enable(1'b1),
+      .i_beat_live    (1'b1),
       .i_rx           (rx),
       .i_nts          (nts),
       .o_acknak_valid (acknak_valid),
@@ -82,7 +83,10 @@ module tb_kus_dll_rx_front
       .o_feature_valid(feature_valid),
       .o_feature      (feature),
       .o_pm_valid     (pm_valid),
-      .o_bad_count    (bad_count)
+      .o_bad_count    (bad_count),
+      .o_beat_init    (),
+      .o_beat_open    (),
+      .o_fc_live      ()
   );
 
   kus_dll_rx_filter #(
@@ -93,6 +97,7 @@ module tb_kus_dll_rx_front
       .i_lanes       (lanes),
       .i_flush       (flush),
       .i_purge       (purge),
+      .i_live        (1'b1),
       .i_rx          (rx),
       .i_rewind      (rewind),
       .i_rewind_seq  (rewind_seq),

@@ -20,7 +20,7 @@ module tb_kus_dll_rx_hold
   localparam int HOLD[HOLDS] = '{1, 2, LAT_DLLP - 1, LAT_DLLP, LAT_DLLP + 1, 3 * LAT_DLLP + 7};
   localparam int HOLD_MAX = 3 * LAT_DLLP + 7;
 
-  // Cycles from the rise of PL_LinkUp to FC_INIT2, when the TLP enable rises
+  // Cycles from the rise of PL_LinkUp to the own InitFC1 set, when the open flag rises
   localparam int INIT = 2 * LAT_DLLP;
   localparam int CYCLES = FALL + HOLD_MAX + INIT + 4 * LAT_DLLP;
 
@@ -39,7 +39,7 @@ module tb_kus_dll_rx_hold
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic linkup = 1'b0;
-  logic tlp_enable = 1'b0;
+  logic rx_open = 1'b0;
   logic purge = 1'b0;
   rx_dw_t [DWS-1:0] phy_rx;
   seq_t nts;
@@ -54,6 +54,7 @@ module tb_kus_dll_rx_hold
   seq_t oor_seq;
   logic [FC_KINDS-1:0][NUM_CLS-1:0] fc_valid;
   dllp_t [FC_KINDS-1:0][NUM_CLS-1:0] fc;
+  logic fc_live;
   logic feature_valid;
   dllp_t feature;
   logic [PM_KINDS-1:0] pm_valid;
@@ -73,7 +74,7 @@ module tb_kus_dll_rx_hold
       .i_lanes             (3'(WIDTH)),
       .i_phy_rx            (phy_rx),
       .i_pl_linkup         (linkup),
-      .i_tlp_enable        (tlp_enable),
+      .i_rx_open           (rx_open),
       .i_purge             (purge),
       .i_acknak_limit      (16'd100),
       .i_nts               (nts),
@@ -87,6 +88,7 @@ module tb_kus_dll_rx_hold
       .o_rcvd_oor_seq      (oor_seq),
       .o_rcvd_fc_valid     (fc_valid),
       .o_rcvd_fc           (fc),
+      .o_rcvd_fc_live      (fc_live),
       .o_rcvd_feature_valid(feature_valid),
       .o_rcvd_feature      (feature),
       .o_rcvd_pm_valid     (pm_valid),
@@ -113,12 +115,14 @@ module tb_kus_dll_rx_hold
     dllp_t feature;
     logic [PM_KINDS-1:0] pm_valid;
     int bad;
-    int dropped;
+    int acknaks;
+    logic [NUM_CLS-1:0] init;
   } beat_expect_t;
 
   beat_expect_t expect_beat[CYCLES];
   bit flushed[CYCLES];
   bit enabled[CYCLES];
+  bit live[CYCLES];
 
   int errors = 0;
   int held_leaks = 0;
@@ -145,7 +149,8 @@ module tb_kus_dll_rx_hold
     none.feature = '0;
     none.pm_valid = '0;
     none.bad = 0;
-    none.dropped = 0;
+    none.acknaks = 0;
+    none.init = '0;
     foreach (none.fc[kind, cls]) none.fc[kind][cls] = '0;
     return none;
   endfunction
@@ -204,11 +209,8 @@ module tb_kus_dll_rx_hold
     pm = -1;
     case (dllp.kind)
       DK_ACK, DK_NAK: begin
-        // Drop the Acks and Naks of a beat received before FC_INIT2
-        if (!enabled[cycle]) begin
-          expect_beat[cycle].dropped++;
-          return;
-        end
+        // Whether the beat is live is decided once the whole beat is known
+        expect_beat[cycle].acknaks++;
         expect_beat[cycle].acknak = 1;
         expect_beat[cycle].seq = dllp.seq;
         if (dllp.kind == DK_NAK) expect_beat[cycle].nak = 1;
@@ -218,6 +220,7 @@ module tb_kus_dll_rx_hold
         kind = (dllp.kind == DK_INITFC1) ? FC_KIND_INIT1 :
             (dllp.kind == DK_INITFC2) ? FC_KIND_INIT2 : FC_KIND_UPDATE;
         expect_beat[cycle].fc_valid[kind][int'(dllp.fc_cls)] = 1'b1;
+        if (kind != FC_KIND_UPDATE) expect_beat[cycle].init[int'(dllp.fc_cls)] = 1'b1;
         expect_beat[cycle].fc[kind][int'(dllp.fc_cls)] = dllp.encode();
       end
       DK_FEATURE: begin
@@ -231,6 +234,26 @@ module tb_kus_dll_rx_hold
       default: error($sformatf("the stream holds a %s", dllp.describe()));
     endcase
     if (pm >= 0) expect_beat[cycle].pm_valid[pm] = 1'b1;
+  endfunction
+
+  // Mark the live beats by the rule of doc/interface.rst: the open flag was high when the beat
+  // arrived, and by its end an InitFC1 or InitFC2 of every class has arrived since the receiver
+  // was last flushed. A beat's DLLPs reach the record unless a flush falls within two cycles of
+  // it, and every flush clears the record.
+  function automatic void mark_live();
+    logic [NUM_CLS-1:0] seen;
+    seen = '0;
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      logic [NUM_CLS-1:0] beat_init;
+      bit kept;
+      kept = cycle + 2 < CYCLES && !flushed[cycle] && !flushed[cycle+1] && !flushed[cycle+2];
+      beat_init = kept ? expect_beat[cycle].init : '0;
+      live[cycle] = kept && enabled[cycle] && (seen | beat_init) == '1;
+      for (int c = cycle; c <= cycle + 2 && c < CYCLES; c++) begin
+        if (flushed[c]) seen = '0;
+      end
+      if (kept) seen = seen | beat_init;
+    end
   endfunction
 
   // A beat's results leave only if no cycle from the beat to its results flushes the receiver
@@ -251,7 +274,14 @@ module tb_kus_dll_rx_hold
     beat_expect_t want;
     bit bad_want;
     run = $sformatf("hold %0d lead %0d cycle %0d", hold, lead, cycle);
+    mark_live();
     want = delivered(beat) ? expect_beat[beat] : empty_beat();
+    if (delivered(beat) && !live[beat]) begin
+      acknaks_dropped += want.acknaks;
+      want.acknak = 0;
+      want.nak = 0;
+      want.seq = '0;
+    end
     bad_want = delivered(bad_beat) && expect_beat[bad_beat].bad > 0;
 
     // Count the results of beats taken while held down
@@ -291,6 +321,10 @@ module tb_kus_dll_rx_hold
     end else if (feature_valid && feature != want.feature) begin
       error($sformatf("%s: Data_Link_Feature %08h, expected %08h", run, feature, want.feature));
     end
+    if (beat >= 0 && fc_live !== (delivered(beat) && live[beat])) begin
+      error($sformatf("%s: live flag %0b with the FC results, expected %0b (beat %0d)", run,
+                      fc_live, delivered(beat) && live[beat], beat));
+    end
     if (pm_valid != want.pm_valid) begin
       error($sformatf("%s: PM flags %b, expected %b (beat %0d)", run, pm_valid, want.pm_valid,
                       beat));
@@ -303,7 +337,6 @@ module tb_kus_dll_rx_hold
       if (beat < FALL) beats_before++;
       else beats_after++;
     end
-    if (delivered(beat)) acknaks_dropped += expect_beat[beat].dropped;
     if (want.acknak && beat > FALL) acknaks_new++;
 
     // No TLP is sent, so the TLP path stays idle
@@ -311,7 +344,7 @@ module tb_kus_dll_rx_hold
   endfunction
 
   // One run: DLLPs back to back from the first beat, PL_LinkUp low from FALL for a hold time,
-  // the purge in the cycle after the fall, as kus_dlcm gives it, and the TLP enable from INIT
+  // the purge in the cycle after the fall, as kus_dlcm gives it, and the open flag from INIT
   // cycles after the rise
   task automatic run(int hold, int lead);
     rx_dw_t stream[$];
@@ -331,7 +364,7 @@ module tb_kus_dll_rx_hold
     tag = 0;
     phy_rx = '0;
     linkup = 1'b1;
-    tlp_enable = 1'b1;
+    rx_open = 1'b1;
     purge = 1'b0;
     nts = NTS_UP;
     rst_n = 1'b0;
@@ -366,7 +399,7 @@ module tb_kus_dll_rx_hold
       // until FC_INIT2
       linkup = !(cycle >= FALL && cycle < rise);
       purge = cycle == FALL + 1;
-      tlp_enable = enabled[cycle];
+      rx_open = enabled[cycle];
       if (cycle >= FALL + 2) nts = '0;
       if (cycle >= init2) nts = NTS_NEW;
       @(negedge clk);

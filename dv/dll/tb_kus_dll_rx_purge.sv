@@ -51,6 +51,7 @@ module tb_kus_dll_rx_purge
       .i_flush        (purge),
       .i_purge        (purge),
       .i_acknak_enable(1'b1),
+      .i_beat_live    (1'b1),
       .i_rx           (rx),
       .i_nts          (nts),
       .o_acknak_valid (acknak_valid),
@@ -64,7 +65,10 @@ module tb_kus_dll_rx_purge
       .o_feature_valid(feature_valid),
       .o_feature      (feature),
       .o_pm_valid     (pm_valid),
-      .o_bad_count    (bad_count)
+      .o_bad_count    (bad_count),
+      .o_beat_init    (),
+      .o_beat_open    (),
+      .o_fc_live      ()
   );
 
   always #1 clk = ~clk;

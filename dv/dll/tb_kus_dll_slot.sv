@@ -74,6 +74,8 @@ module tb_kus_dll_slot
   localparam int RB_ADDR_W = $clog2(RB_BANK_WORDS);
 
   logic                                tlp_enable;
+  logic                                rx_open;
+  logic                                rcvd_fc_live;
   logic                                purge;
   localparam int OOR_W = $clog2(WIDTH * SEG_DWS / 2 + 1);
 
@@ -118,7 +120,7 @@ module tb_kus_dll_slot
       .i_lanes       (i_lanes),
       .i_phy_rx      (i_phy_rx),
       .i_pl_linkup   (i_pl_linkup),
-      .i_tlp_enable  (tlp_enable),
+      .i_rx_open     (rx_open),
       .i_purge       (purge),
       .i_acknak_limit(i_csr_dl.acknak_timer),
       .i_nts         (nts),
@@ -132,6 +134,7 @@ module tb_kus_dll_slot
       .o_rcvd_oor_seq      (oor_seq),
       .o_rcvd_fc_valid     (fc_valid),
       .o_rcvd_fc           (fc),
+      .o_rcvd_fc_live      (rcvd_fc_live),
       .o_rcvd_feature_valid(feature_valid),
       .o_rcvd_feature      (feature),
       .o_rcvd_pm_valid     (pm_valid),
@@ -207,6 +210,7 @@ module tb_kus_dll_slot
       .i_pl_l1         (1'b0),
       .i_rcvd_fc_valid     (fc_valid),
       .i_rcvd_fc           (fc),
+      .i_rcvd_fc_live      (rcvd_fc_live),
       .i_rcvd_feature_valid(feature_valid),
       .i_rcvd_feature      (feature),
       .i_rcvd_pm_valid     (pm_valid),
@@ -216,6 +220,7 @@ module tb_kus_dll_slot
       .o_dl_state      (o_dl_state),
       .o_dl_up         (o_dl_up),
       .o_tlp_enable    (tlp_enable),
+      .o_rx_open       (rx_open),
       .o_purge         (purge),
       .i_fc_alloc      (i_fc_alloc),
       .i_fc_rcvd       (i_fc_rcvd),

@@ -13,6 +13,8 @@ module kus_dlcm
     input  logic                                    i_pl_l1,
     input  logic        [FC_KINDS-1:0][NUM_CLS-1:0] i_rcvd_fc_valid,
     input  dllp_t       [FC_KINDS-1:0][NUM_CLS-1:0] i_rcvd_fc,
+    // the beat of the FC DLLPs counts as received from FC_INIT2 on
+    input  logic                                    i_rcvd_fc_live,
     input  logic                                    i_rcvd_feature_valid,
     input  dllp_t                                   i_rcvd_feature,
     input  logic        [PM_KINDS-1:0]              i_rcvd_pm_valid,
@@ -26,6 +28,8 @@ module kus_dlcm
     output dl_state_e                               o_dl_state,
     output logic                                    o_dl_up,
     output logic                                    o_tlp_enable,
+    // own InitFC1 set sent, or later: the receiver may take TLPs, Acks and Naks of live beats
+    output logic                                    o_rx_open,
     output logic                                    o_purge,
     input  fc_set_t                                 i_fc_alloc,
     input  fc_set_t                                 i_fc_rcvd,
@@ -74,6 +78,7 @@ module kus_dlcm
   logic                     rx_as_req_l1;
   logic                     rx_req_ack;
   logic                     rx_tlp;
+  logic                     rx_live;
   logic                     purge_r;
 
   always_ff @(posedge i_clk) begin
@@ -89,6 +94,7 @@ module kus_dlcm
       rx_as_req_l1       <= 1'b0;
       rx_req_ack         <= 1'b0;
       rx_tlp             <= 1'b0;
+      rx_live            <= 1'b0;
     end else begin
       rx_feature         <= 1'b0;
       rx_init1           <= 1'b0;
@@ -99,6 +105,7 @@ module kus_dlcm
       rx_as_req_l1       <= 1'b0;
       rx_req_ack         <= 1'b0;
       rx_tlp             <= 1'b0;
+      rx_live            <= 1'b0;
       // Drop what the receiver delivers in the purge cycle, which was received before DL_Down
       if (i_pl_linkup && !purge_r) begin
         if (i_rcvd_feature_valid) begin
@@ -124,6 +131,7 @@ module kus_dlcm
         rx_as_req_l1 <= i_rcvd_pm_valid[PM_KIND_AS_REQ_L1];
         rx_req_ack   <= i_rcvd_pm_valid[PM_KIND_REQ_ACK];
         rx_tlp       <= i_rcvd_tlp;
+        rx_live      <= i_rcvd_fc_live;
       end
     end
   end
@@ -154,8 +162,13 @@ module kus_dlcm
   logic      scaled;
   logic      init_recorded;
   logic      init_sent;
+  logic      feature_now;
 
-  assign scaled = i_csr_dl.scaled_fc_en && remote_valid_r && remote_scaled_r;
+  // Take the Scaled FC support of a Data_Link_Feature in the beat of the InitFC1 that ends
+  // DL_Feature, because the partner sent it first and that InitFC1 is recorded with its scales
+  assign feature_now = state_r == DL_FEATURE && rx_feature;
+  assign scaled = i_csr_dl.scaled_fc_en &&
+      (feature_now ? rx_feature_scaled : remote_valid_r && remote_scaled_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || state_r == DL_INACTIVE) begin
@@ -191,13 +204,18 @@ module kus_dlcm
               state_r <= DL_INIT1;
             end
           end
+          // The first live beat holds the value that completes the record, and whatever else
+          // it holds counts as received in FC_INIT2. A port whose record was complete before its
+          // own set went out moves on when the set is sent.
           DL_INIT1: begin
-            if (init_recorded && init_sent) begin
+            if (rx_live && rx_init2_or_update) begin
+              state_r <= DL_ACTIVE;
+            end else if (rx_live || (init_recorded && init_sent)) begin
               state_r <= DL_INIT2;
             end
           end
           DL_INIT2: begin
-            if (rx_init2_or_update || rx_tlp) begin
+            if ((rx_live && rx_init2_or_update) || rx_tlp) begin
               state_r <= DL_ACTIVE;
             end
           end
@@ -214,6 +232,8 @@ module kus_dlcm
   assign o_dl_state = state_r;
   assign o_dl_up = state_r == DL_ACTIVE;
   assign o_tlp_enable = state_r == DL_INIT2 || state_r == DL_ACTIVE;
+  assign o_rx_open = (state_r == DL_INIT1 && init_sent) || state_r == DL_INIT2 ||
+      state_r == DL_ACTIVE;
   assign o_fc_limit_valid = state_r == DL_INIT2 || state_r == DL_ACTIVE;
   assign o_purge = purge_r;
   assign o_ev_dl_down = purge_r;
@@ -272,6 +292,7 @@ module kus_dlcm
       .i_scaled        (scaled),
       .i_init_period   (i_csr_dl.fc_init_period),
       .i_update_period (i_csr_dl.fc_update_period),
+      .i_live          (rx_live),
       .i_init_valid    (rx_init_valid),
       .i_update_valid  (rx_update_valid),
       .i_fc_word       (rx_fc_word),
@@ -357,10 +378,25 @@ module kus_dlcm
       o_dl_up
   ) |-> $past(
       state_r
-  ) == DL_INIT2);
+  ) == DL_INIT2 || $past(
+      state_r == DL_INIT1 && rx_live
+  ));
+
+  // A live beat and an accepted TLP come only after the record is complete and the set sent
+  a_live_after_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || purge_r)
+                   rx_live |=> init_recorded && state_r inside {DL_INIT2, DL_ACTIVE});
+
+  a_tlp_after_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || purge_r)
+                   rx_tlp |-> init_recorded && state_r inside {DL_INIT2, DL_ACTIVE});
 
   a_no_tlp_before_init2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_tlp_enable |-> state_r inside {DL_INIT2, DL_ACTIVE});
+
+  a_open_after_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rx_open |-> init_sent || state_r inside {DL_INIT2, DL_ACTIVE});
 
 endmodule

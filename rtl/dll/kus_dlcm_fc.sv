@@ -11,7 +11,8 @@ module kus_dlcm_fc
     input  logic                            i_scaled,
     input  logic        [       15:0]       i_init_period,
     input  logic        [       15:0]       i_update_period,
-    // partner FC DLLPs of one beat, the last of each class
+    // partner FC DLLPs of one beat, the last of each class, and whether the beat is live
+    input  logic                            i_live,
     input  logic        [NUM_CLS-1:0]       i_init_valid,
     input  logic        [NUM_CLS-1:0]       i_update_valid,
     input  logic        [NUM_CLS-1:0][31:0] i_fc_word,
@@ -626,7 +627,7 @@ module kus_dlcm_fc
       record[cls] = i_init_valid[cls] && !recorded_r[cls] &&
           (i_state == DL_FEATURE || i_state == DL_INIT1);
       update[cls] = i_update_valid[cls] && recorded_r[cls] &&
-          (i_state == DL_INIT2 || i_state == DL_ACTIVE);
+          (i_state == DL_INIT2 || i_state == DL_ACTIVE || (i_state == DL_INIT1 && i_live));
     end
   end
 

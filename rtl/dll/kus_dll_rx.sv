@@ -15,7 +15,8 @@ module kus_dll_rx
     input  logic   [         2:0]              i_lanes,
     input  rx_dw_t [     DWS-1:0]              i_phy_rx,
     input  logic                               i_pl_linkup,
-    input  logic                               i_tlp_enable,
+    // own InitFC1 set sent, or later
+    input  logic                               i_rx_open,
     input  logic                               i_purge,
     input  logic   [        15:0]              i_acknak_limit,
     input  seq_t                               i_nts,
@@ -29,6 +30,8 @@ module kus_dll_rx
     output seq_t                               o_rcvd_oor_seq,
     output logic   [FC_KINDS-1:0][NUM_CLS-1:0] o_rcvd_fc_valid,
     output dllp_t  [FC_KINDS-1:0][NUM_CLS-1:0] o_rcvd_fc,
+    // the beat of the FC results counts as received from FC_INIT2 on
+    output logic                               o_rcvd_fc_live,
     output logic                               o_rcvd_feature_valid,
     output dllp_t                              o_rcvd_feature,
     output logic   [PM_KINDS-1:0]              o_rcvd_pm_valid,
@@ -64,10 +67,13 @@ module kus_dll_rx
   // while the data link layer is held down reaches kus_dll_tx or kus_dlcm. Its copy of ACKD_SEQ is
   // reset by the purge alone, as the transmitter's is. A result dropped in the first cycle of the
   // fall can move the intake's copy alone, and the purge of the next cycle resets both.
-  // Acks and Naks are taken only from beats received with the TLP enable. Before FC_INIT2 no TLP
-  // of the link can be outstanding, and an Ack left over from the old link would otherwise be
-  // reported out of range against the purged sequence numbers.
-  logic [CNT_W-1:0] bad_dllp_count;
+  // Acks and Naks are taken only from live beats (below). Before FC_INIT2 no TLP of the link can
+  // be outstanding, and an Ack left over from the old link would otherwise be reported out of
+  // range against the purged sequence numbers.
+  logic [  CNT_W-1:0] bad_dllp_count;
+  logic [NUM_CLS-1:0] beat_init;
+  logic               beat_open;
+  logic               beat_live_r;
 
   kus_dll_rx_dllp #(
       .WIDTH(WIDTH)
@@ -77,7 +83,8 @@ module kus_dll_rx
       .i_lanes        (i_lanes),
       .i_flush        (link_flush),
       .i_purge        (i_purge),
-      .i_acknak_enable(i_tlp_enable),
+      .i_acknak_enable(i_rx_open),
+      .i_beat_live    (beat_live_r),
       .i_rx           (i_phy_rx),
       .i_nts          (i_nts),
       .o_acknak_valid (o_rcvd_acknak_valid),
@@ -91,8 +98,28 @@ module kus_dll_rx
       .o_feature_valid(o_rcvd_feature_valid),
       .o_feature      (o_rcvd_feature),
       .o_pm_valid     (o_rcvd_pm_valid),
-      .o_bad_count    (bad_dllp_count)
+      .o_bad_count    (bad_dllp_count),
+      .o_beat_init    (beat_init),
+      .o_beat_open    (beat_open),
+      .o_fc_live      (o_rcvd_fc_live)
   );
+
+  // Mark the live beats. A beat is live when, by its end, an InitFC1 or InitFC2 of every class has
+  // arrived since PL_LinkUp rose and the own InitFC1 set had been sent when it arrived. The
+  // receiver combines the DLLPs of a beat, so their order in it is lost, and the whole beat of the
+  // record's last value counts as received in FC_INIT2. kus_dlcm records the same values from the
+  // FC results, so it reaches FC_INIT2 on the FC results of the first live beat.
+  logic [NUM_CLS-1:0] init_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || link_flush) begin
+      init_seen_r <= '0;
+      beat_live_r <= 1'b0;
+    end else begin
+      init_seen_r <= init_seen_r | beat_init;
+      beat_live_r <= beat_open && &(init_seen_r | beat_init);
+    end
+  end
 
   logic bad_dllp_r;
 
@@ -106,10 +133,10 @@ module kus_dll_rx
 
   assign o_ev_bad_dllp = bad_dllp_r;
 
-  // Admit the expected TLPs. The filter is flushed and restarts from sequence 0 while TLPs are
-  // refused. A partner may send TLPs from its FC_INIT2, before this port is in DL_Init2, and one
-  // that passed a held filter could reach the sequence stage after the enable and be accepted
-  // there alone, so the two copies of NEXT_RCV_SEQ would part.
+  // Admit the expected TLPs. The filter is flushed and restarts from sequence 0 until the own
+  // InitFC1 set is sent, and it takes the TLP starts of live beats only, which it learns beside
+  // its admission stage. A TLP of a beat before the first live one is discarded there and
+  // schedules nothing, so both copies of NEXT_RCV_SEQ agree.
   logic             filter_flush;
   rx_dw_t [DWS-1:0] admitted;
   logic             sched_ack;
@@ -123,7 +150,7 @@ module kus_dll_rx
   seq_t             filter_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign filter_flush = link_flush || !i_tlp_enable;
+  assign filter_flush = link_flush || !i_rx_open;
 
   kus_dll_rx_filter #(
       .WIDTH(WIDTH)
@@ -132,7 +159,8 @@ module kus_dll_rx
       .i_rst_n       (i_rst_n),
       .i_lanes       (i_lanes),
       .i_flush       (filter_flush),
-      .i_purge       (i_purge || !i_tlp_enable),
+      .i_purge       (i_purge || !i_rx_open),
+      .i_live        (beat_live_r),
       .i_rx          (i_phy_rx),
       .i_rewind      (rewind_r),
       .i_rewind_seq  (rewind_seq_r),
@@ -334,15 +362,15 @@ module kus_dll_rx
     end
   end
 
-  // Register the TLP enable for the sequence stage. It rises on entry to DL_Init2, and the
-  // partner's first TLP follows the InitFC2 sent after it, so the cycle of delay costs nothing.
+  // Register the open flag for the sequence stage. A TLP that the filter admitted takes longer
+  // than a cycle to get here, so the delay costs nothing.
   logic tlp_enable_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tlp_enable_r <= 1'b0;
     end else begin
-      tlp_enable_r <= i_tlp_enable;
+      tlp_enable_r <= i_rx_open;
     end
   end
 

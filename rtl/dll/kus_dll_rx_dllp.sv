@@ -14,6 +14,8 @@ module kus_dll_rx_dllp
     input  logic                               i_flush,
     input  logic                               i_purge,
     input  logic                               i_acknak_enable,
+    // beat three cycles behind i_rx counts as received from FC_INIT2 on
+    input  logic                               i_beat_live,
     input  rx_dw_t [     DWS-1:0]              i_rx,
     input  seq_t                               i_nts,
     output logic                               o_acknak_valid,
@@ -27,7 +29,13 @@ module kus_dll_rx_dllp
     output logic                               o_feature_valid,
     output dllp_t                              o_feature,
     output logic   [PM_KINDS-1:0]              o_pm_valid,
-    output logic   [   CNT_W-1:0]              o_bad_count
+    output logic   [   CNT_W-1:0]              o_bad_count,
+    // good InitFC1 or InitFC2 per class in the beat two cycles behind i_rx, and whether Acks and
+    // Naks could be taken from it
+    output logic   [ NUM_CLS-1:0]              o_beat_init,
+    output logic                               o_beat_open,
+    // i_beat_live of the beat whose FC results are on the outputs
+    output logic                               o_fc_live
 );
 
   localparam int LEVELS = $clog2(DWS);
@@ -73,7 +81,6 @@ module kus_dll_rx_dllp
 
   // Check the CRC of every DLLP start, its CRC in the next DW
   logic  [DWS-1:0] crc_start_r;
-  logic            crc_acknak_live_r;
   logic  [DWS-1:0] crc_ok_r;
   dllp_t [DWS-1:0] crc_content_r;
 
@@ -81,28 +88,50 @@ module kus_dll_rx_dllp
   // the Ack stages after it and meet the purged ACKD_SEQ
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      crc_start_r       <= '0;
-      crc_acknak_live_r <= 1'b0;
+      crc_start_r <= '0;
     end else begin
-      crc_acknak_live_r <= prev_acknak_live_r;
       for (int pos = 0; pos < DWS; pos++) begin
         crc_start_r[pos] <= prev_live_r && prev_r[pos].valid && prev_r[pos].dllp;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic [DWS-1:0] crc_match;
+
+  always_comb begin
     for (int pos = 0; pos < DWS; pos++) begin
       logic [15:0] next_dw;
       next_dw = (pos + 1 < DWS && pos + 1 < int'(ndw_r)) ? prev_r[(pos+1)%DWS].data[15:0] :
                 cur_r[0].data[15:0];
-      crc_ok_r[pos]      <= dllp_crc(prev_r[pos].data) == next_dw;
+      crc_match[pos] = dllp_crc(prev_r[pos].data) == next_dw;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int pos = 0; pos < DWS; pos++) begin
+      crc_ok_r[pos]      <= crc_match[pos];
       crc_content_r[pos] <= prev_r[pos].data;
     end
   end
 
-  // Classify the good DLLPs. An Ack or Nak of a beat received without i_acknak_enable is dropped
-  // here, before it can be range-checked or move ackd_r.
+  // Find the good InitFC1 and InitFC2 of the beat a stage ahead of the classification, so that
+  // kus_dll_rx can register the live flag of the beat beside the filter's admission stage
+  always_comb begin
+    o_beat_init = '0;
+    for (int pos = 0; pos < DWS; pos++) begin
+      logic [31:0] word;
+      word = dllp_to_be(prev_r[pos].data);
+      if (prev_live_r && prev_r[pos].valid && prev_r[pos].dllp && crc_match[pos] &&
+          word[30] && word[27:24] == 4'd0 && word[29:28] != 2'b11) begin
+        o_beat_init[word[29:28]] = 1'b1;
+      end
+    end
+  end
+
+  assign o_beat_open = prev_acknak_live_r;
+
+  // Classify the good DLLPs. An Ack or Nak of a beat that is not live is dropped here, before it
+  // can be range-checked or move ackd_r.
   logic [DWS-1:0] good;
   logic [DWS-1:0] bad;
   logic [DWS-1:0] is_acknak;
@@ -122,7 +151,7 @@ module kus_dll_rx_dllp
       cls = word[29:28];
       good[pos] = crc_start_r[pos] && crc_ok_r[pos];
       bad[pos] = crc_start_r[pos] && !crc_ok_r[pos];
-      is_acknak[pos] = good[pos] && crc_acknak_live_r &&
+      is_acknak[pos] = good[pos] && i_beat_live &&
                        (word[31:24] == DLLP_ACK || word[31:24] == DLLP_NAK);
       is_nak[pos] = word[31:24] == DLLP_NAK;
       dllp_seq[pos] = word[11:0];
@@ -378,6 +407,7 @@ module kus_dll_rx_dllp
   dllp_t [FC_DELAY-1:0]                            feature_r;
   logic  [FC_DELAY-1:0][PM_KINDS-1:0]              pm_valid_r;
   logic  [FC_DELAY-1:0][   CNT_W-1:0]              bad_count_r;
+  logic  [FC_DELAY-1:0]                            fc_live_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -385,7 +415,9 @@ module kus_dll_rx_dllp
       feature_valid_r <= '0;
       pm_valid_r      <= '0;
       bad_count_r     <= '0;
+      fc_live_r       <= '0;
     end else begin
+      fc_live_r[0]       <= i_beat_live;
       fc_valid_r[0]      <= fc_valid;
       feature_valid_r[0] <= feature_valid;
       pm_valid_r[0]      <= pm_valid;
@@ -395,6 +427,7 @@ module kus_dll_rx_dllp
         feature_valid_r[stage] <= feature_valid_r[stage-1];
         pm_valid_r[stage]      <= pm_valid_r[stage-1];
         bad_count_r[stage]     <= bad_count_r[stage-1];
+        fc_live_r[stage]       <= fc_live_r[stage-1];
       end
     end
   end
@@ -421,6 +454,7 @@ module kus_dll_rx_dllp
   assign o_feature       = feature_r[FC_DELAY-1];
   assign o_pm_valid      = pm_valid_r[FC_DELAY-1];
   assign o_bad_count     = bad_count_r[FC_DELAY-1];
+  assign o_fc_live       = fc_live_r[FC_DELAY-1];
 
   // Assertions
   a_ackd_in_window :
@@ -433,6 +467,11 @@ module kus_dll_rx_dllp
   a_acknak_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acknak1_r != '0 |-> $past(
       i_acknak_enable, MARK_STAGES
+  ));
+
+  a_acknak_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acknak1_r != '0 |-> $past(
+      i_beat_live
   ));
 
   a_dllp_spacing :

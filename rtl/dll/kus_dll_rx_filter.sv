@@ -14,6 +14,8 @@ module kus_dll_rx_filter
     input  logic   [    2:0] i_lanes,
     input  logic             i_flush,
     input  logic             i_purge,
+    // TLP starts at the admission stage, three cycles behind i_rx, may be taken
+    input  logic             i_live,
     input  rx_dw_t [DWS-1:0] i_rx,
     input  logic             i_rewind,
     input  seq_t             i_rewind_seq,
@@ -286,11 +288,16 @@ module kus_dll_rx_filter
     end
   end
 
+  // Drop the starts of a beat that is not live, without a verdict
+  logic [LANES-1:0] lane_live;
+
+  assign lane_live = lane2_valid_r & {LANES{i_live}};
+
   // Compare every lane with every expected value
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int k = 0; k < STEPS; k++) begin
-        match[lane][k] = lane2_valid_r[lane] && lane2_seq_r[lane] == expect_r[k];
+        match[lane][k] = lane_live[lane] && lane2_seq_r[lane] == expect_r[k];
       end
       passes[lane] = !(lane2_ends_r[lane] && lane2_null_r[lane]);
     end
@@ -300,10 +307,10 @@ module kus_dll_rx_filter
 
   // Run both halves of the chain, then pick the upper run
   always_comb begin
-    low_run = run_chain(first_step, 0, LOW_LANES - 1, match, passes, lane2_valid_r, lane2_ends_r);
+    low_run = run_chain(first_step, 0, LOW_LANES - 1, match, passes, lane_live, lane2_ends_r);
     for (int cut = 0; cut < CUT_STEPS; cut++) begin
       high_run[cut] = run_chain(STEPS'(1) << cut, LOW_LANES, LANES - 1, match, passes,
-                                lane2_valid_r, lane2_ends_r);
+                                lane_live, lane2_ends_r);
     end
     high_pick = '0;
     for (int cut = 0; cut < CUT_STEPS; cut++) begin
@@ -381,7 +388,7 @@ module kus_dll_rx_filter
       frame3_r      <= '0;
     end else begin
       admit3_r      <= admit;
-      lane3_valid_r <= lane2_valid_r;
+      lane3_valid_r <= lane_live;
       carry_end3_r  <= carry_end2_r;
       start3_r      <= start2_r;
       frame3_r      <= frame2_r;
@@ -606,6 +613,9 @@ module kus_dll_rx_filter
   a_cut_step_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (low_run.step >> CUT_STEPS) == '0);
+
+  a_no_start_before_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_live |-> admit == '0);
 
   a_one_open_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(

@@ -94,6 +94,8 @@ module kus_stack_slot
 
   // kus_dlcm toward the transmit side
   logic                                tlp_enable;
+  logic                                rx_open;
+  logic                                rcvd_fc_live;
   logic                                purge;
   logic                                dl_up;
   logic                                fc_req;
@@ -136,7 +138,7 @@ module kus_stack_slot
       .i_lanes             (i_lanes),
       .i_phy_rx            (i_phy_rx),
       .i_pl_linkup         (i_pl_linkup),
-      .i_tlp_enable        (tlp_enable),
+      .i_rx_open           (rx_open),
       .i_purge             (purge),
       .i_acknak_limit      (i_csr_dl.acknak_timer),
       .i_nts               (nts),
@@ -150,6 +152,7 @@ module kus_stack_slot
       .o_rcvd_oor_seq      (rcvd_oor_seq),
       .o_rcvd_fc_valid     (rcvd_fc_valid),
       .o_rcvd_fc           (rcvd_fc),
+      .o_rcvd_fc_live      (rcvd_fc_live),
       .o_rcvd_feature_valid(rcvd_feature_valid),
       .o_rcvd_feature      (rcvd_feature),
       .o_rcvd_pm_valid     (rcvd_pm_valid),
@@ -234,6 +237,7 @@ module kus_stack_slot
       .i_pl_l1             (i_pl_l1),
       .i_rcvd_fc_valid     (rcvd_fc_valid),
       .i_rcvd_fc           (rcvd_fc),
+      .i_rcvd_fc_live      (rcvd_fc_live),
       .i_rcvd_feature_valid(rcvd_feature_valid),
       .i_rcvd_feature      (rcvd_feature),
       .i_rcvd_pm_valid     (rcvd_pm_valid),
@@ -243,6 +247,7 @@ module kus_stack_slot
       .o_dl_state          (o_dl_state),
       .o_dl_up             (dl_up),
       .o_tlp_enable        (tlp_enable),
+      .o_rx_open           (rx_open),
       .o_purge             (purge),
       .i_fc_alloc          (i_fc_alloc),
       .i_fc_rcvd           (i_fc_rcvd),
