@@ -81,14 +81,25 @@ transmitter's is. A result dropped in the first cycle with ``i_pl_linkup`` low
 can move the intake's copy alone, and the purge in the next cycle resets both.
 ``o_tlp_rcvd`` is high in a cycle whose output beat ends a good TLP.
 
-The filter is flushed and held at sequence 0 while ``i_tlp_enable`` is low,
+The filter is flushed and held at sequence 0 while ``i_rx_open`` is low,
 as the sequence stage discards every TLP then, so both copies of NEXT_RCV_SEQ
-agree when the slot reaches DL_Active. A partner may send TLPs from its
-FC_INIT2, before this port has entered DL_Init2. Those TLPs are dropped in the
-filter and schedule no Ack or Nak, and the partner sends them again after the
-Nak that its next TLP draws or when its REPLAY_TIMER expires. The sequence stage takes ``i_tlp_enable`` from a
-register, a cycle late, which no TLP can meet because the filter and the FIFO
-take longer. The Ack or Nak that the filter schedules for a
+agree when the slot reaches DL_Active. ``kus_dlcm`` raises ``i_rx_open`` once
+its first InitFC1 set is sent. From then on the filter takes the TLP starts of
+live beats only (``doc/interface.rst``, Flow control): a beat is live when it
+arrived with ``i_rx_open`` high and, by its end, a good InitFC1 or InitFC2 of
+every class has arrived since the intake was last flushed. The intake finds
+the good InitFC1 and InitFC2 of a beat one stage ahead of its classification
+(``o_beat_init``), and the receiver registers the live flag of the beat beside
+the filter's admission stage, three cycles after the beat. A TLP of an
+earlier beat is dropped there without a verdict, so it schedules no Ack or
+Nak and leaves NEXT_RCV_SEQ alone, and the partner sends it again after the
+Nak that its next TLP draws or when its REPLAY_TIMER expires. The live flag
+also gates the Acks and Naks of the beat in the intake, and it travels with
+the FC results of the beat to ``kus_dlcm`` (``o_rcvd_fc_live``), which enters
+FC_INIT2 on the first live beat, so the TLP path, the Ack path and the
+DLCMSM judge each beat alike. No TLP takes longer to arrive. The sequence
+stage takes ``i_rx_open`` from a register, a cycle late, which no TLP can
+meet because the filter and the FIFO take longer. The Ack or Nak that the filter schedules for a
 TLP it discarded joins the scheduling of the commit stage. A rewind of the
 commit stage after a bad LCRC is passed to the filter one cycle later with the
 sequence number of the failed TLP, and the receive FIFO is emptied in the same
@@ -179,7 +190,7 @@ replay then delivers each frame once and in order.
      - discarded
      - none
      - no
-   * - any, while ``i_tlp_enable`` is low
+   * - any, while ``i_rx_open`` is low or of a beat that is not live
      - any
      - discarded
      - none
@@ -267,7 +278,7 @@ logarithm of the DWs per beat.
        and Naks before it have moved it, to NEXT_TRANSMIT_SEQ-1. The last one
        taken gives ``o_acknak_seq``, and ``o_acknak_nak`` is set if any Nak was
        taken.
-   * - Ack and Nak of a beat presented with ``i_acknak_enable`` low
+   * - Ack and Nak of a beat with ``i_beat_live`` low
      - None. They are neither taken nor counted, and ACKD_SEQ does not move.
    * - Ack and Nak out of range
      - Every one is counted on ``o_oor_count``, and the first is reported on
@@ -282,13 +293,16 @@ logarithm of the DWs per beat.
    * - Bad CRC
      - Counted on ``o_bad_count``, and otherwise ignored.
 
-``kus_dll_rx`` drives ``i_acknak_enable`` from ``i_tlp_enable``, which is high
-in DL_Init2 and DL_Active. Before FC_INIT2 the transmitter has sent no TLP of
-the new link, so an Ack or Nak received then is left over from the old link,
-and checked against the purged sequence numbers it would be reported out of
-range. The enable is sampled with the beat on ``i_rx`` and carried beside it to
-the stage that marks the Ack and Nak positions. FC, Data_Link_Feature and PM
-DLLPs do not depend on it.
+``kus_dll_rx`` drives ``i_acknak_enable`` from ``i_rx_open``, and
+``i_beat_live`` with the live flag of the beat that is in the classification
+stage, three cycles after the beat. Before FC_INIT2 the transmitter has sent
+no TLP of the new link, so an Ack or Nak received then is left over from the
+old link, and checked against the purged sequence numbers it would be reported
+out of range. ``i_acknak_enable`` is sampled with the beat on ``i_rx`` and
+carried beside it, and ``o_beat_open`` gives it back with ``o_beat_init``, the
+classes of the good InitFC1 and InitFC2 of the beat, two cycles after the beat.
+``o_fc_live`` carries ``i_beat_live`` beside the FC results. FC,
+Data_Link_Feature and PM DLLPs do not depend on the gate.
 
 The unit keeps its own copy of ACKD_SEQ, reset to 4095 by ``i_purge`` and
 moved by its own results, so the transmitter's copy must be moved by exactly
@@ -1063,12 +1077,14 @@ Control and management
    * - FC_INIT1
      - InitFC1-P, NP and Cpl, every ``fc_init_period`` cycles, after
        ``i_fc_init_ok`` is high
-     - InitFC1 or InitFC2 values of all three types were recorded and one full
-       set was sent
+     - the FC results of a live beat arrive (``i_rcvd_fc_live``), to
+       DL_Active if they hold an InitFC2 or UpdateFC and to FC_INIT2
+       otherwise; or InitFC1 or InitFC2 values of all three types were
+       recorded and one full set was sent, to FC_INIT2
    * - FC_INIT2
      - InitFC2-P, NP and Cpl, every ``fc_init_period`` cycles
-     - an InitFC2 or UpdateFC arrives, or a good TLP (``i_rcvd_tlp``), to
-       DL_Active
+     - an InitFC2 or UpdateFC of a live beat arrives, or a good TLP
+       (``i_rcvd_tlp``), to DL_Active
    * - DL_Active
      - UpdateFC and PM DLLPs
      - DL_Down only
@@ -1076,7 +1092,13 @@ Control and management
 In every state but DL_Inactive a fall of ``i_pl_linkup`` is DL_Down:
 ``o_purge`` and ``o_ev_dl_down`` pulse for one cycle and the state returns to
 DL_Inactive. ``o_tlp_enable`` and ``o_fc_limit_valid`` are high in FC_INIT2
-and DL_Active, and ``o_dl_up`` in DL_Active. The received DLLPs and
+and DL_Active, and ``o_dl_up`` in DL_Active. ``o_rx_open`` is high from the
+cycle after the first InitFC1 set is sent, through FC_INIT2 and DL_Active.
+The first live beat completes the record in the FC results that it brings,
+so the transition out of FC_INIT1 on it does not wait for the recorded flags,
+and an UpdateFC of a class recorded earlier raises the limit in that beat as
+in FC_INIT2. A Data_Link_Feature in DL_Feature sets the Scaled FC used for
+the InitFC values recorded from the same beat. The received DLLPs and
 ``i_rcvd_tlp`` are ignored while ``i_pl_linkup`` is low and in the cycle of
 ``o_purge``, because what arrives then was received before DL_Down.
 
@@ -1221,7 +1243,7 @@ Signals between the three modules
      - ``kus_dlcm``
      - ``o_rcvd_fc*``, ``o_rcvd_feature*``, ``o_rcvd_pm_valid``
      - Newest FC DLLP of each kind and class, newest Data_Link_Feature, PM
-       DLLP flags of a beat.
+       DLLP flags of a beat, and whether the beat is live.
    * - ``kus_dll_rx``
      - ``kus_dll_tx``
      - ``o_acknak_req``, ``o_acknak_nak``, ``o_acknak_seq``, ``i_acknak_sent``
@@ -1242,6 +1264,10 @@ Signals between the three modules
      - both
      - ``o_tlp_enable``, ``o_purge``
      - TLPs allowed, DL_Down purge.
+   * - ``kus_dlcm``
+     - ``kus_dll_rx``
+     - ``o_rx_open``
+     - ``i_rx_open``: own InitFC1 set sent, so live beats can follow.
    * - ``kus_dll_tx``
      - ``kus_dlcm``
      - ``o_idle``

@@ -52,8 +52,12 @@ Testbench
        (``tb_kus_dll_rx_purge_w1`` at WIDTH 1).
    * - ``tb_kus_dll_rx_hold``
      - ``kus_dll_rx`` alone, with PL_LinkUp held low while the PHY goes on
-       delivering DLLPs and the TLP enable low until FC_INIT2 of the new link
-       (``tb_kus_dll_rx_hold_w2`` and ``_w1`` at the narrower widths).
+       delivering DLLPs and the open flag low until the own InitFC1 set of the
+       new link (``tb_kus_dll_rx_hold_w2`` and ``_w1`` at the narrower widths).
+   * - ``tb_kus_dll_init``
+     - One slot (``tb_kus_dll_slot``) whose partner is the bench itself, which
+       places the partner's DLLPs and TLPs in receive beats as each case asks
+       (``tb_kus_dll_init_w2`` at WIDTH 2).
    * - ``tb_kus_dl_vectors``
      - The model's CRC and encoding functions against the cocotbext-pcie
        vectors in ``dv/tests/cases/dl_vectors.txt``.
@@ -235,6 +239,39 @@ the data link layer modules and the RAM models, on fixed seeds.
        the partner sends one TLP, and the slot must be in DL_Active within
        200 cycles of it. Traffic then runs without losses.
      - A TLP received in FC_INIT2 makes the port DL_Active (the FI2 flag).
+   * - ``dll_init_init2_w4``, ``_w2``, ``dll_init_update_w4``
+     - After the slot's InitFC1 set the partner sends its InitFC1 set and
+       then its InitFC2 set (or an UpdateFC of each class) in the same beat or
+       1 to 5 beats later. DL_Active must follow the beat of the InitFC2 or
+       UpdateFC within 24 cycles.
+     - The DLLP that ends FC_INIT2 is taken in the beat that completes the
+       record and in the next.
+   * - ``dll_init_tlp_w4``, ``_w2``, ``dll_init_init2_tlp_w4``
+     - A posted write with sequence number 0 in the beat of the partner's
+       InitFC1 set or 1 to 3 beats later, with no InitFC2; or the InitFC2 set
+       0 to 3 beats after the InitFC1 set and the write in its beat or the
+       next. The write must reach ``o_tlp``, draw an Ack naming 0 and no Nak,
+       and DL_Active must follow within 24 cycles.
+     - A TLP behind the InitFC1 that completes the record is accepted.
+   * - ``dll_init_early_tlp_w4``
+     - InitFC1-P and NP, a write, and InitFC1-Cpl in the same beat or 1 or 2
+       beats later, then the InitFC2 set; then the write again. The first
+       copy is accepted only in the same beat, and is otherwise discarded
+       without an Ack or Nak, and the second copy is accepted or acknowledged
+       as a duplicate.
+     - A TLP before the record is complete is discarded silently, and both
+       copies of NEXT_RCV_SEQ stay in step.
+   * - ``dll_init_acknak_w4``
+     - An Ack naming 100 (out of range) in the beat of the completing
+       InitFC1 or the next, or in a beat before the record is complete.
+     - The first must be reported out of range once, the second not at all.
+   * - ``dll_init_feature_w4``
+     - With Scaled FC on both sides, the partner's Data_Link_Feature and its
+       InitFC1 set with scale 4 in one beat while the slot is in DL_Feature,
+       or the Data_Link_Feature alone and the set after the slot's. The
+       partner's limits must be the scaled values.
+     - The InitFC1 that ends DL_Feature is recorded with the Scaled FC of a
+       Data_Link_Feature in its beat.
    * - ``dll_rx_purge_w4``, ``_w1``
      - An in-range Ack and an UpdateFC in one beat, the Ack at every DW of
        the beat, and the purge 0 to ``LEVELS`` + 7 cycles after the beat,
@@ -249,14 +286,17 @@ the data link layer modules and the RAM models, on fixed seeds.
        the fall. PL_LinkUp falls at cycle 4 × (``LEVELS`` + 5), the purge
        follows a cycle later and NEXT_TRANSMIT_SEQ returns to 0. PL_LinkUp
        rises 1, 2, ``LEVELS`` + 4, ``LEVELS`` + 5, ``LEVELS`` + 6 or
-       3 × (``LEVELS`` + 5) + 7 cycles after the fall. The TLP enable stays
+       3 × (``LEVELS`` + 5) + 7 cycles after the fall. The open flag stays
        low for 2 × (``LEVELS`` + 5) cycles after the rise, and the Acks and
        Naks of those beats name frames of the old link or of the upper half of
-       the new link's window. With the enable NEXT_TRANSMIT_SEQ becomes 2048
+       the new link's window. With the flag NEXT_TRANSMIT_SEQ becomes 2048
        and the Acks and Naks count up from 0. The results of every beat are
        compared with its DLLPs ``LEVELS`` + 5 cycles later. A beat with a cycle
        of low PL_LinkUp or purge between it and its results, and the Acks and
-       Naks of a beat with the enable low, must give none.
+       Naks of a beat that is not live, must give none. The bench marks a beat
+       live by the rule of ``doc/interface.rst`` from the InitFC1 and InitFC2
+       it placed since the last flush, and checks the live flag that comes
+       with the FC results.
      - Nothing received while the data link layer is held down reaches
        ``kus_dll_tx`` or ``kus_dlcm``, and InitFC and Data_Link_Feature
        DLLPs are taken again from the rise of PL_LinkUp. An Ack or Nak

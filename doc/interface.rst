@@ -423,6 +423,17 @@ Where requests meet
        still arriving.
      - Writes routed while the port could not send are discarded, and none
        reaches the new card.
+   * - The partner's InitFC1 that completes the record and an InitFC2,
+       UpdateFC, TLP, Ack or Nak in one receive beat, in any order.
+     - The port becomes DL_Active, and the TLP is accepted and the Ack or Nak
+       taken, as if each came after the InitFC1 (live beat, see Flow
+       control).
+   * - A TLP, Ack or Nak in an earlier beat than the value that completes
+       the record.
+     - Discarded silently, with no Ack or Nak for the TLP.
+   * - A Data_Link_Feature and the InitFC1 that ends DL_Feature in one beat.
+     - The Data_Link_Feature is taken, and the InitFC1 values are recorded
+       with its Scaled FC.
 
 Flow control
 ============
@@ -467,15 +478,39 @@ Initialization and updates:
 * DL_Feature starts when PL_LinkUp rises. The port sends Data_Link_Feature
   DLLPs at once and then every ``FC_INIT_PERIOD``, with Feature Ack set once
   it has received the partner's. It leaves DL_Feature for DL_Init when it
-  receives a Data_Link_Feature DLLP with Feature Ack set or any InitFC1.
+  receives a Data_Link_Feature DLLP with Feature Ack set or any InitFC1. That
+  InitFC1 is recorded as below.
 * In FC_INIT1 the port sends InitFC1-P, InitFC1-NP and InitFC1-Cpl back to
   back at once and then every ``FC_INIT_PERIOD``. It records the partner's
   value of each type from the first InitFC1 or InitFC2 of that type, a value
-  of 0 meaning infinite. When all three are recorded it moves to FC_INIT2 and
-  sends InitFC2 sets on the same period, until it receives an InitFC2, an
-  UpdateFC or a TLP, which makes it DL_Active.
+  of 0 meaning infinite. When all three are recorded and its own first set
+  has been sent, it moves to FC_INIT2 and sends InitFC2 sets on the same
+  period, until it receives an InitFC2, an UpdateFC or a TLP, which makes it
+  DL_Active.
 * TLPs are accepted from the partner in FC_INIT2 and DL_Active. The port
   sends TLPs only in DL_Active.
+
+DLLPs and TLPs are taken in the order received, so whatever follows the DLLP
+that completes the record is received in FC_INIT2. The port keeps that order
+between receive beats but not inside one (a beat is 128 bytes at x16, 64 at x8
+and 32 at x4), so the following rule decides where the order inside a beat
+would matter. A beat is *live* when the port had sent its own first InitFC1
+set before the beat arrived and, counting every InitFC1 and InitFC2 of the
+beat, a value of every type is recorded by the end of the beat. Every DLLP
+and TLP of a live beat counts as received in FC_INIT2 or later, wherever it
+lies in the beat, and every one of an earlier beat counts as received in
+FC_INIT1 or before. So in the beat that completes the record, an InitFC2, an
+UpdateFC or a TLP makes the port DL_Active, an UpdateFC also raises the
+limit, a TLP is accepted, and an Ack or Nak is taken. This holds for an
+InitFC2 that itself completes the record. A partner that follows the
+protocol sends no InitFC2, UpdateFC, TLP, Ack or Nak before its whole InitFC1
+set, and nothing in answer to the port's set before that set arrives, so the
+rule changes nothing for it. A Data_Link_Feature in the beat of the InitFC1
+that ends DL_Feature counts as received in DL_Feature, and that InitFC1 is
+recorded with the Scaled FC that the Data_Link_Feature reports. When the
+record is complete before the port's own set has been sent, the port moves
+to FC_INIT2 when the set is sent, and only the beats that arrive after that
+are live.
 * In DL_Active an UpdateFC of a type is sent when its credits were released
   and ``FC_UPDATE_PERIOD`` cycles have passed since the first release not yet
   reported. It is sent at once, at the urgent priority, when before the
@@ -511,7 +546,8 @@ that a model needs are these.
 Receiving TLPs
 --------------
 
-* A TLP received outside FC_INIT2 and DL_Active is discarded silently.
+* A TLP received outside FC_INIT2 and DL_Active is discarded silently. Every
+  TLP of a live beat (see Flow control) counts as received in FC_INIT2.
 * A nullified TLP is discarded silently.
 * A TLP with a bad LCRC is discarded and schedules a Nak, unless
   NAK_SCHEDULED is already set. ``BAD_TLP`` is set.
@@ -536,7 +572,8 @@ Transmitting TLPs
 * Sequence numbers are assigned from NEXT_TRANSMIT_SEQ, modulo 4096. New TLPs
   wait while 2,048 are unacknowledged.
 * An Ack or Nak received before FC_INIT2 (in DL_Inactive, DL_Feature or
-  FC_INIT1) is discarded silently and does not move ACKD_SEQ.
+  FC_INIT1, that is in a beat that is not live) is discarded silently and
+  does not move ACKD_SEQ.
 * An Ack or Nak is in range when its sequence number lies from ACKD_SEQ to
   NEXT_TRANSMIT_SEQ-1, modulo 4096, with ACKD_SEQ as the Acks and Naks
   received before it have left it, also within one beat. Out of range, it is

@@ -379,7 +379,7 @@ rows per bank, 64). ``DWS`` is ``8 * WIDTH``, ``CNT_W`` is ``$clog2(DWS / 2 +
    input  logic [2:0]              i_lanes,            // active segments: 1, 2 or 4
    input  rx_dw_t [DWS-1:0]        i_phy_rx,           // packed by DW
    input  logic                    i_pl_linkup,
-   input  logic                    i_tlp_enable,       // from kus_dlcm: TLPs may be received
+   input  logic                    i_rx_open,          // from kus_dlcm: own InitFC1 set sent
    input  logic                    i_purge,            // from kus_dlcm: DL_Down purge
    input  logic [15:0]             i_acknak_limit,
    input  seq_t                    i_nts,              // NEXT_TRANSMIT_SEQ from kus_dll_tx
@@ -394,6 +394,7 @@ rows per bank, 64). ``DWS`` is ``8 * WIDTH``, ``CNT_W`` is ``$clog2(DWS / 2 +
    output seq_t                    o_rcvd_oor_seq,
    output logic [FC_KINDS-1:0][NUM_CLS-1:0] o_rcvd_fc_valid,
    output dllp_t [FC_KINDS-1:0][NUM_CLS-1:0] o_rcvd_fc, // newest of each kind and class
+   output logic                    o_rcvd_fc_live,     // the beat counts from FC_INIT2 on
    output logic                    o_rcvd_feature_valid,
    output dllp_t                   o_rcvd_feature,
    output logic [PM_KINDS-1:0]     o_rcvd_pm_valid,
@@ -481,6 +482,7 @@ Parameters: ``KUS_EN_ASPM_L1``, ``UPSTREAM`` (1 for port 0).
    input  logic                    i_pl_l1,
    input  logic [FC_KINDS-1:0][NUM_CLS-1:0] i_rcvd_fc_valid, // combined by kus_dll_rx
    input  dllp_t [FC_KINDS-1:0][NUM_CLS-1:0] i_rcvd_fc,
+   input  logic                    i_rcvd_fc_live,      // the beat counts from FC_INIT2 on
    input  logic                    i_rcvd_feature_valid,
    input  dllp_t                   i_rcvd_feature,
    input  logic [PM_KINDS-1:0]     i_rcvd_pm_valid,
@@ -490,6 +492,7 @@ Parameters: ``KUS_EN_ASPM_L1``, ``UPSTREAM`` (1 for port 0).
    output dl_state_e               o_dl_state,
    output logic                    o_dl_up,
    output logic                    o_tlp_enable,
+   output logic                    o_rx_open,           // own InitFC1 set sent, or later
    output logic                    o_purge,
    input  fc_set_t                 i_fc_alloc,          // credits allocated, cumulative
    input  fc_set_t                 i_fc_rcvd,           // credits received, cumulative
