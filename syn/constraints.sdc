@@ -75,3 +75,17 @@ set egress_write_inputs [get_ports -quiet {i_wr_valid i_wr_beat*}]
 if {[llength $egress_write_inputs] > 0} {
   set_input_delay -max [expr {0.2 * $clock_period}] -clock core_clk $egress_write_inputs
 }
+
+# Live flag of the receive beats
+# kus_dll_rx registers the live flag of a beat (beat_live_r) from o_beat_init and o_beat_open of
+# kus_dll_rx_dllp behind an OR with its record and two ANDs, and drives i_beat_live of
+# kus_dll_rx_dllp and i_live of kus_dll_rx_filter from that register. The outputs keep 80% of the
+# cycle and the inputs get the delay of a register output.
+set beat_flag_outputs [get_ports -quiet {o_beat_init* o_beat_open}]
+if {[llength $beat_flag_outputs] > 0} {
+  set_output_delay -max [expr {0.2 * $clock_period}] -clock core_clk $beat_flag_outputs
+}
+set beat_live_inputs [get_ports -quiet {i_beat_live i_live}]
+if {[llength $beat_live_inputs] > 0} {
+  set_input_delay -max [expr {0.1 * $clock_period}] -clock core_clk $beat_live_inputs
+}
