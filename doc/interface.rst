@@ -489,6 +489,20 @@ Initialization and updates:
   DL_Active.
 * TLPs are accepted from the partner in FC_INIT2 and DL_Active. The port
   sends TLPs only in DL_Active.
+* In DL_Active an UpdateFC of a type is sent when its credits were released
+  and ``FC_UPDATE_PERIOD`` cycles have passed since the first release not yet
+  reported. It is sent at once, at the urgent priority, when before the
+  release the partner had less than one header or less than 32 data credits
+  of that type (one maximum TLP). It is sent without waiting for the period
+  once the credits released since the last one exceed a sixteenth of the
+  InitFC offer of the type (20 headers or 128 data credits of the x16 posted
+  share). It is also sent when 16 periods pass without one. Each UpdateFC
+  carries the current limit.
+* UpdateFCs for a type that the partner made infinite must carry 0 in that
+  field and are then ignored. A field other than 0 sets ``DL_PROTOCOL``.
+* A transmitted TLP consumes the partner's credits of its class: one header
+  and ceil(payload DW / 4) data credits. A TLP is sent only when the
+  partner's limit covers it whole.
 
 DLLPs and TLPs are taken in the order received, so whatever follows the DLLP
 that completes the record is received in FC_INIT2. The port keeps that order
@@ -511,20 +525,6 @@ recorded with the Scaled FC that the Data_Link_Feature reports. When the
 record is complete before the port's own set has been sent, the port moves
 to FC_INIT2 when the set is sent, and only the beats that arrive after that
 are live.
-* In DL_Active an UpdateFC of a type is sent when its credits were released
-  and ``FC_UPDATE_PERIOD`` cycles have passed since the first release not yet
-  reported. It is sent at once, at the urgent priority, when before the
-  release the partner had less than one header or less than 32 data credits
-  of that type (one maximum TLP). It is sent without waiting for the period
-  once the credits released since the last one exceed a sixteenth of the
-  InitFC offer of the type (20 headers or 128 data credits of the x16 posted
-  share). It is also sent when 16 periods pass without one. Each UpdateFC
-  carries the current limit.
-* UpdateFCs for a type that the partner made infinite must carry 0 in that
-  field and are then ignored. A field other than 0 sets ``DL_PROTOCOL``.
-* A transmitted TLP consumes the partner's credits of its class: one header
-  and ceil(payload DW / 4) data credits. A TLP is sent only when the
-  partner's limit covers it whole.
 
 When a port relinks while TLPs that it received before its DL_Down are still
 in the ingress buffer, its InitFC values are its share less the credits those
