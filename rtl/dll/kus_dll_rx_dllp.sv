@@ -119,7 +119,9 @@ module kus_dll_rx_dllp
   always_comb begin
     o_beat_init = '0;
     for (int pos = 0; pos < DWS; pos++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
       logic [31:0] word;
+      /* verilator lint_on UNUSEDSIGNAL */
       word = dllp_to_be(prev_r[pos].data);
       if (prev_live_r && prev_r[pos].valid && prev_r[pos].dllp && crc_match[pos] &&
           word[30] && word[27:24] == 4'd0 && word[29:28] != 2'b11) begin
