@@ -260,7 +260,7 @@ module tb_kus_dll_init
     if (up_cycle < 0) begin
       fail(name, $sformatf("slot still in %s %0d cycles after the partner's beat",
                            dl_state.name(), waited));
-    end else if (up_cycle - mark_cycle > UP_LIMIT || up_cycle < mark_cycle) begin
+    end else if (up_cycle - mark_cycle > longint'(UP_LIMIT) || up_cycle < mark_cycle) begin
       fail(name, $sformatf("DL_Active %0d cycles after the marked beat, limit %0d",
                            up_cycle - mark_cycle, UP_LIMIT));
     end else begin
@@ -383,8 +383,8 @@ module tb_kus_dll_init
     close();
     expect_up(name);
     for (int c = 0; c < NUM_CLS; c++) begin
-      int want_hdr = int'(PARTNER_HDR[c] >> 2) << 2;
-      int want_data = int'(PARTNER_DATA[c] >> 2) << 2;
+      int want_hdr = (int'(PARTNER_HDR[c]) >> 2) << 2;
+      int want_data = (int'(PARTNER_DATA[c]) >> 2) << 2;
       if (int'(fc_limit[c].hdr) != want_hdr || int'(fc_limit[c].data) != want_data ||
           fc_limit[c].hdr_inf != (want_hdr == 0) || fc_limit[c].data_inf != (want_data == 0)) begin
         fail(name, $sformatf("class %0d limit %0d/%0d, expected %0d/%0d", c, fc_limit[c].hdr,
