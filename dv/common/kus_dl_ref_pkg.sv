@@ -736,6 +736,12 @@ package kus_dl_ref_pkg;
     bit hold_release[NUM_CLS];  // keep the credits of a class until cleared
     int keepalive_cycles;  // longest gap between UpdateFCs of a type, 0 for 16 update periods
     int init_fc_delay;  // cycles in FC_INIT1 before the first InitFC1 set, which then goes out before FC_INIT2
+    // With init_fc_delay: cycles from the InitFC1 set that completes both records to the first
+    // InitFC2 set, 0 to pack it right behind, -1 for the 4 cycles of init_fc_delay alone
+    int init2_gap;
+    // With init2_gap: the head of tx_queue goes right behind the InitFC1 set (1) or the first
+    // InitFC2 set (2), in FC_INIT2, as a partner already in DL_Active may send it; 0 for none
+    int init2_tlp_at;
 
     // Fault knobs: percentages, and one-shot requests by the testbench
     int corrupt_lcrc_pct;
@@ -771,6 +777,8 @@ package kus_dl_ref_pkg;
     bit partner_init1_sent[NUM_CLS];
     bit feature_pending;
     int feature_timer;
+    bit init2_tlp_due;  // the init2_tlp_at TLP goes next
+    bit init2_tlp_done;  // and has gone on this link
 
     // Transmit side
     seq_t next_transmit_seq;
@@ -868,6 +876,8 @@ package kus_dl_ref_pkg;
       silent_until = 0;
       keepalive_cycles = 0;
       init_fc_delay = 0;
+      init2_gap = -1;
+      init2_tlp_at = 0;
       oor_pending = 0;
       oor_nak_q.delete();
       oor_seq_q.delete();
@@ -921,6 +931,8 @@ package kus_dl_ref_pkg;
       init_hold_until = 0;
       feature_pending = 0;
       feature_timer = 0;
+      init2_tlp_due = 0;
+      init2_tlp_done = 0;
       next_transmit_seq = 0;
       ackd_seq = 12'hFFF;
       replay_buffer.delete();
@@ -1238,6 +1250,14 @@ package kus_dl_ref_pkg;
         end
       end
 
+      // The TLP that init2_tlp_at places behind an InitFC set
+      if (init2_tlp_due && (state == REF_INIT2 || state == REF_ACTIVE) && replay_index < 0 &&
+          !replay_pending && !retrain_request && tx_queue.size() > 0 && tlp_allowed(tx_queue[0])) begin
+        init2_tlp_due = 0;
+        init2_tlp_done = 1;
+        return send_new_tlp();
+      end
+
       // InitFC sets and other UpdateFCs
       if ((state == REF_INIT1 || (state == REF_INIT2 && silent_fc_cycles == 0)) && init_phase > 0 &&
           cycle >= init_hold_until) begin
@@ -1245,6 +1265,19 @@ package kus_dl_ref_pkg;
         dllp_kind_e kind = (state == REF_INIT1) ? DK_INITFC1 : DK_INITFC2;
         init_phase--;
         pkt = kus_dl_pkt::from_dllp(fc_dllp(kind, c));
+        // Start the InitFC2 set init2_gap cycles after the InitFC1 set that completes both
+        // records, and arm the TLP to follow one of the two sets
+        if (init_fc_delay > 0 && init2_gap >= 0 && init_phase == 0) begin
+          if (state == REF_INIT1 && partner_init_seen[0] && partner_init_seen[1] &&
+              partner_init_seen[2]) begin
+            enter_init2();
+            init_hold_until = cycle + init2_gap;
+            init2_tlp_due = (init2_tlp_at == 1);
+          end else if (state == REF_INIT2 && init2_tlp_at == 2 && !init2_tlp_done) begin
+            init2_tlp_due = 1;
+          end
+          return pkt;
+        end
         // Start the InitFC2 set 4 cycles after the InitFC1 set. An InitFC2 within a cycle of
         // the InitFC1 set that completes the partner's records is a separate case, which this
         // knob leaves out.

@@ -111,6 +111,11 @@ package kus_tb_phy_pkg;
     bit log_tx_starts;  // record the cycle and sequence number of every TLP frame start sent
     longint tx_start_cycle[$];
     int tx_start_seq[$];
+    int initfc1_align_dws[$];  // DW of the beat at which each of the next InitFC1-P DLLPs starts
+    bit log_rx_starts;  // record the beat, DW and first DW of every packet start received
+    longint rx_start_cycle[$];
+    int rx_start_dw[$];
+    rx_dw_t rx_start_word[$];
 
     // State
     phy_state_e state;
@@ -192,6 +197,7 @@ package kus_tb_phy_pkg;
       tx_hold_until = 0;
       rx_bursts = 0;
       log_tx_starts = 0;
+      log_rx_starts = 0;
       tx_pace = 0;
       pace_budget = 0;
       pace_dllp_open = 0;
@@ -476,6 +482,11 @@ package kus_tb_phy_pkg;
                          (pkt.nullify || !align_nullified)) begin
               // Pad so that this TLP starts at the chosen DW
               repeat ((align_dws.pop_front() - used + 2 * width) % width) rx_dws.push_back('0);
+            end else if (initfc1_align_dws.size() > 0 && is_initfc1_p(pkt)) begin
+              // Pad so that this InitFC1-P starts at the chosen DW
+              repeat ((initfc1_align_dws.pop_front() % width - used + width) % width) begin
+                rx_dws.push_back('0);
+              end
             end else if ($urandom_range(99) < idle_pct) begin
               repeat ($urandom_range(idle_max, 1)) rx_dws.push_back('0);
             end
@@ -490,6 +501,11 @@ package kus_tb_phy_pkg;
           end
           beat[used] = rx_dws.pop_front();
           if (beat[used].tlp || beat[used].dllp) count_start(used);
+          if (log_rx_starts && (beat[used].tlp || beat[used].dllp)) begin
+            rx_start_cycle.push_back(cycle);
+            rx_start_dw.push_back(used);
+            rx_start_word.push_back(beat[used]);
+          end
           if (beat[used].valid && beat[used].eop && rx_corrupt) begin
             beat[used].data[7:0] ^= 8'h81;
             rx_corrupt = 0;
@@ -524,6 +540,13 @@ package kus_tb_phy_pkg;
       end else begin
         vif.tx_ready = 1'b0;
       end
+    endfunction
+
+    function bit is_initfc1_p(kus_dl_pkt pkt);
+      kus_dllp dllp;
+      if (!pkt.is_dllp) return 0;
+      dllp = kus_dllp::decode(pkt.dllp_content());
+      return dllp.kind == DK_INITFC1 && dllp.fc_cls == CLS_P;
     endfunction
 
     // Count a packet start at DW d of the beat
