@@ -27,6 +27,7 @@
 `include "kus_tb_tests_dll.svh"
 `include "kus_tb_tests_timer.svh"
 `include "kus_tb_tests_replay.svh"
+`include "kus_tb_tests_initfc.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -109,6 +110,7 @@ task automatic run_test(string name);
     "dll_replay_timer", "dll_replay_ack_all", "dll_replay_ack_part", "dll_replay_nak",
         "dll_replay_rollover":
     run_test_replay(name);
+    "dll_init2_sets": test_dll_init2_sets();
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask
