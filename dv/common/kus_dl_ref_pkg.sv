@@ -753,6 +753,23 @@ package kus_dl_ref_pkg;
     bit oor_nak_q[$];
     seq_t oor_seq_q[$];
 
+    // Link-up edge knobs: where the first DL_Feature and FC_INIT1 DLLPs fall after PL_LinkUp
+    int feature_delay;  // cycles from link-up to the first Data_Link_Feature
+    bit feature_ack_first;  // Feature Ack set already on the first Data_Link_Feature
+    int feature_hold;  // no further Data_Link_Feature until this many cycles after link-up
+    bit init1_behind_feature;  // InitFC1 set right behind the Data_Link_Feature with Feature Ack
+    int init1_feature_gap;  // cycles from that Data_Link_Feature to the set, 0 for the same beat
+    int init1_acknak_pos;  // Ack or Nak at the link's first InitFC1-Cpl: -1 ahead, 1 behind, 0 none
+    int init1_acknak_gap;  // cycles between the two, 0 for the same beat
+    bit init1_acknak_nak;
+    seq_t init1_acknak_seq;
+    int init1_acknak_init2_gap;  // cycles from that InitFC1-Cpl to the InitFC2 set
+    longint link_up_cycle;
+    bit feature_first_sent;
+    bit init1_acknak_done;
+    bit edge_acknak_pending;
+    longint edge_acknak_at;
+
     // Link state from the PHY model
     bit link_up;
     bit link_hold;  // retraining or in L1: no replay timer, no transmission
@@ -871,6 +888,17 @@ package kus_dl_ref_pkg;
       oor_pending = 0;
       oor_nak_q.delete();
       oor_seq_q.delete();
+      feature_delay = 0;
+      feature_ack_first = 0;
+      feature_hold = 0;
+      init1_behind_feature = 0;
+      init1_feature_gap = 0;
+      init1_acknak_pos = 0;
+      init1_acknak_gap = 0;
+      init1_acknak_nak = 0;
+      init1_acknak_seq = 0;
+      init1_acknak_init2_gap = 12;
+      link_up_cycle = 0;
       verbose = 0;
       errors = 0;
       cycle = 0;
@@ -921,6 +949,9 @@ package kus_dl_ref_pkg;
       init_hold_until = 0;
       feature_pending = 0;
       feature_timer = 0;
+      feature_first_sent = 0;
+      init1_acknak_done = 0;
+      edge_acknak_pending = 0;
       next_transmit_seq = 0;
       ackd_seq = 12'hFFF;
       replay_buffer.delete();
@@ -1053,6 +1084,7 @@ package kus_dl_ref_pkg;
         return;
       end
       if (state == REF_INACTIVE) begin
+        link_up_cycle = cycle;
         start_credits();
         scaled_active = 0;
         fix_scales();
@@ -1198,6 +1230,12 @@ package kus_dl_ref_pkg;
         note($sformatf("injected %s %0d", is_nak ? "Nak" : "Ack", seq));
         return kus_dl_pkt::from_dllp(kus_dllp::make_acknak(is_nak, seq));
       end
+      if (edge_acknak_pending && cycle >= edge_acknak_at) begin
+        edge_acknak_pending = 0;
+        note($sformatf("%s %0d behind the InitFC1-Cpl", init1_acknak_nak ? "Nak" : "Ack",
+                       init1_acknak_seq));
+        return kus_dl_pkt::from_dllp(kus_dllp::make_acknak(init1_acknak_nak, init1_acknak_seq));
+      end
       if (ack_now || (ack_pending && acknak_timer >= acknak_limit && !nak_scheduled)) begin
         ack_now = 0;
         ack_pending = 0;
@@ -1243,6 +1281,21 @@ package kus_dl_ref_pkg;
           cycle >= init_hold_until) begin
         cls_e c = cls_e'(3 - init_phase);
         dllp_kind_e kind = (state == REF_INIT1) ? DK_INITFC1 : DK_INITFC2;
+
+        // Place the Ack or Nak of the edge knob ahead of the first InitFC1-Cpl, or arm it behind
+        if (init1_acknak_pos != 0 && !init1_acknak_done && kind == DK_INITFC1 && c == CLS_CPL)
+        begin
+          init1_acknak_done = 1;
+          if (init1_acknak_pos < 0) begin
+            init_hold_until = cycle + init1_acknak_gap;
+            note($sformatf("%s %0d ahead of the InitFC1-Cpl", init1_acknak_nak ? "Nak" : "Ack",
+                           init1_acknak_seq));
+            return kus_dl_pkt::from_dllp(kus_dllp::make_acknak(init1_acknak_nak,
+                                                               init1_acknak_seq));
+          end
+          edge_acknak_pending = 1;
+          edge_acknak_at = cycle + init1_acknak_gap;
+        end
         init_phase--;
         pkt = kus_dl_pkt::from_dllp(fc_dllp(kind, c));
         // Start the InitFC2 set 4 cycles after the InitFC1 set. An InitFC2 within a cycle of
@@ -1252,6 +1305,11 @@ package kus_dl_ref_pkg;
             partner_init_seen[1] && partner_init_seen[2]) begin
           enter_init2();
           init_hold_until = cycle + 4;
+        end
+
+        // Keep the InitFC2 set clear of the port's FC_INIT1 exit while the edge Ack or Nak is armed
+        if (init1_acknak_pos != 0 && kind == DK_INITFC1 && state == REF_INIT2) begin
+          init_hold_until = cycle + init1_acknak_init2_gap;
         end
         return pkt;
       end
@@ -1272,12 +1330,35 @@ package kus_dl_ref_pkg;
       end
 
       // Data_Link_Feature
+      if (state == REF_FEATURE && feature_pending && (feature_delay > 0 || feature_hold > 0 ||
+          feature_ack_first || init1_behind_feature)) begin
+        return edge_feature();
+      end
       if (state == REF_FEATURE && feature_pending) begin
         feature_pending = 0;
         return kus_dl_pkt::from_dllp(kus_dllp::make_feature(
             partner_feature_seen, {22'h0, scaled_fc_support}));
       end
       return null;
+    endfunction
+
+    // Data_Link_Feature under the edge knobs. The first waits feature_delay cycles after link-up
+    // and the others until feature_hold. With init1_behind_feature, the one with Feature Ack
+    // ends DL_Feature here, and the InitFC1 set follows init1_feature_gap cycles later.
+    function kus_dl_pkt edge_feature();
+      kus_dl_pkt pkt;
+      bit        ack = partner_feature_seen || feature_ack_first;
+      longint    due = link_up_cycle + (feature_first_sent ? feature_hold : feature_delay);
+      if (cycle < due) return null;
+      feature_pending = 0;
+      feature_first_sent = 1;
+      pkt = kus_dl_pkt::from_dllp(kus_dllp::make_feature(ack, {22'h0, scaled_fc_support}));
+      if (init1_behind_feature && ack) begin
+        leave_feature();
+        init_hold_until = cycle + init1_feature_gap;
+        note($sformatf("InitFC1 set %0d cycles behind the Feature Ack", init1_feature_gap));
+      end
+      return pkt;
     endfunction
 
     function kus_dl_pkt send_update(int c);
@@ -1375,7 +1456,8 @@ package kus_dl_ref_pkg;
             feature_pending = 1;
             if (dllp.feature_ack) begin
               partner_feature_ack_seen = 1;
-              leave_feature();
+              // The card's own Feature Ack ends DL_Feature, with the InitFC1 set behind it
+              if (!init1_behind_feature) leave_feature();
             end
           end
         end
