@@ -26,6 +26,7 @@
 `include "kus_tb_tests_resets.svh"
 `include "kus_tb_tests_dll.svh"
 `include "kus_tb_tests_timer.svh"
+`include "kus_tb_tests_dltrans.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -105,6 +106,7 @@ task automatic run_test(string name);
         "dll_init_acks":
     run_test_dll(name);
     "dll_timer_stall", "dll_timer_x1", "dll_timer_fire": run_test_timer(name);
+    "dll_edge_feature", "dll_edge_init1", "dll_edge_acknak": run_test_dltrans(name);
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask
