@@ -28,6 +28,7 @@
 `include "kus_tb_tests_timer.svh"
 `include "kus_tb_tests_replay.svh"
 `include "kus_tb_tests_initfc.svh"
+`include "kus_tb_tests_dltrans.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -111,6 +112,7 @@ task automatic run_test(string name);
         "dll_replay_rollover":
     run_test_replay(name);
     "dll_init2_sets": test_dll_init2_sets();
+    "dll_edge_feature", "dll_edge_init1", "dll_edge_acknak": run_test_dltrans(name);
     default: kus_tb_log::error({"unknown test ", name});
   endcase
 endtask
