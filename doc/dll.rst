@@ -1005,8 +1005,8 @@ link is back starts a new frame, and that frame must be sent.
 Timing of the transmitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` (unit ``kus_dll_tx``) gives a worst setup slack of -63.3 ps
-at the ASAP7 slow corner, with 159 failing endpoints (+28.0 ps by the layout
+``make synth`` (unit ``kus_dll_tx``) gives a worst setup slack of -65.0 ps
+at the ASAP7 slow corner, with 147 failing endpoints (+22.0 ps by the layout
 estimate). The DLLP requests, ``i_purge``, ``i_tlp_enable``,
 ``i_retrain_busy`` and ``i_replay_limit`` come from registers of
 ``kus_dll_rx``, ``kus_dlcm``, ``kus_stack_slot`` and the register block, and
@@ -1021,24 +1021,30 @@ registers and the replay reader takes each frame's size from the RAM.
 
    * - Path
      - Slack (ps)
-   * - The arbiter's continuation flag through the beat arbitration (36
-       logic levels) to the segment count of the open new frame
-     - -63.3
-   * - The replay reader's frame segment count to itself (29 logic levels)
-     - -56.5
-   * - The arbiter's continuation flag to itself (36 logic levels)
-     - -56.2
+   * - The arbiter's continuation flag through the beat arbitration to its
+       flag of a replayed frame in progress (38 logic levels)
+     - -65.0
+   * - The arbiter's continuation flag to a DLLP word of stage B (33 logic
+       levels)
+     - -52.7
+   * - The arbiter's continuation flag to the segment count of the open new
+       frame (35 logic levels)
+     - -44.1
 
-The failing paths start at the arbiter's continuation flag (121 endpoints),
-at its flag of an open new frame (25) and at the replay reader's segment
-count (13). The count of frames sent and REPLAY_TIMER are far
-from the limit: the worst endpoint of ``kus_dll_tx_sent`` has +229.3 ps
-(from ``i_phy_tx_ready``) and REPLAY_TIMER +308.6 ps. The arbitration of one
-beat, from the continuation of the open frame through the DLLPs and the frame
-takes to the numbering of the new segments, remains in one cycle and must be
-split over two stages to meet the clock. Its worst slack moves by up to about
-200 ps with small logic changes elsewhere in the unit, so a difference of
-that size between two runs does not measure a change of the arbiter.
+Every failing path starts at the arbiter's continuation flag. The replay
+reader works out the starts and ends of a beat for each slot at which the
+carried frame can end, from the stage registers, so its loop through the
+carried frame length only picks one of them or counts the length down. That
+loop has more than +300 ps, and the reader's worst endpoint, a head marker
+after the arbiter's pop, +83.5 ps. The count of frames sent and REPLAY_TIMER
+are far from the limit: the worst endpoint of ``kus_dll_tx_sent`` has
++210.0 ps (from ``i_phy_tx_ready``) and REPLAY_TIMER +378.7 ps. The
+arbitration of one beat, from the continuation of the open frame through the
+DLLPs and the frame takes to the numbering of the new segments, remains in
+one cycle and must be split over two stages to meet the clock. Its worst
+slack moves by up to about 200 ps with small logic changes elsewhere in the
+unit, so a difference of that size between two runs does not measure a
+change of the arbiter.
 
 Control and management
 ----------------------

@@ -32,7 +32,6 @@ module kus_dll_tx_replay
   localparam int LANE_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
 
   typedef logic [5:0] spos_t;
-  typedef spos_t [WIDTH:0] chain_t;
 
   logic                                      active_r;
   logic  [          PTR_W-1:0]               rd_ptr_r;
@@ -164,45 +163,84 @@ module kus_dll_tx_replay
   end
 
   // Rebuild the markers from each framing DW
-  // The starts of a beat follow each other through the next-start table, so the chain holds a
-  // mux per start and no add.
-  seg_t   [WIDTH-1:0] rebuilt;
-  logic   [      4:0] left_nxt;
-  logic   [      2:0] last_dw_nxt;
-  chain_t             start_at;
-  spos_t              beat_count;
-  spos_t              beyond;
+  // The frame carried from the last beat either ends in this beat, so that the next start falls on
+  // one of its WIDTH slots, or passes it whole. The starts and ends that follow from each entry slot
+  // are worked out from the stage registers alone, so the loop through frame_left_r holds only the
+  // choice of entry slot and the count-down of a frame that passes the beat.
+  seg_t [WIDTH-1:0]                 rebuilt;
+  logic [      4:0]                 left_nxt;
+  logic [      2:0]                 last_dw_nxt;
+  logic [      3:0]                 beat_count;
+  logic [WIDTH-1:0]                 in_beat;
+  logic [WIDTH-1:0][  WIDTH:0]      succ;
+  logic [WIDTH-1:0]                 leaves;
+  logic [WIDTH-1:0][      4:0]      rest;
+  logic [WIDTH-1:0][WIDTH-1:0]      entry_sop;
+  logic [WIDTH-1:0][WIDTH-1:0]      entry_eop;
+  logic [WIDTH-1:0][WIDTH-1:0][2:0] entry_last_dw;
+  logic [WIDTH-1:0][      4:0]      entry_left;
+  logic [WIDTH-1:0][      2:0]      entry_carry_dw;
+  logic [WIDTH-1:0]                 entered;
+  logic                             passes;
 
-  function automatic chain_t chain_of(spos_t first, spos_t [WIDTH-1:0] next);
-    chain_t chain;
-    chain[0] = first;
-    for (int step = 0; step < WIDTH; step++) begin
-      chain[step+1] = chain[step];
-      for (int slot = 0; slot < WIDTH; slot++) begin
-        if (chain[step] == spos_t'(slot)) begin
-          chain[step+1] = next[slot];
+  assign beat_count = read2_r ? 4'(count2_r) : '0;
+
+  // Decode where each frame that would start at a slot ends
+  always_comb begin
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      in_beat[slot] = 4'(slot) < beat_count;
+      leaves[slot]  = next2_r[slot] >= spos_t'(beat_count);
+      rest[slot]    = 5'(next2_r[slot] - spos_t'(beat_count));
+      for (int pos = 0; pos <= WIDTH; pos++) begin
+        succ[slot][pos] = (pos > slot) && (next2_r[slot] == spos_t'(pos));
+      end
+    end
+  end
+
+  // Follow the starts from every entry slot
+  always_comb begin
+    entry_sop      = '0;
+    entry_eop      = '0;
+    entry_last_dw  = '0;
+    entry_left     = '0;
+    entry_carry_dw = '0;
+    for (int first = 0; first < WIDTH; first++) begin
+      entry_sop[first][first] = 1'b1;
+      for (int pos = first + 1; pos < WIDTH; pos++) begin
+        for (int slot = first; slot < pos; slot++) begin
+          if (entry_sop[first][slot] && succ[slot][pos]) begin
+            entry_sop[first][pos] = 1'b1;
+          end
+        end
+      end
+      entry_sop[first] = entry_sop[first] & in_beat;
+      for (int slot = first; slot < WIDTH; slot++) begin
+        for (int pos = slot + 1; pos <= WIDTH; pos++) begin
+          if (entry_sop[first][slot] && succ[slot][pos] && in_beat[pos-1]) begin
+            entry_eop[first][pos-1] = 1'b1;
+            entry_last_dw[first][pos-1] = last_dw2_r[slot];
+          end
+        end
+        if (entry_sop[first][slot] && leaves[slot]) begin
+          entry_left[first] = rest[slot];
+          entry_carry_dw[first] = last_dw2_r[slot];
         end
       end
     end
-    return chain;
-  endfunction
+  end
 
-  assign beat_count = read2_r ? spos_t'(count2_r) : '0;
-  assign start_at   = chain_of(spos_t'(frame_left_r), next2_r);
-
-  // Carry the distance from the end of the beat to the first start beyond it
+  // Choose the entry slot, or count down a frame that passes the beat
   always_comb begin
-    beyond = start_at[WIDTH];
-    for (int step = WIDTH; step >= 0; step--) begin
-      if (start_at[step] >= beat_count) begin
-        beyond = start_at[step];
-      end
+    for (int first = 0; first < WIDTH; first++) begin
+      entered[first] = (frame_left_r == 5'(first)) && in_beat[first];
     end
-    left_nxt = 5'(beyond - beat_count);
-    last_dw_nxt = frame_last_dw_r;
-    for (int step = 0; step < WIDTH; step++) begin
-      if (start_at[step] < beat_count) begin
-        last_dw_nxt = last_dw2_r[start_at[step][LANE_W-1:0]];
+    passes = entered == '0;
+    left_nxt = passes ? 5'(frame_left_r - 5'(beat_count)) : '0;
+    last_dw_nxt = passes ? frame_last_dw_r : '0;
+    for (int first = 0; first < WIDTH; first++) begin
+      if (entered[first]) begin
+        left_nxt    = entry_left[first];
+        last_dw_nxt = entry_carry_dw[first];
       end
     end
   end
@@ -211,31 +249,25 @@ module kus_dll_tx_replay
   always_comb begin
     rebuilt = '0;
     for (int slot = 0; slot < WIDTH; slot++) begin
-      logic ended;
-      ended = 1'b0;
-      if (spos_t'(slot) < beat_count) begin
+      if (in_beat[slot]) begin
         rebuilt[slot].valid = 1'b1;
         rebuilt[slot].data  = data2_r[slot];
-        for (int step = 0; step < WIDTH; step++) begin
-          if (start_at[step] == spos_t'(slot)) begin
+        for (int first = 0; first < WIDTH; first++) begin
+          if (entered[first] && entry_sop[first][slot]) begin
             rebuilt[slot].sop = 1'b1;
           end
+          if (entered[first] && entry_eop[first][slot]) begin
+            rebuilt[slot].eop = 1'b1;
+            rebuilt[slot].last_dw = entry_last_dw[first][slot];
+          end
+        end
+        if (frame_left_r == 5'(slot + 1)) begin
+          rebuilt[slot].eop = 1'b1;
+          rebuilt[slot].last_dw = frame_last_dw_r;
         end
         // Clear the stored size, which the link must not see
         if (rebuilt[slot].sop) begin
           rebuilt[slot].data[31:27] = '0;
-        end
-        if (start_at[0] == spos_t'(slot + 1)) begin
-          ended = 1'b1;
-          rebuilt[slot].eop = 1'b1;
-          rebuilt[slot].last_dw = frame_last_dw_r;
-        end
-        for (int step = 1; step <= WIDTH; step++) begin
-          if (!ended && start_at[step] == spos_t'(slot + 1)) begin
-            ended = 1'b1;
-            rebuilt[slot].eop = 1'b1;
-            rebuilt[slot].last_dw = last_dw2_r[start_at[step-1][LANE_W-1:0]];
-          end
         end
       end
     end
