@@ -235,7 +235,7 @@ module kus_dll_tx_replay
       entered[first] = (frame_left_r == 5'(first)) && in_beat[first];
     end
     passes = entered == '0;
-    left_nxt = passes ? 5'(frame_left_r - 5'(beat_count)) : '0;
+    left_nxt = passes ? frame_left_r - 5'(beat_count) : '0;
     last_dw_nxt = passes ? frame_last_dw_r : '0;
     for (int first = 0; first < WIDTH; first++) begin
       if (entered[first]) begin
