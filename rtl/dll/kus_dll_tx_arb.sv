@@ -93,9 +93,23 @@ module kus_dll_tx_arb
   // in operation. This keeps the port off the arbitration paths.
   logic  [      2:0] lanes_r;
 
+  // Lane masks of the placement, also loaded in reset
+  // fit_r[ahead][seg] is set when a take that ends at view segment seg fits in the beat behind
+  // ahead DLLPs, and room_r[pos] when output position pos lies in the active lanes.
+  logic  [4:0][WIDTH-1:0] fit_r;
+  logic  [WIDTH:0]        room_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lanes_r <= i_lanes;
+      for (int pos = 0; pos <= WIDTH; pos++) begin
+        room_r[pos] <= pos < int'(i_lanes);
+      end
+      for (int ahead = 0; ahead < 5; ahead++) begin
+        for (int seg = 0; seg < WIDTH; seg++) begin
+          fit_r[ahead][seg] <= seg + 1 + ahead <= int'(i_lanes);
+        end
+      end
     end
   end
 
@@ -118,12 +132,23 @@ module kus_dll_tx_arb
   assign start_ok = (free_space >= PTR_W'(MAX_FRAME_SEGS)) &&
                     (outstanding < seq_t'(2048 - 2 * WIDTH));
 
+  // Keep the markers and the length field of a segment
+  function automatic seg_t [WIDTH-1:0] marks_of(seg_t [WIDTH-1:0] source);
+    seg_t [WIDTH-1:0] marks;
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      marks[slot] = source[slot];
+      marks[slot].data = '0;
+      marks[slot].data[23:16] = source[slot].data[23:16];
+    end
+    return marks;
+  endfunction
+
   // Shift a source beat past the segments already taken
   function automatic seg_t [WIDTH-1:0] view_of(seg_t [WIDTH-1:0] source, logic [CNT_W-1:0] off);
     seg_t [WIDTH-1:0] view;
     view = '0;
     for (int slot = 0; slot < WIDTH; slot++) begin
-      for (int src = 0; src < WIDTH; src++) begin
+      for (int src = slot; src < WIDTH; src++) begin
         if (src == slot + int'(off)) begin
           view[slot] = source[src];
         end
@@ -132,271 +157,390 @@ module kus_dll_tx_arb
     return view;
   endfunction
 
-  function automatic logic [CNT_W-1:0] count_of(seg_t [WIDTH-1:0] source);
-    logic [CNT_W-1:0] count;
-    count = '0;
+  function automatic logic [CNT_W-1:0] count_of(logic [WIDTH:0] count);
+    logic [CNT_W-1:0] value;
+    value = '0;
+    for (int take = 1; take <= WIDTH; take++) begin
+      if (count[take]) begin
+        value = value | CNT_W'(take);
+      end
+    end
+    return value;
+  endfunction
+
+  // Frame boundaries of a view
+  // A view holds a prefix of valid segments. A take may stop after a frame end or after the last
+  // valid segment, so each mask marks segments by those stops.
+  typedef struct packed {
+    logic [WIDTH-1:0] valid;
+    logic [WIDTH-1:0] sop;
+    logic [WIDTH-1:0] eop;
+    logic [WIDTH-1:0] stop;
+    logic [WIDTH-1:0] second;
+    logic [WIDTH-1:0] last;
+  } bounds_t;
+
+  function automatic bounds_t bounds_of(seg_t [WIDTH-1:0] view);
+    bounds_t        bounds;
+    logic [WIDTH:0] valid_up;
+    logic           one_seen;
+    logic           two_seen;
+    bounds   = '0;
+    valid_up = '0;
+    for (int seg = 0; seg < WIDTH; seg++) begin
+      bounds.valid[seg] = view[seg].valid;
+      bounds.sop[seg]   = view[seg].sop;
+      bounds.eop[seg]   = view[seg].eop;
+      valid_up[seg]     = view[seg].valid;
+    end
+    one_seen = 1'b0;
+    two_seen = 1'b0;
+    for (int seg = 0; seg < WIDTH; seg++) begin
+      bounds.last[seg]   = valid_up[seg] && !valid_up[seg+1];
+      bounds.stop[seg]   = valid_up[seg] && (view[seg].eop || !valid_up[seg+1]);
+      bounds.second[seg] = bounds.stop[seg] && one_seen && !two_seen;
+      two_seen           = two_seen || (one_seen && bounds.stop[seg]);
+      one_seen           = one_seen || bounds.stop[seg];
+    end
+    return bounds;
+  endfunction
+
+  // Placement of one beat from one source
+  // Positions are one-hot over 0 to WIDTH. Each DLLP and frame decision is taken from the view
+  // masks and the registered offers in parallel, and never from the position an earlier item
+  // reached, so that the decisions do not form a chain of adds and compares.
+  typedef struct packed {
+    logic [WIDTH-1:0][WIDTH-1:0] sel;
+    logic [WIDTH-1:0]            put_view;
+    logic [WIDTH-1:0]            put_acknak;
+    logic [WIDTH-1:0]            put_fc;
+    logic [WIDTH-1:0]            put_pm;
+    logic [WIDTH-1:0]            word_acknak;
+    logic [WIDTH-1:0]            word_fc;
+    logic [WIDTH:0]              taken;
+    logic                        all;
+    logic                        open;
+    logic                        started;
+    logic                        take_acknak;
+    logic                        take_fc;
+    logic                        take_pm;
+  } place_t;
+
+  function automatic logic [WIDTH:0] step(logic [WIDTH:0] pos, logic move);
+    return move ? pos << 1 : pos;
+  endfunction
+
+  function automatic place_t place_of(bounds_t bounds, logic avail, logic cont, logic take_en,
+                                      logic one_frame, logic acknak_req, logic fc_ahead,
+                                      logic fc_behind, logic pm_req,
+                                      logic [4:0][WIDTH-1:0] fit, logic [WIDTH:0] room);
+    place_t           place;
+    logic [WIDTH-1:0] rest;
+    logic [WIDTH-1:0] past_rest;
+    logic [WIDTH-1:0] first;
+    logic [WIDTH-1:0] open_tail;
+    logic             rest_done;
+    logic             go;
+    logic [WIDTH:0]   at_first;
+    logic [WIDTH:0]   at_fc;
+    logic [WIDTH:0]   at_take;
+    logic [WIDTH:0]   at_end;
+    logic [WIDTH:0]   at_pm;
+    logic [WIDTH-1:0] reach;
+    logic [WIDTH-1:0] up_to;
+    logic [WIDTH-1:0] end_seg;
+    logic [WIDTH-1:0] take_segs;
+    logic [1:0]       room_after;
+    logic             take;
+    logic             take_open;
+    logic             done;
+    logic             ahead_one;
+    logic             ahead_two;
+    logic [3:0]       fits;
+    logic [1:0]       behind;
+    logic             fa_put;
+    logic             fn_put;
+
+    place = '0;
+
+    // Rest of the frame in progress, up to its first stop
+    past_rest = '0;
+    for (int seg = 0; seg < WIDTH; seg++) begin
+      for (int low = 0; low < seg; low++) begin
+        past_rest[seg] = past_rest[seg] || bounds.stop[low];
+      end
+    end
+    first = bounds.stop & ~past_rest;
+    open_tail = bounds.last & ~bounds.eop;
+    rest = (cont && avail) ? bounds.valid & ~past_rest : '0;
+    rest_done = cont && (!avail || (|bounds.valid && !(|(bounds.valid & bounds.eop))));
+    go = !rest_done;
+    at_first = (cont && |bounds.valid) ? {first, 1'b0} : (WIDTH + 1)'(1);
+    if (!cont) begin
+      past_rest = '1;
+    end
+
+    // DLLPs in priority order, placed while they fit
+    // Each DLLP goes behind the ones requested ahead of it, because a request that does not fit
+    // leaves no room for the later ones either. So the requests alone give the positions, and
+    // the checks against the lanes do not wait for each other.
+    for (int ahead = 0; ahead < 4; ahead++) begin
+      fits[ahead] = |(at_first & (room >> ahead));
+    end
+    at_fc = step(at_first, acknak_req);
+    at_take = step(at_fc, fc_ahead);
+    place.take_acknak = go && acknak_req && fits[0];
+    fa_put = go && fc_ahead && fits[2'(acknak_req)];
+
+    // Frames
+    // The take ends at the last stop that fits behind the DLLPs ahead, or at the first stop past
+    // the rest for a single frame. A take that does not fit leaves no room for those DLLPs either,
+    // so the requests select the fit without waiting for the placements. Every segment up to a
+    // reachable stop is taken, and the room behind the take is known from whether a stop reaches
+    // the last lanes, so none of these waits for the position of the end.
+    ahead_one = acknak_req ^ fc_ahead;
+    ahead_two = acknak_req && fc_ahead;
+    if (one_frame) begin
+      reach = cont ? bounds.second : first;
+    end else begin
+      reach = bounds.stop & past_rest;
+    end
+    if (ahead_two) begin
+      reach = reach & fit[2];
+      room_after = {!(|(reach & ~fit[4])), !(|(reach & ~fit[3]))};
+    end else if (ahead_one) begin
+      reach = reach & fit[1];
+      room_after = {!(|(reach & ~fit[3])), !(|(reach & ~fit[2]))};
+    end else begin
+      reach = reach & fit[0];
+      room_after = {!(|(reach & ~fit[2])), !(|(reach & ~fit[1]))};
+    end
+    take = go && take_en && avail && |reach;
+    take_open = take && |(reach & open_tail);
+    up_to = '0;
+    for (int seg = 0; seg < WIDTH; seg++) begin
+      for (int high = seg; high < WIDTH; high++) begin
+        up_to[seg] = up_to[seg] || reach[high];
+      end
+    end
+    take_segs = take ? up_to & past_rest : '0;
+    end_seg = up_to & ~(up_to >> 1);
+    done = rest_done || take_open;
+
+    // Output slot of each segment taken
     for (int slot = 0; slot < WIDTH; slot++) begin
-      if (source[slot].valid) begin
-        count = CNT_W'(slot + 1);
+      for (int seg = 0; seg < WIDTH; seg++) begin
+        place.sel[slot][seg] = (rest[seg] && slot == seg) ||
+            (take_segs[seg] && !ahead_one && !ahead_two && slot == seg) ||
+            (take_segs[seg] && ahead_one && slot == seg + 1) ||
+            (take_segs[seg] && ahead_two && slot == seg + 2);
       end
+      place.put_view[slot] = |place.sel[slot];
     end
-    return count;
-  endfunction
 
-  // Largest take from a view that starts at first and ends at a frame boundary
-  function automatic logic [CNT_W-1:0] take_of(seg_t [WIDTH-1:0] view, logic [CNT_W-1:0] first,
-                                               logic [CNT_W-1:0] room, logic one_frame);
-    logic [CNT_W-1:0] take;
-    logic [CNT_W-1:0] count;
-    logic             ended;
-    count = count_of(view);
-    take  = '0;
-    ended = 1'b0;
-    for (int stop = 1; stop <= WIDTH; stop++) begin
-      if (stop > int'(first) && stop <= int'(count) && stop - int'(first) <= int'(room) &&
-          (view[stop-1].eop || stop == int'(count)) && !(one_frame && ended)) begin
-        take = CNT_W'(stop - int'(first));
-      end
-      if (stop > int'(first) && stop <= int'(count) && view[stop-1].eop) begin
-        ended = 1'b1;
-      end
+    // FC DLLP placed behind the frames, then PM
+    at_end = {end_seg, 1'b0};
+    if (!take) begin
+      at_end = at_take;
+    end else if (ahead_two) begin
+      at_end = at_end << 2;
+    end else if (ahead_one) begin
+      at_end = at_end << 1;
     end
-    return take;
-  endfunction
+    at_pm = step(at_end, fc_behind);
+    behind = 2'(acknak_req) + 2'(fc_ahead);
+    fn_put = !done && fc_behind && (take ? room_after[0] : fits[behind]);
+    place.take_pm = !done && pm_req && (take ? room_after[fc_behind] : fits[behind+2'(fc_behind)]);
+    place.take_fc = fa_put || fn_put;
 
-  // Rest of the frame in progress at the front of a view
-  function automatic logic [CNT_W-1:0] rest_of(seg_t [WIDTH-1:0] view);
-    logic [CNT_W-1:0] rest;
-    logic             found;
-    rest  = count_of(view);
-    found = 1'b0;
+    // DLLP word of each slot, which counts only where a DLLP is placed
     for (int slot = 0; slot < WIDTH; slot++) begin
-      if (!found && view[slot].valid && view[slot].eop) begin
-        rest  = CNT_W'(slot + 1);
-        found = 1'b1;
-      end
+      place.put_acknak[slot] = place.take_acknak && at_first[slot];
+      place.put_fc[slot] = (fa_put && at_fc[slot]) || (fn_put && at_end[slot]);
+      place.put_pm[slot] = place.take_pm && at_pm[slot];
+      place.word_acknak[slot] = acknak_req && at_first[slot];
+      place.word_fc[slot] = (fc_ahead && at_fc[slot]) || (fc_behind && !(pm_req && at_pm[slot]));
     end
-    return rest;
-  endfunction
 
-  // The segment before stop is not the end of its frame
-  function automatic logic open_at(seg_t [WIDTH-1:0] view, logic [CNT_W-1:0] stop);
-    logic open;
-    open = 1'b0;
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      if (slot + 1 == int'(stop)) begin
-        open = !view[slot].eop;
-      end
+    // Segments taken from the view and the frame left open
+    place.taken = {WIDTH + 1{1'b0}};
+    if (take) begin
+      place.taken = {end_seg, 1'b0};
+      place.all = |(reach & bounds.last);
+      place.open = take_open;
+    end else if (cont && avail && |bounds.valid) begin
+      place.taken = {first, 1'b0};
+      place.all = |(first & bounds.last);
+      place.open = |(first & open_tail);
+    end else begin
+      place.taken[0] = 1'b1;
+      place.all = !(|bounds.valid);
+      place.open = cont;
     end
-    return open;
+    place.started = |((rest | take_segs) & bounds.sop);
+    return place;
   endfunction
-
-  function automatic seg_t pick(seg_t [WIDTH-1:0] view, logic [CNT_W-1:0] index);
-    seg_t seg;
-    seg = '0;
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      if (slot == int'(index)) begin
-        seg = view[slot];
-      end
-    end
-    return seg;
-  endfunction
-
 
   // Arbitrate one beat
+  // Both sources are placed side by side and the source of the beat selects one result.
   seg_t [WIDTH-1:0] new_view;
   seg_t [WIDTH-1:0] rpl_view;
-  logic [CNT_W-1:0] new_count;
-  logic [CNT_W-1:0] rpl_count;
+  bounds_t          new_bounds;
+  bounds_t          rpl_bounds;
+  place_t           new_place;
+  place_t           new_none;
+  place_t           new_one;
+  place_t           new_many;
+  place_t           rpl_place;
+  // The counts taken are used per source
+  /* verilator lint_off UNUSEDSIGNAL */
+  place_t           place;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             use_replay;
+  logic             drain_now;
+  logic             new_go;
 
-  assign new_view  = view_of(i_tlp, new_off_r);
-  assign rpl_view  = view_of(i_rpl_head, rpl_off_r);
-  assign new_count = count_of(i_tlp) - new_off_r;
-  assign rpl_count = count_of(i_rpl_head) - rpl_off_r;
-
-  put_e [WIDTH-1:0]            put;
-  logic [WIDTH-1:0][CNT_W-1:0] put_slot;
-  logic                        use_replay;
-  logic [CNT_W-1:0]            src_take;
-  logic [CNT_W-1:0]            drain_take;
-  logic                        drain_done;
-  logic                        take_acknak;
-  logic                        take_fc;
-  logic                        take_pm;
-  logic                        drain_now;
-  logic                        new_ok;
+  assign new_view   = view_of(marks_of(i_tlp), new_off_r);
+  assign rpl_view   = view_of(marks_of(i_rpl_head), rpl_off_r);
+  assign new_bounds = bounds_of(new_view);
+  assign rpl_bounds = bounds_of(rpl_view);
 
   assign drain_now = drain_r;
-  assign new_ok = i_tlp_enable && !i_replay_req && !i_replay_active && !drain_now && start_ok;
+  assign new_go = i_tlp_enable && !i_replay_req && !i_replay_active && !drain_now;
+  assign use_replay = cont_r ? cont_replay_r : i_replay_active;
 
-  always_comb begin
-    seg_t [WIDTH-1:0] view;
-    logic             avail;
-    logic [CNT_W-1:0] pos;
-    logic [CNT_W-1:0] first;
-    logic [CNT_W-1:0] take;
-    logic             done;
-    logic [CNT_W-1:0] lanes;
+  // The beat of a purge cycle is dropped behind the arbiter, and its DLLPs are not reported sent,
+  // so the late purge stays out of the arbitration
+  // Place the new source for every outcome of the start check, which needs the buffer
+  // arithmetic, and select by it at the end
+  assign new_none = place_of(
+      new_bounds,
+      i_tlp_valid,
+      cont_r,
+      1'b0,
+      1'b0,
+      i_acknak_req,
+      i_fc_req,
+      1'b0,
+      i_pm_req,
+      fit_r,
+      room_r
+  );
+  assign new_one = place_of(
+      new_bounds,
+      i_tlp_valid,
+      cont_r,
+      new_go,
+      1'b1,
+      i_acknak_req,
+      i_fc_req,
+      1'b0,
+      i_pm_req,
+      fit_r,
+      room_r
+  );
+  assign new_many = place_of(
+      new_bounds,
+      i_tlp_valid,
+      cont_r,
+      new_go,
+      1'b0,
+      i_acknak_req,
+      i_fc_req,
+      1'b0,
+      i_pm_req,
+      fit_r,
+      room_r
+  );
+  assign new_place = !start_ok ? new_none : start_many ? new_many : new_one;
+  assign rpl_place = place_of(
+      rpl_bounds,
+      i_rpl_head_valid,
+      cont_r,
+      i_replay_take,
+      1'b0,
+      i_acknak_req,
+      i_fc_req && i_fc_urgent,
+      i_fc_req && !i_fc_urgent,
+      i_pm_req,
+      fit_r,
+      room_r
+  );
+  assign place = use_replay ? rpl_place : new_place;
 
-    lanes = lanes_r[CNT_W-1:0];
-    put = '{default: PUT_NONE};
-    put_slot = '0;
-    take_acknak = 1'b0;
-    take_fc = 1'b0;
-    take_pm = 1'b0;
-    drain_take = '0;
-    drain_done = 1'b0;
-    pos = '0;
-    first = '0;
-    take = '0;
+  // Drop the rest of an input frame cut by a purge in whole beats, since the source sees only
+  // whole beats taken. A frame that starts in a dropped beat is dropped to its end as well.
+  // A beat that opens with a frame start holds no rest, because a source that drained the rest
+  // itself while the link was down offers the next frame first, and that frame is kept.
+  logic drain_all;
+  logic drain_done;
 
-    // The beat of a purge cycle is dropped behind the arbiter, and its DLLPs are not reported sent,
-    // so the late purge stays out of the arbitration
-    done = 1'b0;
-
-    use_replay = cont_r ? cont_replay_r : i_replay_active;
-    view = use_replay ? rpl_view : new_view;
-    avail = use_replay ? i_rpl_head_valid : i_tlp_valid;
-
-    if (cont_r && !done) begin
-      // Finish the frame in progress
-      if (avail) begin
-        first = rest_of(view);
-        for (int slot = 0; slot < WIDTH; slot++) begin
-          if (slot < int'(first)) begin
-            put[slot] = PUT_VIEW;
-            put_slot[slot] = CNT_W'(slot);
-          end
-        end
-        pos = first;
-        if (open_at(view, first)) begin
-          done = 1'b1;
-        end
-      end else begin
-        done = 1'b1;
-      end
-    end
-
-    // Nak or Ack, then an urgent UpdateFC
-    if (!done && i_acknak_req && pos < lanes) begin
-      put[pos] = PUT_ACKNAK;
-      take_acknak = 1'b1;
-      pos = pos + 1'b1;
-    end
-    if (!done && i_fc_req && i_fc_urgent && pos < lanes) begin
-      put[pos] = PUT_FC;
-      take_fc = 1'b1;
-      pos = pos + 1'b1;
-    end
-
-    // Replayed frames, none after a rollover has stopped the replay
-    if (!done && use_replay && i_replay_take && avail) begin
-      take = take_of(view, first, lanes - pos, 1'b0);
-      for (int slot = 0; slot < WIDTH; slot++) begin
-        if (slot >= int'(pos) && slot < int'(pos) + int'(take)) begin
-          put[slot] = PUT_VIEW;
-          put_slot[slot] = CNT_W'(slot - int'(pos) + int'(first));
-        end
-      end
-      if (take != '0 && open_at(view, first + take)) begin
-        done = 1'b1;
-      end
-      pos   = pos + take;
-      first = first + take;
-    end
-
-    // Other FC DLLPs
-    if (!done && i_fc_req && !i_fc_urgent && pos < lanes) begin
-      put[pos] = PUT_FC;
-      take_fc = 1'b1;
-      pos = pos + 1'b1;
-    end
-
-    // New frames
-    if (!done && !use_replay && new_ok && avail) begin
-      take = take_of(view, first, lanes - pos, !start_many);
-      for (int slot = 0; slot < WIDTH; slot++) begin
-        if (slot >= int'(pos) && slot < int'(pos) + int'(take)) begin
-          put[slot] = PUT_VIEW;
-          put_slot[slot] = CNT_W'(slot - int'(pos) + int'(first));
-        end
-      end
-      if (take != '0 && open_at(view, first + take)) begin
-        done = 1'b1;
-      end
-      pos   = pos + take;
-      first = first + take;
-    end
-
-    // PM and other DLLPs
-    if (!done && i_pm_req && pos < lanes) begin
-      put[pos] = PUT_PM;
-      take_pm  = 1'b1;
-    end
-
-    src_take = first;
-
-    // Drop the rest of an input frame cut by a purge in whole beats, since the source sees only
-    // whole beats taken. A frame that starts in a dropped beat is dropped to its end as well.
-    // A beat that opens with a frame start holds no rest, because a source that drained the rest
-    // itself while the link was down offers the next frame first, and that frame is kept.
-    if (drain_now && i_tlp_valid) begin
-      if (new_view[0].sop) begin
-        drain_done = 1'b1;
-      end else begin
-        drain_take = new_count;
-        drain_done = !open_at(new_view, new_count);
-      end
-    end
-  end
+  assign drain_all  = !new_bounds.sop[0] || !new_bounds.valid[0];
+  assign drain_done = i_tlp_valid && (new_bounds.sop[0] || !(|(new_bounds.last & ~new_bounds.eop)));
 
   // Build the beat
   // Stage B places the segment data from the registered view and DLLP words, so that the late
   // placement here drives only the markers and the numbering and not the wide data multiplexers.
-  seg_t  [WIDTH-1:0] beat;
-  logic  [WIDTH-1:0] beat_new;
-  seg_t  [WIDTH-1:0] view_taken;
-  logic  [WIDTH-1:0] put_view;
-  dllp_t [WIDTH-1:0] dllp_word;
+  seg_t  [WIDTH-1:0]            beat;
+  logic  [WIDTH-1:0]            beat_new;
+  seg_t  [WIDTH-1:0]            new_data;
+  seg_t  [WIDTH-1:0]            rpl_data;
+  logic  [WIDTH-1:0][SEG_BITS-1:0] view_data;
+  seg_t  [WIDTH-1:0]            view_taken;
+  put_e  [WIDTH-1:0]            put;
+  logic  [WIDTH-1:0][CNT_W-1:0] put_slot;
+  dllp_t [WIDTH-1:0]            dllp_word;
+  dllp_t                        acknak_word;
 
-  assign view_taken = use_replay ? rpl_view : new_view;
+  assign new_data    = view_of(i_tlp, new_off_r);
+  assign rpl_data    = view_of(i_rpl_head, rpl_off_r);
+  assign view_taken  = use_replay ? rpl_view : new_view;
 
   always_comb begin
     for (int slot = 0; slot < WIDTH; slot++) begin
-      put_view[slot] = put[slot] == PUT_VIEW;
-      case (put[slot])
-        PUT_ACKNAK: dllp_word[slot] = dllp_acknak(i_acknak_nak, i_acknak_seq);
-        PUT_FC: dllp_word[slot] = i_fc_dllp;
-        PUT_PM: dllp_word[slot] = i_pm_dllp;
-        default: dllp_word[slot] = '0;
-      endcase
+      view_data[slot] = use_replay ? rpl_data[slot].data : new_data[slot].data;
+    end
+  end
+  assign acknak_word = dllp_acknak(i_acknak_nak, i_acknak_seq);
+
+  always_comb begin
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      put[slot] = PUT_NONE;
+      if (place.put_view[slot]) begin
+        put[slot] = PUT_VIEW;
+      end
+      if (place.put_acknak[slot]) begin
+        put[slot] = PUT_ACKNAK;
+      end
+      if (place.put_fc[slot]) begin
+        put[slot] = PUT_FC;
+      end
+      if (place.put_pm[slot]) begin
+        put[slot] = PUT_PM;
+      end
+      put_slot[slot] = '0;
+      for (int seg = 0; seg < WIDTH; seg++) begin
+        if (place.sel[slot][seg]) begin
+          put_slot[slot] = put_slot[slot] | CNT_W'(seg);
+        end
+      end
+      dllp_word[slot] = place.word_acknak[slot] ? acknak_word :
+                        place.word_fc[slot] ? i_fc_dllp : i_pm_dllp;
     end
   end
 
   always_comb begin
-    seg_t [WIDTH-1:0] view;
-    view = view_taken;
     beat = '0;
-    beat_new = '0;
     for (int slot = 0; slot < WIDTH; slot++) begin
-      case (put[slot])
-        PUT_VIEW: begin
-          beat[slot] = pick(view, put_slot[slot]);
-          beat_new[slot] = !use_replay;
+      for (int seg = 0; seg < WIDTH; seg++) begin
+        if (place.sel[slot][seg]) begin
+          beat[slot] = beat[slot] | view_taken[seg];
+          beat[slot].data = beat[slot].data | view_data[seg];
         end
-        PUT_ACKNAK: begin
-          beat[slot].data[31:0] = dllp_acknak(i_acknak_nak, i_acknak_seq);
-        end
-        PUT_FC: begin
-          beat[slot].data[31:0] = i_fc_dllp;
-        end
-        PUT_PM: begin
-          beat[slot].data[31:0] = i_pm_dllp;
-        end
-        default: begin
-        end
-      endcase
-      if (put[slot] == PUT_ACKNAK || put[slot] == PUT_FC || put[slot] == PUT_PM) begin
+      end
+      beat_new[slot] = place.put_view[slot] && !use_replay;
+      if (place.put_acknak[slot] || place.put_fc[slot] || place.put_pm[slot]) begin
+        beat[slot].data[31:0] = dllp_word[slot];
         beat[slot].valid = 1'b1;
         beat[slot].sop = 1'b1;
         beat[slot].dllp = 1'b1;
@@ -514,20 +658,20 @@ module kus_dll_tx_arb
   end
 
   // Pick the numbers of the segments taken
-  logic  [WIDTH-1:0]            beat_write;
-  logic  [WIDTH-1:0][PTR_W-1:0] beat_pos;
-  seq_t  [WIDTH-1:0]            beat_seq;
-  logic  [WIDTH-1:0]            beat_index;
-  logic  [CNT_W-1:0]            new_take;
-  logic                         any_new;
-  seq_t                         nts_nxt;
-  logic  [PTR_W-1:0]            wp_nxt;
-  logic  [PTR_W-1:0]            frame_start_nxt;
-  logic                         open_nxt;
-  segs_t                        open_segs_nxt;
+  logic [WIDTH-1:0]            beat_write;
+  logic [WIDTH-1:0][PTR_W-1:0] beat_pos;
+  seq_t [WIDTH-1:0]            beat_seq;
+  logic [WIDTH-1:0]            beat_index;
+  logic [WIDTH:0]              new_take;
+  logic                        any_new;
+  seq_t                        nts_nxt;
+  logic [PTR_W-1:0]            wp_nxt;
+  logic [PTR_W-1:0]            frame_start_nxt;
+  logic                        open_nxt;
+  segs_t                       open_segs_nxt;
 
-  assign new_take = use_replay ? '0 : src_take;
-  assign any_new  = new_take != '0;
+  assign new_take = use_replay ? (WIDTH + 1)'(1) : new_place.taken;
+  assign any_new  = !new_take[0];
 
   always_comb begin
     beat_write = '0;
@@ -536,26 +680,26 @@ module kus_dll_tx_arb
     beat_index = '0;
     for (int slot = 0; slot < WIDTH; slot++) begin
       for (int src = 0; src < WIDTH; src++) begin
-        if (beat_new[slot] && put_slot[slot] == CNT_W'(src)) begin
-          beat_write[slot] = view_write[src];
-          beat_pos[slot]   = view_pos[src];
-          beat_seq[slot]   = view_seq[src];
-          beat_index[slot] = view_index[src];
+        if (!use_replay && new_place.sel[slot][src]) begin
+          beat_write[slot] = beat_write[slot] | view_write[src];
+          beat_pos[slot]   = beat_pos[slot] | view_pos[src];
+          beat_seq[slot]   = beat_seq[slot] | view_seq[src];
+          beat_index[slot] = beat_index[slot] | view_index[src];
         end
       end
     end
-    nts_nxt = nts_r;
-    wp_nxt = wp_r;
-    frame_start_nxt = frame_start_r;
-    open_nxt = open_r;
-    open_segs_nxt = open_segs_r;
-    for (int take = 1; take <= WIDTH; take++) begin
-      if (new_take == CNT_W'(take)) begin
-        nts_nxt = nts_after[take];
-        wp_nxt = wp_after[take];
-        frame_start_nxt = start_after[take];
-        open_nxt = open_after[take];
-        open_segs_nxt = segs_after[take];
+    nts_nxt = '0;
+    wp_nxt = '0;
+    frame_start_nxt = '0;
+    open_nxt = 1'b0;
+    open_segs_nxt = '0;
+    for (int take = 0; take <= WIDTH; take++) begin
+      if (new_take[take]) begin
+        nts_nxt = nts_nxt | nts_after[take];
+        wp_nxt = wp_nxt | wp_after[take];
+        frame_start_nxt = frame_start_nxt | start_after[take];
+        open_nxt = open_nxt | open_after[take];
+        open_segs_nxt = open_segs_nxt | segs_after[take];
       end
     end
   end
@@ -564,27 +708,15 @@ module kus_dll_tx_arb
   logic cont_nxt;
   logic cont_replay_nxt;
 
-  always_comb begin
-    cont_nxt = cont_r;
-    cont_replay_nxt = cont_replay_r;
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      if (put[slot] == PUT_VIEW) begin
-        if (beat[slot].sop) begin
-          cont_replay_nxt = use_replay;
-        end
-        cont_nxt = !beat[slot].eop;
-      end
-    end
-  end
+  assign cont_nxt = place.open;
+  assign cont_replay_nxt = place.started ? use_replay : cont_replay_r;
 
   // Update the arbiter state
   logic new_pop;
-  logic [CNT_W-1:0] new_taken;
 
-  assign new_taken = use_replay ? drain_take : src_take | drain_take;
-  assign new_pop = i_tlp_valid && (new_taken == new_count) && (new_taken != '0 || new_count == '0);
-  assign o_rpl_pop = advance && use_replay && i_rpl_head_valid &&
-                   (src_take == rpl_count) && !i_purge;
+  assign new_pop = i_tlp_valid && (drain_now ? drain_all :
+                                   use_replay ? !new_bounds.valid[0] : new_place.all);
+  assign o_rpl_pop = advance && use_replay && i_rpl_head_valid && rpl_place.all && !i_purge;
   assign o_tlp_ready = advance && new_pop;
 
   always_ff @(posedge i_clk) begin
@@ -598,11 +730,15 @@ module kus_dll_tx_arb
       cont_r <= cont_nxt && !i_purge;
       cont_replay_r <= cont_replay_nxt;
       drain_r <= i_purge ? i_purge_drain : drain_now && !drain_done;
-      new_off_r <= (new_pop || i_purge) ? '0 : (i_tlp_valid ? new_off_r + new_taken : new_off_r);
+      if (new_pop || i_purge) begin
+        new_off_r <= '0;
+      end else if (i_tlp_valid) begin
+        new_off_r <= new_off_r + count_of(new_take);
+      end
       if (i_purge || o_rpl_pop || !i_replay_active) begin
         rpl_off_r <= '0;
       end else if (use_replay && i_rpl_head_valid) begin
-        rpl_off_r <= rpl_off_r + src_take;
+        rpl_off_r <= rpl_off_r + count_of(rpl_place.taken);
       end
     end else if (i_purge) begin
       cont_r    <= 1'b0;
@@ -631,18 +767,17 @@ module kus_dll_tx_arb
     end
   end
 
-
-  assign o_take_acknak = take_acknak;
-  assign o_take_fc = take_fc;
-  assign o_take_pm = take_pm;
+  assign o_take_acknak = place.take_acknak;
+  assign o_take_fc = place.take_fc;
+  assign o_take_pm = place.take_pm;
   assign o_any_put = |put;
   assign o_beat = beat;
   always_comb begin
     for (int slot = 0; slot < WIDTH; slot++) begin
-      o_view_data[slot] = view_taken[slot].data;
+      o_view_data[slot] = view_data[slot];
     end
   end
-  assign o_put_view = put_view;
+  assign o_put_view = place.put_view;
   assign o_put_slot = put_slot;
   assign o_dllp = dllp_word;
   assign o_beat_new = beat_new;
@@ -676,6 +811,30 @@ module kus_dll_tx_arb
 
   a_lanes_only_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(i_lanes));
+
+  // The placement takes each head as a prefix of valid segments inside the active lanes
+  logic [WIDTH-1:0] new_valid;
+  logic [WIDTH-1:0] rpl_valid;
+
+  always_comb begin
+    for (int seg = 0; seg < WIDTH; seg++) begin
+      new_valid[seg] = i_tlp[seg].valid;
+      rpl_valid[seg] = i_rpl_head[seg].valid;
+    end
+  end
+
+  a_input_head_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_tlp_valid |-> (new_valid & (new_valid + 1'b1)) == '0 &&
+                   (new_valid & ~room_r[WIDTH-1:0]) == '0);
+
+  a_replay_head_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rpl_head_valid |-> (rpl_valid & (rpl_valid + 1'b1)) == '0 &&
+                   (rpl_valid & ~room_r[WIDTH-1:0]) == '0);
+
+  a_drain_outside_new_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r |-> !(cont_r && !cont_replay_r));
 
   a_no_new_during_replay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay_active |-> !any_new);
