@@ -839,6 +839,22 @@ frame in progress goes on in segment 0 of the next beat, so there is no idle
 beat inside a frame while ``i_phy_tx_ready`` is asserted, as long as
 ``i_tlp_valid`` stays asserted inside a frame.
 
+The arbiter finds the placement of a beat without summing positions item by
+item. The view of each head, the head shifted past the segments already taken,
+is reduced to masks of its stops: every frame end, and the last valid segment,
+after which a take may also stop. Masks of the view segments that fit in the
+beat behind zero to four DLLPs are loaded with the lane count in reset. A DLLP
+is placed behind the DLLPs requested ahead of it, because a request that does
+not fit leaves no room for a later one either, so the positions of the DLLPs
+follow from the requests alone. The frames of a beat end at the last stop that
+fits behind the DLLPs requested ahead of them (the first stop for a single new
+frame), and every segment up to that stop is taken. The room behind the frames
+follows from whether a stop falls into the last lanes. Both heads are placed
+side by side, the new head once for each outcome of the replay buffer check,
+and the source of the beat and the buffer check select one placement at the
+end. The heads must hold a prefix of valid segments inside the active lanes,
+which the arbiter asserts.
+
 Each DLLP request is first taken into an offer register of its kind (Ack or
 Nak, FC, PM or feature), and the arbiter places only registered offers. A
 request is taken while the register of its kind is empty, with the content
@@ -1005,40 +1021,40 @@ link is back starts a new frame, and that frame must be sent.
 Timing of the transmitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` (unit ``kus_dll_tx``) gives a worst setup slack of -63.3 ps
-at the ASAP7 slow corner, with 159 failing endpoints (+28.0 ps by the layout
-estimate). The DLLP requests, ``i_purge``, ``i_tlp_enable``,
-``i_retrain_busy`` and ``i_replay_limit`` come from registers of
-``kus_dll_rx``, ``kus_dlcm``, ``kus_stack_slot`` and the register block, and
-``syn/constraints.sdc`` times them at 20% of the cycle. The source beat, the
-DLLP contents and ``i_phy_tx_ready`` keep 40%. The DLLP requests stop at the
-offer registers, the arbitration starts from the markers of the two heads,
-the segment data are placed in stage B, the replay RAM pins are driven from
-registers and the replay reader takes each frame's size from the RAM.
+``make synth`` (unit ``kus_dll_tx`` alone, ``SYN_ONLY=kus_dll_tx``) gives a
+worst setup slack of -33.1 ps at the ASAP7 slow corner, with 15 failing
+endpoints (+15.0 ps by the layout estimate). The DLLP requests, ``i_purge``,
+``i_tlp_enable``, ``i_retrain_busy`` and ``i_replay_limit`` come from
+registers of ``kus_dll_rx``, ``kus_dlcm``, ``kus_stack_slot`` and the register
+block, and ``syn/constraints.sdc`` times them at 20% of the cycle. The source
+beat, the DLLP contents and ``i_phy_tx_ready`` keep 40%. The DLLP requests
+stop at the offer registers, the arbitration starts from the markers of the
+two heads, the segment data are placed in stage B, the replay RAM pins are
+driven from registers and the replay reader takes each frame's size from the
+RAM.
 
 .. list-table:: Worst paths of ``kus_dll_tx`` (``make synth``)
    :header-rows: 1
 
    * - Path
      - Slack (ps)
-   * - The arbiter's continuation flag through the beat arbitration (36
-       logic levels) to the segment count of the open new frame
-     - -63.3
-   * - The replay reader's frame segment count to itself (29 logic levels)
-     - -56.5
-   * - The arbiter's continuation flag to itself (36 logic levels)
-     - -56.2
+   * - The arbiter's replay head offset through the pop of the replay head
+       into the marker shift register of the replay reader (20 logic levels)
+     - -33.1
+   * - The replay reader's frame segment count to itself
+     - -27.2
+   * - The arbiter's new head offset into the markers of stage B, the worst
+       path that ends in the arbiter or stage B
+     - +21.8
+   * - The arbiter's continuation flag (worst path into it)
+     - +220.2
 
-The failing paths start at the arbiter's continuation flag (121 endpoints),
-at its flag of an open new frame (25) and at the replay reader's segment
-count (13). The count of frames sent and REPLAY_TIMER are far
-from the limit: the worst endpoint of ``kus_dll_tx_sent`` has +229.3 ps
-(from ``i_phy_tx_ready``) and REPLAY_TIMER +308.6 ps. The arbitration of one
-beat, from the continuation of the open frame through the DLLPs and the frame
-takes to the numbering of the new segments, remains in one cycle and must be
-split over two stages to meet the clock. Its worst slack moves by up to about
-200 ps with small logic changes elsewhere in the unit, so a difference of
-that size between two runs does not measure a change of the arbiter.
+Of the failing endpoints, 14 are the replay reader's marker registers behind
+the pop and one is its segment count. The placement of a beat stays in one
+cycle, and its worst slack moves by up to about 100 ps with small changes of
+its logic (versions of the placement that behaved the same in simulation gave
+-33.1 to -112.5 ps for the unit), so a difference of that size between two
+runs does not measure a change of the arbiter.
 
 Control and management
 ----------------------
