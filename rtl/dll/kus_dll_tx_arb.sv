@@ -234,7 +234,7 @@ module kus_dll_tx_arb
                                       logic one_frame, logic acknak_req, logic fc_ahead,
                                       logic fc_behind, logic pm_req,
                                       logic [4:0][WIDTH-1:0] fit, logic [WIDTH:0] room);
-    place_t           place;
+    place_t           result;
     logic [WIDTH-1:0] rest;
     logic [WIDTH-1:0] past_rest;
     logic [WIDTH-1:0] first;
@@ -247,7 +247,7 @@ module kus_dll_tx_arb
     logic [WIDTH:0]   at_end;
     logic [WIDTH:0]   at_pm;
     logic [WIDTH-1:0] reach;
-    logic [WIDTH-1:0] up_to;
+    logic [WIDTH:0]   up_to;
     logic [WIDTH-1:0] end_seg;
     logic [WIDTH-1:0] take_segs;
     logic [1:0]       room_after;
@@ -261,7 +261,7 @@ module kus_dll_tx_arb
     logic             fa_put;
     logic             fn_put;
 
-    place = '0;
+    result = '0;
 
     // Rest of the frame in progress, up to its first stop
     past_rest = '0;
@@ -289,7 +289,7 @@ module kus_dll_tx_arb
     end
     at_fc = step(at_first, acknak_req);
     at_take = step(at_fc, fc_ahead);
-    place.take_acknak = go && acknak_req && fits[0];
+    result.take_acknak = go && acknak_req && fits[0];
     fa_put = go && fc_ahead && fits[2'(acknak_req)];
 
     // Frames
@@ -323,19 +323,19 @@ module kus_dll_tx_arb
         up_to[seg] = up_to[seg] || reach[high];
       end
     end
-    take_segs = take ? up_to & past_rest : '0;
-    end_seg = up_to & ~(up_to >> 1);
+    take_segs = take ? up_to[WIDTH-1:0] & past_rest : '0;
+    end_seg = up_to[WIDTH-1:0] & ~up_to[WIDTH:1];
     done = rest_done || take_open;
 
     // Output slot of each segment taken
     for (int slot = 0; slot < WIDTH; slot++) begin
       for (int seg = 0; seg < WIDTH; seg++) begin
-        place.sel[slot][seg] = (rest[seg] && slot == seg) ||
+        result.sel[slot][seg] = (rest[seg] && slot == seg) ||
             (take_segs[seg] && !ahead_one && !ahead_two && slot == seg) ||
             (take_segs[seg] && ahead_one && slot == seg + 1) ||
             (take_segs[seg] && ahead_two && slot == seg + 2);
       end
-      place.put_view[slot] = |place.sel[slot];
+      result.put_view[slot] = |result.sel[slot];
     end
 
     // FC DLLP placed behind the frames, then PM
@@ -343,42 +343,42 @@ module kus_dll_tx_arb
     if (!take) begin
       at_end = at_take;
     end else if (ahead_two) begin
-      at_end = at_end << 2;
+      at_end = step(step(at_end, 1'b1), 1'b1);
     end else if (ahead_one) begin
-      at_end = at_end << 1;
+      at_end = step(at_end, 1'b1);
     end
     at_pm = step(at_end, fc_behind);
     behind = 2'(acknak_req) + 2'(fc_ahead);
     fn_put = !done && fc_behind && (take ? room_after[0] : fits[behind]);
-    place.take_pm = !done && pm_req && (take ? room_after[fc_behind] : fits[behind+2'(fc_behind)]);
-    place.take_fc = fa_put || fn_put;
+    result.take_pm = !done && pm_req && (take ? room_after[fc_behind] : fits[behind+2'(fc_behind)]);
+    result.take_fc = fa_put || fn_put;
 
     // DLLP word of each slot, which counts only where a DLLP is placed
     for (int slot = 0; slot < WIDTH; slot++) begin
-      place.put_acknak[slot] = place.take_acknak && at_first[slot];
-      place.put_fc[slot] = (fa_put && at_fc[slot]) || (fn_put && at_end[slot]);
-      place.put_pm[slot] = place.take_pm && at_pm[slot];
-      place.word_acknak[slot] = acknak_req && at_first[slot];
-      place.word_fc[slot] = (fc_ahead && at_fc[slot]) || (fc_behind && !(pm_req && at_pm[slot]));
+      result.put_acknak[slot] = result.take_acknak && at_first[slot];
+      result.put_fc[slot] = (fa_put && at_fc[slot]) || (fn_put && at_end[slot]);
+      result.put_pm[slot] = result.take_pm && at_pm[slot];
+      result.word_acknak[slot] = acknak_req && at_first[slot];
+      result.word_fc[slot] = (fc_ahead && at_fc[slot]) || (fc_behind && !(pm_req && at_pm[slot]));
     end
 
     // Segments taken from the view and the frame left open
-    place.taken = {WIDTH + 1{1'b0}};
+    result.taken = {WIDTH + 1{1'b0}};
     if (take) begin
-      place.taken = {end_seg, 1'b0};
-      place.all = |(reach & bounds.last);
-      place.open = take_open;
+      result.taken = {end_seg, 1'b0};
+      result.all = |(reach & bounds.last);
+      result.open = take_open;
     end else if (cont && avail && |bounds.valid) begin
-      place.taken = {first, 1'b0};
-      place.all = |(first & bounds.last);
-      place.open = |(first & open_tail);
+      result.taken = {first, 1'b0};
+      result.all = |(first & bounds.last);
+      result.open = |(first & open_tail);
     end else begin
-      place.taken[0] = 1'b1;
-      place.all = !(|bounds.valid);
-      place.open = cont;
+      result.taken[0] = 1'b1;
+      result.all = !(|bounds.valid);
+      result.open = cont;
     end
-    place.started = |((rest | take_segs) & bounds.sop);
-    return place;
+    result.started = |((rest | take_segs) & bounds.sop);
+    return result;
   endfunction
 
   // Arbitrate one beat
