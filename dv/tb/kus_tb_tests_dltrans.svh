@@ -352,7 +352,9 @@ endtask
 // after the port's whole InitFC1 set has reached it, so the port enters FC_INIT2 on the
 // InitFC1-Cpl. The card's InitFC2 set follows 12 cycles after it, clear of the exit from FC_INIT1,
 // and the Acks from 16 beats on come after that set. Acks and Naks are taken from FC_INIT2 on, in
-// the order received (doc/interface.rst): one ahead is discarded silently, and one behind is taken.
+// the order received between beats (doc/interface.rst): one in an earlier beat than the
+// InitFC1-Cpl is discarded silently, and one behind it is taken. One ahead of it in the same beat
+// is taken too, because the beat that completes the record is live as a whole.
 // A Nak of 4095, in range while nothing was sent, counts in NAK_RCVD. An Ack of 0x123 is out of
 // range, sets ACKNAK_RANGE and DL_PROTOCOL and is logged.
 task automatic test_dll_edge_acknak();
@@ -370,7 +372,7 @@ task automatic test_dll_edge_acknak();
         kus_dl_ref dl = agent[port].dl;
         int gap = gaps[g];
         seq_t seq = nak ? 12'hFFF : OUT_OF_RANGE;
-        bit taken = pos > 0;
+        bit taken = pos > 0 || gap == 0;
         longint rise;
         longint cpl_at;
         longint acknak_at;
@@ -437,7 +439,7 @@ task automatic test_dll_edge_acknak();
         end
         agent[port].log_dllps = 0;
 
-        // Taken behind, discarded ahead
+        // Taken behind or in the same beat, discarded in an earlier beat
         apb.read(replay_count_addr(port), replay_after);
         apb.read(16'(16'h0408 + 16 * port), nak_after);
         apb.read(err_status_addr(port), status);
