@@ -477,9 +477,11 @@ Initialization and updates:
 
 * DL_Feature starts when PL_LinkUp rises. The port sends Data_Link_Feature
   DLLPs at once and then every ``FC_INIT_PERIOD``, with Feature Ack set once
-  it has received the partner's. It leaves DL_Feature for DL_Init when it
-  receives a Data_Link_Feature DLLP with Feature Ack set or any InitFC1. That
-  InitFC1 is recorded as below.
+  it has received the partner's, and it sends one more at once when the
+  partner's first one arrives. It leaves DL_Feature for DL_Init when it has
+  received a Data_Link_Feature DLLP with Feature Ack set and sent its own with
+  Feature Ack set, or when it receives any InitFC1. That InitFC1 is recorded
+  as below.
 * In FC_INIT1 the port sends InitFC1-P, InitFC1-NP and InitFC1-Cpl back to
   back at once and then every ``FC_INIT_PERIOD``. It records the partner's
   value of each type from the first InitFC1 or InitFC2 of that type, a value
