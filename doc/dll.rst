@@ -145,6 +145,15 @@ number, is accepted in the same beat. The nullified ends of a beat are found a
 stage earlier, so that only the sequence compares and the count of accepted
 starts lie on the path into the speculative value.
 
+The speculative value is held as the value before the last beat, in copies at
+the offsets the next beat can reach, and the step of the last beat as a one-hot
+index. Each start is compared with every copy, and the step picks the compares
+that apply. The offset of each start is then tracked one-hot from start to
+start, and the offset after the last start is registered as the new step, so
+no adder or wide select lies on the loop. After a rewind or ``i_purge`` the
+value is the committed NEXT_RCV_SEQ, which the commit stage holds by then, and
+the copies are reloaded from it in that cycle.
+
 The commit stage holds the committed NEXT_RCV_SEQ, which only good frames
 advance. An accepted frame whose LCRC fails ends with ``nullify`` set on
 ``o_tlp``. The speculative value is rewound to its sequence number, every later

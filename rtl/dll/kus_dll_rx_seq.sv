@@ -33,6 +33,7 @@ module kus_dll_rx_seq
   localparam int OFFSETS = WIDTH + 2;
   localparam int CANDS = 2 * WIDTH + 3;
   localparam int CNT_W = $clog2(WIDTH + 1);
+  localparam int SEQ_BITS = $bits(seq_t);
 
   // Sequence class of a received TLP
   typedef enum logic [1:0] {
@@ -69,28 +70,74 @@ module kus_dll_rx_seq
     end
   end
 
-  // Sequence stage: speculative NEXT_RCV_SEQ
+  // Sequence stage: speculative NEXT_RCV_SEQ. It is held as the value of the last beat
+  // (base_r[3], with copies at the offsets from -3 upwards) and the step that beat took (step_r,
+  // one-hot, index 1 for no step). The step is added in the compares, so the one-hot offset of the
+  // last start goes straight to a register and drives no wide select. After a rewind or a purge
+  // the value is the committed one (from_commit_r), which commit_r holds by then. The base is
+  // reloaded from it, so neither the rewind nor the purge reaches the base registers.
 
-  seq_t      [OFFSETS-1:0]          next_r;
-  seq_t      [OFFSETS-1:0]          next_nxt;
-  logic                             open_accept_r;
-  logic                             open_accept_nxt;
-  logic                             rewind;
-  seq_t      [OFFSETS-1:0]          rewind_next;
+  seq_t      [  CANDS-1:0]            base_r;
+  seq_t      [  CANDS-1:0]            base_nxt;
+  logic      [OFFSETS-1:0]            step_r;
+  logic                               open_accept_r;
+  logic                               open_accept_nxt;
+  logic                               from_commit_r;
+  logic                               rewind;
+  seq_t                               commit_r;
+  seq_t      [  CANDS-1:0]            commit_copy;
 
-  rx_class_e [  WIDTH-1:0]          seg_class;
-  logic      [  WIDTH-1:0]          crc_ok;
+  rx_class_e [  WIDTH-1:0]            seg_class;
+  logic      [  WIDTH-1:0]            crc_ok;
 
-  // Compare each start with NEXT_RCV_SEQ at every offset the beat can reach
-  logic      [  WIDTH-1:0][WIDTH:0] seq_equal;
-  logic      [  WIDTH-1:0][WIDTH:0] seq_dup;
+  // Compare each start with every copy of the base
+  logic      [  WIDTH-1:0][CANDS-1:0] base_equal;
+  logic      [  WIDTH-1:0][CANDS-1:0] base_dup;
 
   always_comb begin
     for (int seg = 0; seg < WIDTH; seg++) begin
-      for (int offset = 0; offset <= WIDTH; offset++) begin
-        seq_equal[seg][offset] = seq_seg[seg].data[11:0] == next_r[offset+1];
-        seq_dup[seg][offset]   = (next_r[offset] - seq_seg[seg].data[11:0]) < seq_t'(2048);
+      for (int cand = 0; cand < CANDS; cand++) begin
+        base_equal[seg][cand] = seq_seg[seg].data[11:0] == base_r[cand];
+        base_dup[seg][cand]   = (base_r[cand] - seq_seg[seg].data[11:0]) < seq_t'(2048);
       end
+    end
+  end
+
+  // Compare each start with the committed value, for the beat after a rewind
+  logic [WIDTH-1:0][WIDTH:0] rewound_equal;
+  logic [WIDTH-1:0][WIDTH:0] rewound_dup;
+
+  always_comb begin
+    for (int cand = 0; cand < CANDS; cand++) begin
+      commit_copy[cand] = commit_r + seq_t'(cand - 3);
+    end
+    for (int seg = 0; seg < WIDTH; seg++) begin
+      for (int offset = 0; offset <= WIDTH; offset++) begin
+        rewound_equal[seg][offset] = seq_seg[seg].data[11:0] == commit_copy[offset+2];
+        rewound_dup[seg][offset] = (commit_copy[offset+1] - seq_seg[seg].data[11:0]) < seq_t'(2048);
+      end
+    end
+  end
+
+  // Add the last step to find each start's compares at every offset the beat can reach. Offset
+  // index 0 is one below NEXT_RCV_SEQ, for a carried frame that ends nullified.
+  logic [WIDTH-1:0][WIDTH:0] seq_equal;
+  logic [WIDTH-1:0][WIDTH:0] seq_dup;
+
+  always_comb begin
+    seq_equal = '0;
+    seq_dup   = '0;
+    for (int seg = 0; seg < WIDTH; seg++) begin
+      for (int offset = 0; offset <= WIDTH; offset++) begin
+        for (int step = 0; step < OFFSETS; step++) begin
+          seq_equal[seg][offset] |= step_r[step] && base_equal[seg][offset+step+1];
+          seq_dup[seg][offset] |= step_r[step] && base_dup[seg][offset+step];
+        end
+      end
+    end
+    if (from_commit_r) begin
+      seq_equal = rewound_equal;
+      seq_dup   = rewound_dup;
     end
   end
 
@@ -101,76 +148,120 @@ module kus_dll_rx_seq
 
   assign null_end = i_null_end;
 
-  // Classify every start in stream order
-  logic [CNT_W:0] offset_sum;
+  // Mark the starts that can be accepted, the ones that move NEXT_RCV_SEQ if they are, and the
+  // last start of the beat when its frame stays open
+  logic [WIDTH-1:0] start;
+  logic [WIDTH-1:0] advance;
+  logic [WIDTH-1:0] last_open;
+  logic             no_boundary;
 
   always_comb begin
-    logic [CNT_W:0] offset;
-    logic           accept_state;
-    offset = '0;
-    accept_state = open_accept_r;
-    seg_class = '{default: RX_IGNORE};
-
-    // Rewind for a carried frame that ends nullified
-    if (i_carry_null && open_accept_r) begin
-      offset = '1;
+    logic later_start;
+    logic later_end;
+    later_start = 1'b0;
+    later_end   = 1'b0;
+    for (int seg = WIDTH - 1; seg >= 0; seg--) begin
+      later_end = later_end || (seq_tlp[seg] && seq_seg[seg].eop);
+      start[seg] = seq_tlp[seg] && seq_seg[seg].sop && i_tlp_enable;
+      advance[seg] = start[seg] && !null_end[seg];
+      last_open[seg] = seq_tlp[seg] && seq_seg[seg].sop && !later_start && !later_end;
+      later_start = later_start || (seq_tlp[seg] && seq_seg[seg].sop);
     end
-
-    for (int seg = 0; seg < WIDTH; seg++) begin
-      if (seq_tlp[seg] && seq_seg[seg].sop) begin
-        if (!i_tlp_enable) begin
-          seg_class[seg] = RX_IGNORE;
-        end else if (seq_equal[seg][CNT_W'(offset+1'b1)]) begin
-          seg_class[seg] = RX_ACCEPT;
-        end else if (seq_dup[seg][CNT_W'(offset+1'b1)]) begin
-          seg_class[seg] = RX_DUP;
-        end else begin
-          seg_class[seg] = RX_GAP;
-        end
-        if (seg_class[seg] == RX_ACCEPT && !null_end[seg]) begin
-          offset = offset + 1'b1;
-        end
-        accept_state = seg_class[seg] == RX_ACCEPT;
-      end
-      if (seq_tlp[seg] && seq_seg[seg].eop) begin
-        accept_state = 1'b0;
-      end
-    end
-    offset_sum = offset;
-    open_accept_nxt = accept_state;
+    no_boundary = !later_start && !later_end;
   end
 
-  // Move NEXT_RCV_SEQ by the accepted starts, or rewind to the failed frame
-  seq_t [CANDS-1:0] next_cand;
+  // Track the offset into NEXT_RCV_SEQ one-hot from start to start. The offset only moves by a
+  // compare that matches at the current index, so no adder or index decode lies on the loop.
+  logic [  WIDTH:0][OFFSETS-1:0] at_offset;
+  logic [WIDTH-1:0]              accept;
+  logic [WIDTH-1:0]              dup;
 
   always_comb begin
-    for (int cand = 0; cand < CANDS; cand++) begin
-      next_cand[cand] = next_r[2] + seq_t'(cand - 3);
-    end
-    for (int copy = 0; copy < OFFSETS; copy++) begin
-      next_nxt[copy] = next_cand[copy];
-      for (int step = 0; step <= WIDTH; step++) begin
-        if (offset_sum == (CNT_W + 1)'(step)) begin
-          next_nxt[copy] = next_cand[copy+step+1];
+    at_offset[0] = '0;
+    at_offset[0][0] = i_carry_null && open_accept_r;
+    at_offset[0][1] = !(i_carry_null && open_accept_r);
+    for (int seg = 0; seg < WIDTH; seg++) begin
+      accept[seg] = 1'b0;
+      dup[seg] = 1'b0;
+      for (int index = 0; index <= WIDTH; index++) begin
+        accept[seg] = accept[seg] || (at_offset[seg][index] && seq_equal[seg][index]);
+        dup[seg] = dup[seg] || (at_offset[seg][index] && seq_dup[seg][index]);
+      end
+      accept[seg] = accept[seg] && start[seg];
+      at_offset[seg+1] = at_offset[seg];
+      for (int index = 0; index <= WIDTH; index++) begin
+        if (advance[seg] && seq_equal[seg][index]) begin
+          at_offset[seg+1][index] = 1'b0;
+        end
+      end
+      for (int index = 0; index <= WIDTH; index++) begin
+        if (advance[seg] && seq_equal[seg][index] && at_offset[seg][index]) begin
+          at_offset[seg+1][index+1] = 1'b1;
         end
       end
     end
-    if (rewind) begin
-      next_nxt = rewind_next;
+  end
+
+  // Classify every start
+  always_comb begin
+    for (int seg = 0; seg < WIDTH; seg++) begin
+      if (!start[seg]) begin
+        seg_class[seg] = RX_IGNORE;
+      end else if (accept[seg]) begin
+        seg_class[seg] = RX_ACCEPT;
+      end else if (dup[seg]) begin
+        seg_class[seg] = RX_DUP;
+      end else begin
+        seg_class[seg] = RX_GAP;
+      end
+    end
+  end
+
+  // Keep the accepted frame open over a beat without a start or an end
+  assign open_accept_nxt = |(accept & last_open) || (no_boundary && open_accept_r);
+
+  // Move the base by the last step, or set it to the committed value after a rewind. A candidate
+  // past the copies is the top copy plus the rest.
+  seq_t [CANDS+OFFSETS-2:0] next_cand;
+
+  always_comb begin
+    for (int cand = 0; cand < CANDS + OFFSETS - 1; cand++) begin
+      if (cand == 0) begin
+        next_cand[cand] = base_r[0] - 1'b1;
+      end else if (cand <= CANDS) begin
+        next_cand[cand] = base_r[cand-1];
+      end else begin
+        next_cand[cand] = base_r[CANDS-1] + seq_t'(cand - CANDS);
+      end
+    end
+    for (int copy = 0; copy < CANDS; copy++) begin
+      base_nxt[copy] = '0;
+      for (int step = 0; step < OFFSETS; step++) begin
+        base_nxt[copy] |= next_cand[copy+step] & {SEQ_BITS{step_r[step]}};
+      end
+    end
+    if (from_commit_r) begin
+      base_nxt = commit_copy;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_purge) begin
-      for (int copy = 0; copy < OFFSETS; copy++) begin
-        next_r[copy] <= seq_t'(copy - 2);
-      end
+      step_r <= OFFSETS'(2);
+      from_commit_r <= 1'b1;
       open_accept_r <= 1'b0;
     end else if (!i_pl_linkup) begin
       open_accept_r <= 1'b0;
     end else begin
-      next_r <= next_nxt;
+      step_r <= at_offset[WIDTH];
+      from_commit_r <= rewind;
       open_accept_r <= open_accept_nxt && !rewind;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_pl_linkup) begin
+      base_r <= base_nxt;
     end
   end
 
@@ -213,7 +304,6 @@ module kus_dll_rx_seq
   end
 
   // Commit stage: confirm ends, rewind after a bad LCRC
-  seq_t                  commit_r;
   seq_t                  commit_nxt;
   logic                  open_r;
   rx_class_e             open_class_r;
@@ -331,13 +421,7 @@ module kus_dll_rx_seq
   end
 
   // Rewind to the first frame that failed, which is the next one to commit
-  assign commit_nxt = commit_r + seq_t'(good_count);
-
-  always_comb begin
-    for (int copy = 0; copy < OFFSETS; copy++) begin
-      rewind_next[copy] = commit_nxt + seq_t'(copy - 2);
-    end
-  end
+  assign commit_nxt   = commit_r + seq_t'(good_count);
 
   assign o_rewind     = rewind;
   assign o_rewind_seq = commit_nxt;
@@ -475,7 +559,30 @@ module kus_dll_rx_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
                    null_end == null_end_check && i_carry_null == carry_null_check);
 
+  a_offset_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(at_offset[WIDTH]));
+
+  // Speculative NEXT_RCV_SEQ, the base plus the last step or the committed value
+  seq_t next_check;
+
+  always_comb begin
+    next_check = '0;
+    for (int step = 0; step < OFFSETS; step++) begin
+      next_check |= base_r[step+2] & {SEQ_BITS{step_r[step]}};
+    end
+    if (from_commit_r) begin
+      next_check = commit_r;
+    end
+  end
+
+  a_step_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(step_r));
+
+  a_base_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !from_commit_r |-> base_r[CANDS-1] == base_r[0] + seq_t'(CANDS - 1));
+
   a_commit_before_speculative :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (next_r[2] - commit_r) < seq_t'(2048));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (next_check - commit_r) < seq_t'(2048));
 
 endmodule
