@@ -442,6 +442,18 @@ module kus_dll_rx
     end
   end
 
+  // Count the kept segments from each segment to the end of the beat
+  segs_t [WIDTH-1:0] kept_after;
+
+  always_comb begin
+    segs_t count;
+    count = '0;
+    for (int seg = WIDTH - 1; seg >= 0; seg--) begin
+      count = count + segs_t'(keep[seg]);
+      kept_after[seg] = count;
+    end
+  end
+
   // Track the frame open on the output, so that an abort can fill it to its length
   logic              fill_open_r;
   segs_t             fill_left_r;
@@ -476,16 +488,18 @@ module kus_dll_rx
         end
       end
     end else begin
+      // Count down from the last kept start, or from the frame left open. The kept segments
+      // are taken before the packing, which keeps their order, so the pack stays off this path.
+      fill_left_nxt = fill_left_r - kept_after[0];
       for (int seg = 0; seg < WIDTH; seg++) begin
-        if (pack_seg[seg].valid) begin
-          if (pack_seg[seg].sop) begin
-            len_dw = pack_seg[seg].data[23:16];
-            fill_left_nxt = frame_segs(len_dw);
+        if (keep[seg]) begin
+          if (commit_seg[seg].sop) begin
+            len_dw = commit_seg[seg].data[23:16];
+            fill_left_nxt = frame_segs(len_dw) - kept_after[seg];
             fill_last_dw_nxt = len_dw[2:0] - 3'd1;
             fill_open_nxt = 1'b1;
           end
-          fill_left_nxt = fill_left_nxt - 1'b1;
-          if (pack_seg[seg].eop) begin
+          if (commit_seg[seg].eop) begin
             fill_open_nxt = 1'b0;
           end
         end
