@@ -103,9 +103,9 @@ module kus_dll_rx_seq
     end
   end
 
-  // Compare each start with the committed value, for the beat after a rewind
-  logic [WIDTH-1:0][WIDTH:0] rewound_equal;
-  logic [WIDTH-1:0][WIDTH:0] rewound_dup;
+  // Compare each start with the committed value, for the beat after a rewind or a purge
+  logic [WIDTH-1:0][WIDTH:0] commit_equal;
+  logic [WIDTH-1:0][WIDTH:0] commit_dup;
 
   always_comb begin
     for (int cand = 0; cand < CANDS; cand++) begin
@@ -113,8 +113,8 @@ module kus_dll_rx_seq
     end
     for (int seg = 0; seg < WIDTH; seg++) begin
       for (int offset = 0; offset <= WIDTH; offset++) begin
-        rewound_equal[seg][offset] = seq_seg[seg].data[11:0] == commit_copy[offset+2];
-        rewound_dup[seg][offset] = (commit_copy[offset+1] - seq_seg[seg].data[11:0]) < seq_t'(2048);
+        commit_equal[seg][offset] = seq_seg[seg].data[11:0] == commit_copy[offset+2];
+        commit_dup[seg][offset] = (commit_copy[offset+1] - seq_seg[seg].data[11:0]) < seq_t'(2048);
       end
     end
   end
@@ -136,8 +136,8 @@ module kus_dll_rx_seq
       end
     end
     if (from_commit_r) begin
-      seq_equal = rewound_equal;
-      seq_dup   = rewound_dup;
+      seq_equal = commit_equal;
+      seq_dup   = commit_dup;
     end
   end
 
