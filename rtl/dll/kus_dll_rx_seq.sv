@@ -172,34 +172,38 @@ module kus_dll_rx_seq
 
   // Track the offset into NEXT_RCV_SEQ one-hot from start to start. The offset only moves by a
   // compare that matches at the current index, so no adder or index decode lies on the loop.
-  logic [  WIDTH:0][OFFSETS-1:0] at_offset;
-  logic [WIDTH-1:0]              accept;
-  logic [WIDTH-1:0]              dup;
+  logic [OFFSETS-1:0] end_offset;
+  logic [  WIDTH-1:0] accept;
+  logic [  WIDTH-1:0] dup;
 
   always_comb begin
-    at_offset[0] = '0;
-    at_offset[0][0] = i_carry_null && open_accept_r;
-    at_offset[0][1] = !(i_carry_null && open_accept_r);
+    logic [OFFSETS-1:0] offset;
+    logic [OFFSETS-1:0] moved;
+    offset = '0;
+    offset[0] = i_carry_null && open_accept_r;
+    offset[1] = !(i_carry_null && open_accept_r);
     for (int seg = 0; seg < WIDTH; seg++) begin
       accept[seg] = 1'b0;
       dup[seg] = 1'b0;
       for (int index = 0; index <= WIDTH; index++) begin
-        accept[seg] = accept[seg] || (at_offset[seg][index] && seq_equal[seg][index]);
-        dup[seg] = dup[seg] || (at_offset[seg][index] && seq_dup[seg][index]);
+        accept[seg] = accept[seg] || (offset[index] && seq_equal[seg][index]);
+        dup[seg] = dup[seg] || (offset[index] && seq_dup[seg][index]);
       end
       accept[seg] = accept[seg] && start[seg];
-      at_offset[seg+1] = at_offset[seg];
+      moved = offset;
       for (int index = 0; index <= WIDTH; index++) begin
         if (advance[seg] && seq_equal[seg][index]) begin
-          at_offset[seg+1][index] = 1'b0;
+          moved[index] = 1'b0;
         end
       end
       for (int index = 0; index <= WIDTH; index++) begin
-        if (advance[seg] && seq_equal[seg][index] && at_offset[seg][index]) begin
-          at_offset[seg+1][index+1] = 1'b1;
+        if (advance[seg] && seq_equal[seg][index] && offset[index]) begin
+          moved[index+1] = 1'b1;
         end
       end
+      offset = moved;
     end
+    end_offset = offset;
   end
 
   // Classify every start
@@ -253,7 +257,7 @@ module kus_dll_rx_seq
     end else if (!i_pl_linkup) begin
       open_accept_r <= 1'b0;
     end else begin
-      step_r <= at_offset[WIDTH];
+      step_r <= end_offset;
       from_commit_r <= rewind;
       open_accept_r <= open_accept_nxt && !rewind;
     end
@@ -560,7 +564,7 @@ module kus_dll_rx_seq
                    null_end == null_end_check && i_carry_null == carry_null_check);
 
   a_offset_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(at_offset[WIDTH]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(end_offset));
 
   // Speculative NEXT_RCV_SEQ, the base plus the last step or the committed value
   seq_t next_check;
