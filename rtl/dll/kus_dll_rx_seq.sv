@@ -263,6 +263,8 @@ module kus_dll_rx_seq
     end
   end
 
+  // The base copies take no reset, to keep it off their many flops. They are read only while
+  // from_commit_r is clear, and the reset and the purge set that flag.
   always_ff @(posedge i_clk) begin
     if (i_pl_linkup) begin
       base_r <= base_nxt;
