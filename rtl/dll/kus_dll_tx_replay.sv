@@ -283,29 +283,51 @@ module kus_dll_tx_replay
     end
   end
 
-  // Beats ready for the arbiter. The data sit in a ring read through a pointer, and the markers
-  // also in a shift register whose first entry is the head, so that the arbitration starts from
-  // registers and the late pop moves only these few bits.
+  // Beats ready for the arbiter
+  // The data sit in a ring read through a pointer, and the markers of the head are kept again in
+  // a register of their own. Every next value is formed from registers and the rebuilt beat, so
+  // the late pop only selects between two of them in front of the registers.
   localparam int SLOT_W = $clog2(DEPTH);
+  localparam int FILL_W = $clog2(DEPTH + 1);
 
   seg_t [DEPTH-1:0][WIDTH-1:0] beat_r;
-  seg_t [DEPTH-1:0][WIDTH-1:0] marker_r;
+  seg_t [WIDTH-1:0]            head_r;
   logic [SLOT_W-1:0]           beat_wr_r;
   logic [SLOT_W-1:0]           beat_rd_r;
-  logic [$clog2(DEPTH+1)-1:0]  beat_count_r;
+  logic [FILL_W-1:0]           beat_count_r;
+  logic [SLOT_W-1:0]           rd_step;
+  logic [FILL_W-1:0]           count_hold;
+  logic [FILL_W-1:0]           count_pop;
+  seg_t [WIDTH-1:0]            head_hold;
+  seg_t [WIDTH-1:0]            head_pop;
 
+  // Form the next values with and without a pop
+  assign rd_step    = (int'(beat_rd_r) == DEPTH - 1) ? '0 : beat_rd_r + 1'b1;
+  assign count_hold = beat_count_r + FILL_W'(read2_r);
+  assign count_pop  = beat_count_r + FILL_W'(read2_r) - 1'b1;
+
+  always_comb begin
+    head_hold = (beat_count_r == '0) ? rebuilt : head_r;
+    head_pop  = (beat_count_r == FILL_W'(1)) ? rebuilt : beat_r[rd_step];
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      head_hold[slot].data = '0;
+      head_pop[slot].data  = '0;
+    end
+  end
+
+  // Select by the pop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       beat_count_r <= '0;
       beat_wr_r    <= '0;
       beat_rd_r    <= '0;
     end else begin
-      beat_count_r <= beat_count_r + ($clog2(DEPTH + 1))'(read2_r) - ($clog2(DEPTH + 1))'(i_pop);
+      beat_count_r <= i_pop ? count_pop : count_hold;
       if (read2_r) begin
         beat_wr_r <= (int'(beat_wr_r) == DEPTH - 1) ? '0 : beat_wr_r + 1'b1;
       end
       if (i_pop) begin
-        beat_rd_r <= (int'(beat_rd_r) == DEPTH - 1) ? '0 : beat_rd_r + 1'b1;
+        beat_rd_r <= rd_step;
       end
     end
   end
@@ -317,25 +339,12 @@ module kus_dll_tx_replay
   end
 
   always_ff @(posedge i_clk) begin
-    for (int entry = 0; entry < DEPTH; entry++) begin
-      if (i_pop) begin
-        if (read2_r && entry + 1 == int'(beat_count_r)) begin
-          marker_r[entry] <= rebuilt;
-        end else if (entry + 1 < DEPTH) begin
-          marker_r[entry] <= marker_r[entry+1];
-        end
-      end else if (read2_r && entry == int'(beat_count_r)) begin
-        marker_r[entry] <= rebuilt;
-      end
-      for (int slot = 0; slot < WIDTH; slot++) begin
-        marker_r[entry][slot].data <= '0;
-      end
-    end
+    head_r <= i_pop ? head_pop : head_hold;
   end
 
   always_comb begin
     for (int slot = 0; slot < WIDTH; slot++) begin
-      o_head[slot]      = marker_r[0][slot];
+      o_head[slot]      = head_r[slot];
       o_head[slot].data = beat_r[beat_rd_r][slot].data;
     end
   end
@@ -353,9 +362,9 @@ module kus_dll_tx_replay
 
   a_markers_follow_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   beat_count_r != '0 |-> marker_r[0][0].valid == beat_r[beat_rd_r][0].valid &&
-                   marker_r[0][0].sop == beat_r[beat_rd_r][0].sop &&
-                   marker_r[0][0].eop == beat_r[beat_rd_r][0].eop);
+                   beat_count_r != '0 |-> head_r[0].valid == beat_r[beat_rd_r][0].valid &&
+                   head_r[0].sop == beat_r[beat_rd_r][0].sop &&
+                   head_r[0].eop == beat_r[beat_rd_r][0].eop);
 
   a_fifo_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(beat_count_r) <= DEPTH);
