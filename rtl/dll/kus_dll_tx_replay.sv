@@ -284,14 +284,17 @@ module kus_dll_tx_replay
   end
 
   // Beats ready for the arbiter
-  // The data sit in a ring read through a pointer, and the markers of the head are kept again in
-  // a register of their own. Every next value is formed from registers and the rebuilt beat, so
-  // the late pop only selects between two of them in front of the registers.
+  // The data sit in a ring read through a pointer. The head markers are kept in two registers, one
+  // loaded with the head if nothing is popped and the other with the head after a pop, and a
+  // select bit names the head. Both are formed from registers and the rebuilt beat, so the late pop
+  // only flips the select bit and steps the pointer and count.
   localparam int SLOT_W = $clog2(DEPTH);
   localparam int FILL_W = $clog2(DEPTH + 1);
 
   seg_t [DEPTH-1:0][WIDTH-1:0] beat_r;
-  seg_t [WIDTH-1:0]            head_r;
+  seg_t [1:0][WIDTH-1:0]       head_r;
+  logic                        head_sel_r;
+  seg_t [WIDTH-1:0]            head;
   logic [SLOT_W-1:0]           beat_wr_r;
   logic [SLOT_W-1:0]           beat_rd_r;
   logic [FILL_W-1:0]           beat_count_r;
@@ -306,8 +309,10 @@ module kus_dll_tx_replay
   assign count_hold = beat_count_r + FILL_W'(read2_r);
   assign count_pop  = beat_count_r + FILL_W'(read2_r) - 1'b1;
 
+  assign head = head_r[head_sel_r];
+
   always_comb begin
-    head_hold = (beat_count_r == '0) ? rebuilt : head_r;
+    head_hold = (beat_count_r == '0) ? rebuilt : head;
     head_pop  = (beat_count_r == FILL_W'(1)) ? rebuilt : beat_r[rd_step];
     for (int slot = 0; slot < WIDTH; slot++) begin
       head_hold[slot].data = '0;
@@ -315,14 +320,16 @@ module kus_dll_tx_replay
     end
   end
 
-  // Select by the pop
+  // Step by the pop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       beat_count_r <= '0;
       beat_wr_r    <= '0;
       beat_rd_r    <= '0;
+      head_sel_r   <= 1'b0;
     end else begin
       beat_count_r <= i_pop ? count_pop : count_hold;
+      head_sel_r   <= head_sel_r ^ i_pop;
       if (read2_r) begin
         beat_wr_r <= (int'(beat_wr_r) == DEPTH - 1) ? '0 : beat_wr_r + 1'b1;
       end
@@ -338,13 +345,16 @@ module kus_dll_tx_replay
     end
   end
 
+  // Load both head candidates
   always_ff @(posedge i_clk) begin
-    head_r <= i_pop ? head_pop : head_hold;
+    for (int copy = 0; copy < 2; copy++) begin
+      head_r[copy] <= (copy == int'(head_sel_r)) ? head_hold : head_pop;
+    end
   end
 
   always_comb begin
     for (int slot = 0; slot < WIDTH; slot++) begin
-      o_head[slot]      = head_r[slot];
+      o_head[slot]      = head[slot];
       o_head[slot].data = beat_r[beat_rd_r][slot].data;
     end
   end
@@ -362,9 +372,9 @@ module kus_dll_tx_replay
 
   a_markers_follow_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   beat_count_r != '0 |-> head_r[0].valid == beat_r[beat_rd_r][0].valid &&
-                   head_r[0].sop == beat_r[beat_rd_r][0].sop &&
-                   head_r[0].eop == beat_r[beat_rd_r][0].eop);
+                   beat_count_r != '0 |-> head[0].valid == beat_r[beat_rd_r][0].valid &&
+                   head[0].sop == beat_r[beat_rd_r][0].sop &&
+                   head[0].eop == beat_r[beat_rd_r][0].eop);
 
   a_fifo_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(beat_count_r) <= DEPTH);
