@@ -919,9 +919,11 @@ consecutive segments per cycle up to the write pointer. The data return two
 cycles after the read is issued. They are rotated into segment order, the
 markers are rebuilt from the stored size in each framing DW, which is then
 cleared, and the beats wait in a five-beat FIFO. The markers of the FIFO's
-head, like those of the input buffer's head, also sit in a shift register, so
-that the arbitration starts from registers and the late pop moves only those
-bits. Replayed frames go through the
+head are kept again in two registers, one loaded with the head that stays if
+nothing is popped and the other with the head that follows a pop, and a select
+register names the current one. The late pop therefore only flips the select
+register and steps the FIFO's read pointer and count, and the arbitration sees
+the head markers through one 2:1 multiplexer. Replayed frames go through the
 same LCRC pipeline as new ones. A read and a write do not share a cycle, because
 a replay starts only after the frame in progress is complete and written,
 and new frames wait while a replay is due or running.
@@ -1036,8 +1038,8 @@ Timing of the transmitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` (unit ``kus_dll_tx`` alone, ``SYN_ONLY=kus_dll_tx``) gives a
-worst setup slack of -33.1 ps at the ASAP7 slow corner, with 15 failing
-endpoints (+15.0 ps by the layout estimate). The DLLP requests, ``i_purge``,
+worst setup slack of +33.6 ps at the ASAP7 slow corner, with no failing
+endpoints (-11.0 ps by the layout estimate). The DLLP requests, ``i_purge``,
 ``i_tlp_enable``, ``i_retrain_busy`` and ``i_replay_limit`` come from
 registers of ``kus_dll_rx``, ``kus_dlcm``, ``kus_stack_slot`` and the register
 block, and ``syn/constraints.sdc`` times them at 20% of the cycle. The source
@@ -1052,23 +1054,22 @@ RAM.
 
    * - Path
      - Slack (ps)
-   * - The arbiter's replay head offset through the pop of the replay head
-       into the marker shift register of the replay reader (20 logic levels)
-     - -33.1
-   * - The replay reader's frame segment count to itself
-     - -27.2
-   * - The arbiter's new head offset into the markers of stage B, the worst
-       path that ends in the arbiter or stage B
-     - +21.8
-   * - The arbiter's continuation flag (worst path into it)
-     - +220.2
+   * - The replay reader's head select through the arbitration into the DLLP
+       flags of stage B (23 logic levels)
+     - +33.6
+   * - The arbiter's open flag into its write position
+     - +50.8
+   * - The arbiter's new head offset into the next sequence number
+     - +78.1
+   * - The pop into the replay reader's FIFO count, the worst path that ends
+       in the replay reader
+     - +160.6
 
-Of the failing endpoints, 14 are the replay reader's marker registers behind
-the pop and one is its segment count. The placement of a beat stays in one
-cycle, and its worst slack moves by up to about 100 ps with small changes of
-its logic (versions of the placement that behaved the same in simulation gave
--33.1 to -112.5 ps for the unit), so a difference of that size between two
-runs does not measure a change of the arbiter.
+The placement of a beat stays in one cycle, and its worst slack moves by up to
+about 100 ps with small changes of the logic (versions of the replay reader's
+head that behaved the same in simulation gave -125.6 to +33.6 ps for the unit),
+so a difference of that size between two runs does not measure a change of the
+design.
 
 Control and management
 ----------------------
