@@ -291,18 +291,18 @@ module kus_dll_tx_replay
   localparam int SLOT_W = $clog2(DEPTH);
   localparam int FILL_W = $clog2(DEPTH + 1);
 
-  seg_t [DEPTH-1:0][WIDTH-1:0] beat_r;
-  seg_t [1:0][WIDTH-1:0]       head_r;
-  logic                        head_sel_r;
-  seg_t [WIDTH-1:0]            head;
-  logic [SLOT_W-1:0]           beat_wr_r;
-  logic [SLOT_W-1:0]           beat_rd_r;
-  logic [FILL_W-1:0]           beat_count_r;
-  logic [SLOT_W-1:0]           rd_step;
-  logic [FILL_W-1:0]           count_hold;
-  logic [FILL_W-1:0]           count_pop;
-  seg_t [WIDTH-1:0]            head_hold;
-  seg_t [WIDTH-1:0]            head_pop;
+  seg_t [ DEPTH-1:0][WIDTH-1:0] beat_r;
+  seg_t [       1:0][WIDTH-1:0] head_r;
+  logic                         head_sel_r;
+  seg_t [ WIDTH-1:0]            head;
+  logic [SLOT_W-1:0]            beat_wr_r;
+  logic [SLOT_W-1:0]            beat_rd_r;
+  logic [FILL_W-1:0]            beat_count_r;
+  logic [SLOT_W-1:0]            rd_step;
+  logic [FILL_W-1:0]            count_hold;
+  logic [FILL_W-1:0]            count_pop;
+  seg_t [ WIDTH-1:0]            head_hold;
+  seg_t [ WIDTH-1:0]            head_pop;
 
   // Form the next values with and without a pop
   assign rd_step    = (int'(beat_rd_r) == DEPTH - 1) ? '0 : beat_rd_r + 1'b1;
