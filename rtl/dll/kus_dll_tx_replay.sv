@@ -283,29 +283,58 @@ module kus_dll_tx_replay
     end
   end
 
-  // Beats ready for the arbiter. The data sit in a ring read through a pointer, and the markers
-  // also in a shift register whose first entry is the head, so that the arbitration starts from
-  // registers and the late pop moves only these few bits.
+  // Beats ready for the arbiter
+  // The data sit in a ring read through a pointer. The head markers are kept in two registers, one
+  // loaded with the head if nothing is popped and the other with the head after a pop, and a
+  // select bit names the head. Both are formed from registers and the rebuilt beat, so the late pop
+  // only flips the select bit and steps the pointer and count.
   localparam int SLOT_W = $clog2(DEPTH);
+  localparam int FILL_W = $clog2(DEPTH + 1);
 
-  seg_t [DEPTH-1:0][WIDTH-1:0] beat_r;
-  seg_t [DEPTH-1:0][WIDTH-1:0] marker_r;
-  logic [SLOT_W-1:0]           beat_wr_r;
-  logic [SLOT_W-1:0]           beat_rd_r;
-  logic [$clog2(DEPTH+1)-1:0]  beat_count_r;
+  seg_t [ DEPTH-1:0][WIDTH-1:0] beat_r;
+  seg_t [       1:0][WIDTH-1:0] head_r;
+  logic                         head_sel_r;
+  seg_t [ WIDTH-1:0]            head;
+  logic [SLOT_W-1:0]            beat_wr_r;
+  logic [SLOT_W-1:0]            beat_rd_r;
+  logic [FILL_W-1:0]            beat_count_r;
+  logic [SLOT_W-1:0]            rd_step;
+  logic [FILL_W-1:0]            count_hold;
+  logic [FILL_W-1:0]            count_pop;
+  seg_t [ WIDTH-1:0]            head_hold;
+  seg_t [ WIDTH-1:0]            head_pop;
 
+  // Form the next values with and without a pop
+  assign rd_step    = (int'(beat_rd_r) == DEPTH - 1) ? '0 : beat_rd_r + 1'b1;
+  assign count_hold = beat_count_r + FILL_W'(read2_r);
+  assign count_pop  = beat_count_r + FILL_W'(read2_r) - 1'b1;
+
+  assign head = head_r[head_sel_r];
+
+  always_comb begin
+    head_hold = (beat_count_r == '0) ? rebuilt : head;
+    head_pop  = (beat_count_r == FILL_W'(1)) ? rebuilt : beat_r[rd_step];
+    for (int slot = 0; slot < WIDTH; slot++) begin
+      head_hold[slot].data = '0;
+      head_pop[slot].data  = '0;
+    end
+  end
+
+  // Step by the pop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       beat_count_r <= '0;
       beat_wr_r    <= '0;
       beat_rd_r    <= '0;
+      head_sel_r   <= 1'b0;
     end else begin
-      beat_count_r <= beat_count_r + ($clog2(DEPTH + 1))'(read2_r) - ($clog2(DEPTH + 1))'(i_pop);
+      beat_count_r <= i_pop ? count_pop : count_hold;
+      head_sel_r   <= head_sel_r ^ i_pop;
       if (read2_r) begin
         beat_wr_r <= (int'(beat_wr_r) == DEPTH - 1) ? '0 : beat_wr_r + 1'b1;
       end
       if (i_pop) begin
-        beat_rd_r <= (int'(beat_rd_r) == DEPTH - 1) ? '0 : beat_rd_r + 1'b1;
+        beat_rd_r <= rd_step;
       end
     end
   end
@@ -316,26 +345,16 @@ module kus_dll_tx_replay
     end
   end
 
+  // Load both head candidates
   always_ff @(posedge i_clk) begin
-    for (int entry = 0; entry < DEPTH; entry++) begin
-      if (i_pop) begin
-        if (read2_r && entry + 1 == int'(beat_count_r)) begin
-          marker_r[entry] <= rebuilt;
-        end else if (entry + 1 < DEPTH) begin
-          marker_r[entry] <= marker_r[entry+1];
-        end
-      end else if (read2_r && entry == int'(beat_count_r)) begin
-        marker_r[entry] <= rebuilt;
-      end
-      for (int slot = 0; slot < WIDTH; slot++) begin
-        marker_r[entry][slot].data <= '0;
-      end
+    for (int copy = 0; copy < 2; copy++) begin
+      head_r[copy] <= (copy == int'(head_sel_r)) ? head_hold : head_pop;
     end
   end
 
   always_comb begin
     for (int slot = 0; slot < WIDTH; slot++) begin
-      o_head[slot]      = marker_r[0][slot];
+      o_head[slot]      = head[slot];
       o_head[slot].data = beat_r[beat_rd_r][slot].data;
     end
   end
@@ -353,9 +372,9 @@ module kus_dll_tx_replay
 
   a_markers_follow_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   beat_count_r != '0 |-> marker_r[0][0].valid == beat_r[beat_rd_r][0].valid &&
-                   marker_r[0][0].sop == beat_r[beat_rd_r][0].sop &&
-                   marker_r[0][0].eop == beat_r[beat_rd_r][0].eop);
+                   beat_count_r != '0 |-> head[0].valid == beat_r[beat_rd_r][0].valid &&
+                   head[0].sop == beat_r[beat_rd_r][0].sop &&
+                   head[0].eop == beat_r[beat_rd_r][0].eop);
 
   a_fifo_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(beat_count_r) <= DEPTH);
