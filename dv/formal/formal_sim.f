@@ -6,6 +6,8 @@ rtl/ing/kus_ing_credit.sv
 rtl/dll/kus_crc_pkg.sv
 rtl/dll/kus_lcrc_pipe.sv
 rtl/dll/kus_dll_tx_replay.sv
+rtl/dll/kus_dll_tx_place.sv
+rtl/dll/kus_dll_tx_number.sv
 rtl/dll/kus_dll_tx_arb.sv
 rtl/dll/kus_dll_tx_in.sv
 rtl/dll/kus_dll_tx_retry.sv

@@ -10,6 +10,8 @@ rtl/dll/kus_dll_rx_seq.sv
 rtl/dll/kus_dll_rx.sv
 rtl/dll/kus_dll_tx_replay.sv
 rtl/dll/kus_dll_tx_in.sv
+rtl/dll/kus_dll_tx_place.sv
+rtl/dll/kus_dll_tx_number.sv
 rtl/dll/kus_dll_tx_arb.sv
 rtl/dll/kus_dll_tx_retry.sv
 rtl/dll/kus_dll_tx_sent.sv

@@ -78,15 +78,17 @@ module kus_dll_tx_arb
   seq_t              nts_r;
   logic  [PTR_W-1:0] wp_r;
   logic  [PTR_W-1:0] frame_start_r;
+  logic  [PTR_W-1:0] committed_r;
   logic              open_r;
   segs_t             open_segs_r;
 
   // Arbiter state
+  // The offsets into the heads are one-hot, so that the views are a single level of selects.
   logic              cont_r;
   logic              cont_replay_r;
   logic              drain_r;
-  logic  [CNT_W-1:0] new_off_r;
-  logic  [CNT_W-1:0] rpl_off_r;
+  logic  [WIDTH-1:0] new_at_r;
+  logic  [WIDTH-1:0] rpl_at_r;
 
   // Take the lane count in reset
   // The lane count changes only while the slot is held in reset, so it is loaded in reset and held
@@ -99,6 +101,10 @@ module kus_dll_tx_arb
   logic  [4:0][WIDTH-1:0] fit_r;
   logic  [WIDTH:0]        room_r;
 
+  // Buffer use allowed at a frame start, one frame or a frame per lane
+  logic  [PTR_W-1:0]      one_limit_r;
+  logic  [PTR_W-1:0]      many_limit_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lanes_r <= i_lanes;
@@ -110,27 +116,32 @@ module kus_dll_tx_arb
           fit_r[ahead][seg] <= seg + 1 + ahead <= int'(i_lanes);
         end
       end
+      one_limit_r  <= PTR_W'(RB_BANK_WORDS) * PTR_W'(i_lanes) - PTR_W'(MAX_FRAME_SEGS);
+      many_limit_r <= PTR_W'(RB_BANK_WORDS - MAX_FRAME_SEGS) * PTR_W'(i_lanes);
     end
   end
 
-  // Buffer capacity of the active lanes
-  // The space reserved for the open frame is its start plus its length, summed here from registers
-  // rather than at the take, to keep the length decode and the add off the input path.
-  logic [PTR_W-1:0] committed;
+  // Buffer space of the active lanes
+  // The space reserved for the open frame is kept in committed_r, which is summed for every take
+  // ahead of the arbitration. The checks compare the use against the limits by the sign of the
+  // difference, which holds because the use never exceeds the capacity and the capacity is at
+  // most half the pointer range.
   logic [PTR_W-1:0] capacity;
-  logic [PTR_W-1:0] free_space;
+  logic [PTR_W-1:0] used;
+  logic [PTR_W-1:0] one_left;
+  logic [PTR_W-1:0] many_left;
   logic             start_ok;
   logic             start_many;
   seq_t             outstanding;
 
-  assign committed = open_r ? frame_start_r + PTR_W'(open_segs_r) : wp_r;
   assign capacity = PTR_W'(RB_BANK_WORDS) * PTR_W'(lanes_r);
-  assign free_space = capacity - (committed - i_tail);
+  assign used = committed_r - i_tail;
+  assign one_left = one_limit_r + i_tail - committed_r;
+  assign many_left = many_limit_r + i_tail - committed_r;
   assign outstanding = nts_r - 1'b1 - i_ackd;
   // Start frames only while the largest frame still fits; start one per beat when space is short
-  assign start_many = free_space >= PTR_W'(MAX_FRAME_SEGS) * PTR_W'(lanes_r);
-  assign start_ok = (free_space >= PTR_W'(MAX_FRAME_SEGS)) &&
-                    (outstanding < seq_t'(2048 - 2 * WIDTH));
+  assign start_many = !many_left[PTR_W-1];
+  assign start_ok = !one_left[PTR_W-1] && (outstanding < seq_t'(2048 - 2 * WIDTH));
 
   // Keep the markers and the length field of a segment
   function automatic seg_t [WIDTH-1:0] marks_of(seg_t [WIDTH-1:0] source);
@@ -144,71 +155,32 @@ module kus_dll_tx_arb
   endfunction
 
   // Shift a source beat past the segments already taken
-  function automatic seg_t [WIDTH-1:0] view_of(seg_t [WIDTH-1:0] source, logic [CNT_W-1:0] off);
+  function automatic seg_t [WIDTH-1:0] view_of(seg_t [WIDTH-1:0] source, logic [WIDTH-1:0] at);
     seg_t [WIDTH-1:0] view;
     view = '0;
     for (int slot = 0; slot < WIDTH; slot++) begin
       for (int src = slot; src < WIDTH; src++) begin
-        if (src == slot + int'(off)) begin
-          view[slot] = source[src];
+        if (at[src-slot]) begin
+          view[slot] = view[slot] | source[src];
         end
       end
     end
     return view;
   endfunction
 
-  function automatic logic [CNT_W-1:0] count_of(logic [WIDTH:0] count);
-    logic [CNT_W-1:0] value;
-    value = '0;
-    for (int take = 1; take <= WIDTH; take++) begin
-      if (count[take]) begin
-        value = value | CNT_W'(take);
+  // Move a one-hot offset past the segments taken
+  function automatic logic [WIDTH-1:0] skip(logic [WIDTH-1:0] at, logic [WIDTH:0] taken);
+    logic [WIDTH-1:0] next;
+    next = '0;
+    for (int pos = 0; pos < WIDTH; pos++) begin
+      for (int count = 0; count <= pos; count++) begin
+        next[pos] = next[pos] || (at[pos-count] && taken[count]);
       end
     end
-    return value;
-  endfunction
-
-  // Frame boundaries of a view
-  // A view holds a prefix of valid segments. A take may stop after a frame end or after the last
-  // valid segment, so each mask marks segments by those stops.
-  typedef struct packed {
-    logic [WIDTH-1:0] valid;
-    logic [WIDTH-1:0] sop;
-    logic [WIDTH-1:0] eop;
-    logic [WIDTH-1:0] stop;
-    logic [WIDTH-1:0] second;
-    logic [WIDTH-1:0] last;
-  } bounds_t;
-
-  function automatic bounds_t bounds_of(seg_t [WIDTH-1:0] view);
-    bounds_t        bounds;
-    logic [WIDTH:0] valid_up;
-    logic           one_seen;
-    logic           two_seen;
-    bounds   = '0;
-    valid_up = '0;
-    for (int seg = 0; seg < WIDTH; seg++) begin
-      bounds.valid[seg] = view[seg].valid;
-      bounds.sop[seg]   = view[seg].sop;
-      bounds.eop[seg]   = view[seg].eop;
-      valid_up[seg]     = view[seg].valid;
-    end
-    one_seen = 1'b0;
-    two_seen = 1'b0;
-    for (int seg = 0; seg < WIDTH; seg++) begin
-      bounds.last[seg]   = valid_up[seg] && !valid_up[seg+1];
-      bounds.stop[seg]   = valid_up[seg] && (view[seg].eop || !valid_up[seg+1]);
-      bounds.second[seg] = bounds.stop[seg] && one_seen && !two_seen;
-      two_seen           = two_seen || (one_seen && bounds.stop[seg]);
-      one_seen           = one_seen || bounds.stop[seg];
-    end
-    return bounds;
+    return next;
   endfunction
 
   // Placement of one beat from one source
-  // Positions are one-hot over 0 to WIDTH. Each DLLP and frame decision is taken from the view
-  // masks and the registered offers in parallel, and never from the position an earlier item
-  // reached, so that the decisions do not form a chain of adds and compares.
   typedef struct packed {
     logic [WIDTH-1:0][WIDTH-1:0] sel;
     logic [WIDTH-1:0]            put_view;
@@ -226,167 +198,17 @@ module kus_dll_tx_arb
     logic                        take_pm;
   } place_t;
 
-  function automatic logic [WIDTH:0] step(logic [WIDTH:0] pos, logic move);
-    return move ? pos << 1 : pos;
-  endfunction
-
-  function automatic place_t place_of(bounds_t bounds, logic avail, logic cont, logic take_en,
-                                      logic one_frame, logic acknak_req, logic fc_ahead,
-                                      logic fc_behind, logic pm_req,
-                                      logic [4:0][WIDTH-1:0] fit, logic [WIDTH:0] room);
-    place_t           result;
-    logic [WIDTH-1:0] rest;
-    logic [WIDTH-1:0] past_rest;
-    logic [WIDTH-1:0] first;
-    logic [WIDTH-1:0] open_tail;
-    logic             rest_done;
-    logic             go;
-    logic [WIDTH:0]   at_first;
-    logic [WIDTH:0]   at_fc;
-    logic [WIDTH:0]   at_take;
-    logic [WIDTH:0]   at_end;
-    logic [WIDTH:0]   at_pm;
-    logic [WIDTH-1:0] reach;
-    logic [WIDTH:0]   up_to;
-    logic [WIDTH-1:0] end_seg;
-    logic [WIDTH-1:0] take_segs;
-    logic [1:0]       room_after;
-    logic             take;
-    logic             take_open;
-    logic             done;
-    logic             ahead_one;
-    logic             ahead_two;
-    logic [3:0]       fits;
-    logic [1:0]       behind;
-    logic             fa_put;
-    logic             fn_put;
-
-    result = '0;
-
-    // Rest of the frame in progress, up to its first stop
-    past_rest = '0;
-    for (int seg = 0; seg < WIDTH; seg++) begin
-      for (int low = 0; low < seg; low++) begin
-        past_rest[seg] = past_rest[seg] || bounds.stop[low];
-      end
-    end
-    first = bounds.stop & ~past_rest;
-    open_tail = bounds.last & ~bounds.eop;
-    rest = (cont && avail) ? bounds.valid & ~past_rest : '0;
-    rest_done = cont && (!avail || (|bounds.valid && !(|(bounds.valid & bounds.eop))));
-    go = !rest_done;
-    at_first = (cont && |bounds.valid) ? {first, 1'b0} : (WIDTH + 1)'(1);
-    if (!cont) begin
-      past_rest = '1;
-    end
-
-    // DLLPs in priority order, placed while they fit
-    // Each DLLP goes behind the ones requested ahead of it, because a request that does not fit
-    // leaves no room for the later ones either. So the requests alone give the positions, and
-    // the checks against the lanes do not wait for each other.
-    for (int ahead = 0; ahead < 4; ahead++) begin
-      fits[ahead] = |(at_first & (room >> ahead));
-    end
-    at_fc = step(at_first, acknak_req);
-    at_take = step(at_fc, fc_ahead);
-    result.take_acknak = go && acknak_req && fits[0];
-    fa_put = go && fc_ahead && fits[2'(acknak_req)];
-
-    // Frames
-    // The take ends at the last stop that fits behind the DLLPs ahead, or at the first stop past
-    // the rest for a single frame. A take that does not fit leaves no room for those DLLPs either,
-    // so the requests select the fit without waiting for the placements. Every segment up to a
-    // reachable stop is taken, and the room behind the take is known from whether a stop reaches
-    // the last lanes, so none of these waits for the position of the end.
-    ahead_one = acknak_req ^ fc_ahead;
-    ahead_two = acknak_req && fc_ahead;
-    if (one_frame) begin
-      reach = cont ? bounds.second : first;
-    end else begin
-      reach = bounds.stop & past_rest;
-    end
-    if (ahead_two) begin
-      reach = reach & fit[2];
-      room_after = {!(|(reach & ~fit[4])), !(|(reach & ~fit[3]))};
-    end else if (ahead_one) begin
-      reach = reach & fit[1];
-      room_after = {!(|(reach & ~fit[3])), !(|(reach & ~fit[2]))};
-    end else begin
-      reach = reach & fit[0];
-      room_after = {!(|(reach & ~fit[2])), !(|(reach & ~fit[1]))};
-    end
-    take = go && take_en && avail && |reach;
-    take_open = take && |(reach & open_tail);
-    up_to = '0;
-    for (int seg = 0; seg < WIDTH; seg++) begin
-      for (int high = seg; high < WIDTH; high++) begin
-        up_to[seg] = up_to[seg] || reach[high];
-      end
-    end
-    take_segs = take ? up_to[WIDTH-1:0] & past_rest : '0;
-    end_seg = up_to[WIDTH-1:0] & ~up_to[WIDTH:1];
-    done = rest_done || take_open;
-
-    // Output slot of each segment taken
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      for (int seg = 0; seg < WIDTH; seg++) begin
-        result.sel[slot][seg] = (rest[seg] && slot == seg) ||
-            (take_segs[seg] && !ahead_one && !ahead_two && slot == seg) ||
-            (take_segs[seg] && ahead_one && slot == seg + 1) ||
-            (take_segs[seg] && ahead_two && slot == seg + 2);
-      end
-      result.put_view[slot] = |result.sel[slot];
-    end
-
-    // FC DLLP placed behind the frames, then PM
-    at_end = {end_seg, 1'b0};
-    if (!take) begin
-      at_end = at_take;
-    end else if (ahead_two) begin
-      at_end = step(step(at_end, 1'b1), 1'b1);
-    end else if (ahead_one) begin
-      at_end = step(at_end, 1'b1);
-    end
-    at_pm = step(at_end, fc_behind);
-    behind = 2'(acknak_req) + 2'(fc_ahead);
-    fn_put = !done && fc_behind && (take ? room_after[0] : fits[behind]);
-    result.take_pm = !done && pm_req && (take ? room_after[fc_behind] : fits[behind+2'(fc_behind)]);
-    result.take_fc = fa_put || fn_put;
-
-    // DLLP word of each slot, which counts only where a DLLP is placed
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      result.put_acknak[slot] = result.take_acknak && at_first[slot];
-      result.put_fc[slot] = (fa_put && at_fc[slot]) || (fn_put && at_end[slot]);
-      result.put_pm[slot] = result.take_pm && at_pm[slot];
-      result.word_acknak[slot] = acknak_req && at_first[slot];
-      result.word_fc[slot] = (fc_ahead && at_fc[slot]) || (fc_behind && !(pm_req && at_pm[slot]));
-    end
-
-    // Segments taken from the view and the frame left open
-    result.taken = {WIDTH + 1{1'b0}};
-    if (take) begin
-      result.taken = {end_seg, 1'b0};
-      result.all = |(reach & bounds.last);
-      result.open = take_open;
-    end else if (cont && avail && |bounds.valid) begin
-      result.taken = {first, 1'b0};
-      result.all = |(first & bounds.last);
-      result.open = |(first & open_tail);
-    end else begin
-      result.taken[0] = 1'b1;
-      result.all = !(|bounds.valid);
-      result.open = cont;
-    end
-    result.started = |((rest | take_segs) & bounds.sop);
-    return result;
-  endfunction
-
   // Arbitrate one beat
   // Both sources are placed side by side and the source of the beat selects one result.
   seg_t [WIDTH-1:0] new_view;
   seg_t [WIDTH-1:0] rpl_view;
-  bounds_t          new_bounds;
-  bounds_t          rpl_bounds;
+  logic [WIDTH-1:0] new_valid_view;
+  logic [WIDTH-1:0] new_sop_view;
+  logic [WIDTH-1:0] new_eop_view;
+  logic [WIDTH-1:0] new_last_view;
+  logic [WIDTH-1:0] rpl_valid_view;
+  logic [WIDTH-1:0] rpl_sop_view;
+  logic [WIDTH-1:0] rpl_eop_view;
   place_t           new_place;
   place_t           new_none;
   place_t           new_one;
@@ -400,10 +222,20 @@ module kus_dll_tx_arb
   logic             drain_now;
   logic             new_go;
 
-  assign new_view   = view_of(marks_of(i_tlp), new_off_r);
-  assign rpl_view   = view_of(marks_of(i_rpl_head), rpl_off_r);
-  assign new_bounds = bounds_of(new_view);
-  assign rpl_bounds = bounds_of(rpl_view);
+  assign new_view = view_of(marks_of(i_tlp), new_at_r);
+  assign rpl_view = view_of(marks_of(i_rpl_head), rpl_at_r);
+
+  always_comb begin
+    for (int seg = 0; seg < WIDTH; seg++) begin
+      new_valid_view[seg] = new_view[seg].valid;
+      new_sop_view[seg]   = new_view[seg].sop;
+      new_eop_view[seg]   = new_view[seg].eop;
+      rpl_valid_view[seg] = rpl_view[seg].valid;
+      rpl_sop_view[seg]   = rpl_view[seg].sop;
+      rpl_eop_view[seg]   = rpl_view[seg].eop;
+      new_last_view[seg]  = new_view[seg].valid && (seg == WIDTH - 1 || !new_view[(seg+1)%WIDTH].valid);
+    end
+  end
 
   assign drain_now = drain_r;
   assign new_go = i_tlp_enable && !i_replay_req && !i_replay_active && !drain_now;
@@ -413,59 +245,144 @@ module kus_dll_tx_arb
   // so the late purge stays out of the arbitration
   // Place the new source for every outcome of the start check, which needs the buffer
   // arithmetic, and select by it at the end
-  assign new_none = place_of(
-      new_bounds,
-      i_tlp_valid,
-      cont_r,
-      1'b0,
-      1'b0,
-      i_acknak_req,
-      i_fc_req,
-      1'b0,
-      i_pm_req,
-      fit_r,
-      room_r
+  kus_dll_tx_place #(
+      .WIDTH(WIDTH)
+  ) u_new_none (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (new_valid_view),
+      .i_sop        (new_sop_view),
+      .i_eop        (new_eop_view),
+      .i_avail      (i_tlp_valid),
+      .i_cont       (cont_r),
+      .i_take_en    (1'b0),
+      .i_one_frame  (1'b0),
+      .i_acknak_req (i_acknak_req),
+      .i_fc_ahead   (i_fc_req),
+      .i_fc_behind  (1'b0),
+      .i_pm_req     (i_pm_req),
+      .i_fit        (fit_r),
+      .i_room       (room_r),
+      .o_sel        (new_none.sel),
+      .o_put_view   (new_none.put_view),
+      .o_put_acknak (new_none.put_acknak),
+      .o_put_fc     (new_none.put_fc),
+      .o_put_pm     (new_none.put_pm),
+      .o_word_acknak(new_none.word_acknak),
+      .o_word_fc    (new_none.word_fc),
+      .o_taken      (new_none.taken),
+      .o_all        (new_none.all),
+      .o_open       (new_none.open),
+      .o_started    (new_none.started),
+      .o_take_acknak(new_none.take_acknak),
+      .o_take_fc    (new_none.take_fc),
+      .o_take_pm    (new_none.take_pm)
   );
-  assign new_one = place_of(
-      new_bounds,
-      i_tlp_valid,
-      cont_r,
-      new_go,
-      1'b1,
-      i_acknak_req,
-      i_fc_req,
-      1'b0,
-      i_pm_req,
-      fit_r,
-      room_r
+
+  kus_dll_tx_place #(
+      .WIDTH(WIDTH)
+  ) u_new_one (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (new_valid_view),
+      .i_sop        (new_sop_view),
+      .i_eop        (new_eop_view),
+      .i_avail      (i_tlp_valid),
+      .i_cont       (cont_r),
+      .i_take_en    (new_go),
+      .i_one_frame  (1'b1),
+      .i_acknak_req (i_acknak_req),
+      .i_fc_ahead   (i_fc_req),
+      .i_fc_behind  (1'b0),
+      .i_pm_req     (i_pm_req),
+      .i_fit        (fit_r),
+      .i_room       (room_r),
+      .o_sel        (new_one.sel),
+      .o_put_view   (new_one.put_view),
+      .o_put_acknak (new_one.put_acknak),
+      .o_put_fc     (new_one.put_fc),
+      .o_put_pm     (new_one.put_pm),
+      .o_word_acknak(new_one.word_acknak),
+      .o_word_fc    (new_one.word_fc),
+      .o_taken      (new_one.taken),
+      .o_all        (new_one.all),
+      .o_open       (new_one.open),
+      .o_started    (new_one.started),
+      .o_take_acknak(new_one.take_acknak),
+      .o_take_fc    (new_one.take_fc),
+      .o_take_pm    (new_one.take_pm)
   );
-  assign new_many = place_of(
-      new_bounds,
-      i_tlp_valid,
-      cont_r,
-      new_go,
-      1'b0,
-      i_acknak_req,
-      i_fc_req,
-      1'b0,
-      i_pm_req,
-      fit_r,
-      room_r
+
+  kus_dll_tx_place #(
+      .WIDTH(WIDTH)
+  ) u_new_many (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (new_valid_view),
+      .i_sop        (new_sop_view),
+      .i_eop        (new_eop_view),
+      .i_avail      (i_tlp_valid),
+      .i_cont       (cont_r),
+      .i_take_en    (new_go),
+      .i_one_frame  (1'b0),
+      .i_acknak_req (i_acknak_req),
+      .i_fc_ahead   (i_fc_req),
+      .i_fc_behind  (1'b0),
+      .i_pm_req     (i_pm_req),
+      .i_fit        (fit_r),
+      .i_room       (room_r),
+      .o_sel        (new_many.sel),
+      .o_put_view   (new_many.put_view),
+      .o_put_acknak (new_many.put_acknak),
+      .o_put_fc     (new_many.put_fc),
+      .o_put_pm     (new_many.put_pm),
+      .o_word_acknak(new_many.word_acknak),
+      .o_word_fc    (new_many.word_fc),
+      .o_taken      (new_many.taken),
+      .o_all        (new_many.all),
+      .o_open       (new_many.open),
+      .o_started    (new_many.started),
+      .o_take_acknak(new_many.take_acknak),
+      .o_take_fc    (new_many.take_fc),
+      .o_take_pm    (new_many.take_pm)
   );
+
   assign new_place = !start_ok ? new_none : start_many ? new_many : new_one;
-  assign rpl_place = place_of(
-      rpl_bounds,
-      i_rpl_head_valid,
-      cont_r,
-      i_replay_take,
-      1'b0,
-      i_acknak_req,
-      i_fc_req && i_fc_urgent,
-      i_fc_req && !i_fc_urgent,
-      i_pm_req,
-      fit_r,
-      room_r
+
+  kus_dll_tx_place #(
+      .WIDTH(WIDTH)
+  ) u_rpl (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (rpl_valid_view),
+      .i_sop        (rpl_sop_view),
+      .i_eop        (rpl_eop_view),
+      .i_avail      (i_rpl_head_valid),
+      .i_cont       (cont_r),
+      .i_take_en    (i_replay_take),
+      .i_one_frame  (1'b0),
+      .i_acknak_req (i_acknak_req),
+      .i_fc_ahead   (i_fc_req && i_fc_urgent),
+      .i_fc_behind  (i_fc_req && !i_fc_urgent),
+      .i_pm_req     (i_pm_req),
+      .i_fit        (fit_r),
+      .i_room       (room_r),
+      .o_sel        (rpl_place.sel),
+      .o_put_view   (rpl_place.put_view),
+      .o_put_acknak (rpl_place.put_acknak),
+      .o_put_fc     (rpl_place.put_fc),
+      .o_put_pm     (rpl_place.put_pm),
+      .o_word_acknak(rpl_place.word_acknak),
+      .o_word_fc    (rpl_place.word_fc),
+      .o_taken      (rpl_place.taken),
+      .o_all        (rpl_place.all),
+      .o_open       (rpl_place.open),
+      .o_started    (rpl_place.started),
+      .o_take_acknak(rpl_place.take_acknak),
+      .o_take_fc    (rpl_place.take_fc),
+      .o_take_pm    (rpl_place.take_pm)
   );
+
   assign place = use_replay ? rpl_place : new_place;
 
   // Drop the rest of an input frame cut by a purge in whole beats, since the source sees only
@@ -475,8 +392,8 @@ module kus_dll_tx_arb
   logic drain_all;
   logic drain_done;
 
-  assign drain_all  = !new_bounds.sop[0] || !new_bounds.valid[0];
-  assign drain_done = i_tlp_valid && (new_bounds.sop[0] || !(|(new_bounds.last & ~new_bounds.eop)));
+  assign drain_all  = !new_sop_view[0] || !new_valid_view[0];
+  assign drain_done = i_tlp_valid && (new_sop_view[0] || !(|(new_last_view & ~new_eop_view)));
 
   // Build the beat
   // Stage B places the segment data from the registered view and DLLP words, so that the late
@@ -492,8 +409,8 @@ module kus_dll_tx_arb
   dllp_t [WIDTH-1:0]            dllp_word;
   dllp_t                        acknak_word;
 
-  assign new_data    = view_of(i_tlp, new_off_r);
-  assign rpl_data    = view_of(i_rpl_head, rpl_off_r);
+  assign new_data    = view_of(i_tlp, new_at_r);
+  assign rpl_data    = view_of(i_rpl_head, rpl_at_r);
   assign view_taken  = use_replay ? rpl_view : new_view;
 
   always_comb begin
@@ -551,127 +468,55 @@ module kus_dll_tx_arb
   end
 
   // Number the segments of the new view ahead of the arbitration, for every possible take
-  logic  [WIDTH-1:0]            view_null;
   logic  [WIDTH-1:0]            view_write;
   logic  [WIDTH-1:0]            view_index;
   logic  [WIDTH-1:0][PTR_W-1:0] view_pos;
   seq_t  [WIDTH-1:0]            view_seq;
-  seq_t  [  WIDTH:0]            nts_after;
-  logic  [  WIDTH:0][PTR_W-1:0] wp_after;
-  logic  [  WIDTH:0][PTR_W-1:0] start_after;
-  logic  [  WIDTH:0]            open_after;
-  segs_t [  WIDTH:0]            segs_after;
+  logic  [  WIDTH:0]            new_take;
+  seq_t                         nts_nxt;
+  logic  [PTR_W-1:0]            wp_nxt;
+  logic  [PTR_W-1:0]            frame_start_nxt;
+  logic  [PTR_W-1:0]            committed_nxt;
+  logic                         open_nxt;
+  segs_t                        open_segs_nxt;
 
-  // Step the pointers by every possible count ahead of the input
-  seq_t  [WIDTH+1:0]            nts_step;
-  logic  [  WIDTH:0][PTR_W-1:0] wp_step;
-  logic  [  WIDTH:0][PTR_W-1:0] start_step;
+  assign new_take = use_replay ? (WIDTH + 1)'(1) : new_place.taken;
 
-  always_comb begin
-    for (int count = 0; count <= WIDTH + 1; count++) begin
-      nts_step[count] = nts_r + seq_t'(count) - 1'b1;
-    end
-    for (int count = 0; count <= WIDTH; count++) begin
-      wp_step[count]    = wp_r + PTR_W'(count);
-      start_step[count] = frame_start_r + PTR_W'(count);
-    end
-  end
-
-  always_comb begin
-    logic has_end;
-    logic end_null;
-    has_end  = 1'b0;
-    end_null = 1'b0;
-    for (int slot = WIDTH - 1; slot >= 0; slot--) begin
-      if (new_view[slot].valid && new_view[slot].eop) begin
-        has_end  = 1'b1;
-        end_null = new_view[slot].nullify;
-      end
-      view_null[slot] = new_view[slot].valid && has_end && end_null;
-    end
-  end
-
-  always_comb begin
-    logic              carry_null;
-    logic              started;
-    logic  [CNT_W-1:0] count_pos;
-    logic  [  CNT_W:0] seq_index;
-    logic              open_any;
-    logic  [PTR_W-1:0] open_pos;
-    segs_t             open_segs;
-
-    // A frame in progress that ends nullified gives back its number and space
-    carry_null = 1'b0;
-    started = 1'b0;
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      if (new_view[slot].valid && new_view[slot].sop) begin
-        started = 1'b1;
-      end
-      if (new_view[slot].valid && !started && new_view[slot].eop && new_view[slot].nullify) begin
-        carry_null = 1'b1;
-      end
-    end
-
-    count_pos = '0;
-    // A nullified carry gives its number to the first new frame, which is nts_r - 1
-    seq_index = carry_null ? '0 : (CNT_W + 1)'(1);
-    open_any = cont_r && !cont_replay_r;
-    open_pos = frame_start_r;
-    open_segs = open_segs_r;
-    view_write = '0;
-    view_index = '0;
-    view_pos = '0;
-    view_seq = '0;
-    nts_after[0] = nts_r;
-    wp_after[0] = wp_r;
-    start_after[0] = frame_start_r;
-    open_after[0] = open_r;
-    segs_after[0] = open_segs_r;
-
-    for (int slot = 0; slot < WIDTH; slot++) begin
-      if (new_view[slot].valid) begin
-        view_write[slot] = !view_null[slot];
-        view_pos[slot]   = carry_null ? start_step[count_pos] : wp_step[count_pos];
-        if (new_view[slot].sop) begin
-          view_seq[slot] = nts_step[seq_index];
-          view_index[slot] = !view_null[slot];
-          open_any = 1'b1;
-          open_pos = carry_null ? start_step[count_pos] : wp_step[count_pos];
-          open_segs = frame_segs(new_view[slot].data[23:16]);
-          if (!view_null[slot]) begin
-            seq_index = seq_index + 1'b1;
-          end
-        end
-        if (!view_null[slot]) begin
-          count_pos = count_pos + 1'b1;
-        end
-        if (new_view[slot].eop) begin
-          open_any = 1'b0;
-        end
-      end
-      nts_after[slot+1] = nts_step[seq_index];
-      wp_after[slot+1] = carry_null ? start_step[count_pos] : wp_step[count_pos];
-      start_after[slot+1] = open_pos;
-      open_after[slot+1] = open_any;
-      segs_after[slot+1] = open_segs;
-    end
-  end
+  kus_dll_tx_number #(
+      .WIDTH(WIDTH),
+      .PTR_W(PTR_W)
+  ) u_number (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_view       (new_view),
+      .i_open_new   (cont_r && !cont_replay_r),
+      .i_take       (new_take),
+      .i_nts        (nts_r),
+      .i_wp         (wp_r),
+      .i_frame_start(frame_start_r),
+      .i_committed  (committed_r),
+      .i_open       (open_r),
+      .i_open_segs  (open_segs_r),
+      .o_view_write (view_write),
+      .o_view_index (view_index),
+      .o_view_pos   (view_pos),
+      .o_view_seq   (view_seq),
+      .o_nts        (nts_nxt),
+      .o_wp         (wp_nxt),
+      .o_frame_start(frame_start_nxt),
+      .o_committed  (committed_nxt),
+      .o_open       (open_nxt),
+      .o_open_segs  (open_segs_nxt)
+  );
 
   // Pick the numbers of the segments taken
   logic [WIDTH-1:0]            beat_write;
   logic [WIDTH-1:0][PTR_W-1:0] beat_pos;
   seq_t [WIDTH-1:0]            beat_seq;
   logic [WIDTH-1:0]            beat_index;
-  logic [WIDTH:0]              new_take;
   logic                        any_new;
-  seq_t                        nts_nxt;
-  logic [PTR_W-1:0]            wp_nxt;
-  logic [PTR_W-1:0]            frame_start_nxt;
-  logic                        open_nxt;
-  segs_t                       open_segs_nxt;
 
-  assign new_take = use_replay ? (WIDTH + 1)'(1) : new_place.taken;
-  assign any_new  = !new_take[0];
+  assign any_new = !new_take[0];
 
   always_comb begin
     beat_write = '0;
@@ -688,20 +533,6 @@ module kus_dll_tx_arb
         end
       end
     end
-    nts_nxt = '0;
-    wp_nxt = '0;
-    frame_start_nxt = '0;
-    open_nxt = 1'b0;
-    open_segs_nxt = '0;
-    for (int take = 0; take <= WIDTH; take++) begin
-      if (new_take[take]) begin
-        nts_nxt = nts_nxt | nts_after[take];
-        wp_nxt = wp_nxt | wp_after[take];
-        frame_start_nxt = frame_start_nxt | start_after[take];
-        open_nxt = open_nxt | open_after[take];
-        open_segs_nxt = open_segs_nxt | segs_after[take];
-      end
-    end
   end
 
   // Track the frame open on the output
@@ -715,7 +546,7 @@ module kus_dll_tx_arb
   logic new_pop;
 
   assign new_pop = i_tlp_valid && (drain_now ? drain_all :
-                                   use_replay ? !new_bounds.valid[0] : new_place.all);
+                                   use_replay ? !new_valid_view[0] : new_place.all);
   assign o_rpl_pop = advance && use_replay && i_rpl_head_valid && rpl_place.all && !i_purge;
   assign o_tlp_ready = advance && new_pop;
 
@@ -724,29 +555,29 @@ module kus_dll_tx_arb
       cont_r        <= 1'b0;
       cont_replay_r <= 1'b0;
       drain_r       <= 1'b0;
-      new_off_r     <= '0;
-      rpl_off_r     <= '0;
+      new_at_r      <= WIDTH'(1);
+      rpl_at_r      <= WIDTH'(1);
     end else if (advance) begin
       cont_r <= cont_nxt && !i_purge;
       cont_replay_r <= cont_replay_nxt;
       drain_r <= i_purge ? i_purge_drain : drain_now && !drain_done;
       if (new_pop || i_purge) begin
-        new_off_r <= '0;
+        new_at_r <= WIDTH'(1);
       end else if (i_tlp_valid) begin
-        new_off_r <= new_off_r + count_of(new_take);
+        new_at_r <= skip(new_at_r, new_take);
       end
       if (i_purge || o_rpl_pop || !i_replay_active) begin
-        rpl_off_r <= '0;
+        rpl_at_r <= WIDTH'(1);
       end else if (use_replay && i_rpl_head_valid) begin
-        rpl_off_r <= rpl_off_r + count_of(rpl_place.taken);
+        rpl_at_r <= skip(rpl_at_r, rpl_place.taken);
       end
     end else if (i_purge) begin
-      cont_r    <= 1'b0;
-      drain_r   <= i_purge_drain;
-      new_off_r <= '0;
-      rpl_off_r <= '0;
+      cont_r   <= 1'b0;
+      drain_r  <= i_purge_drain;
+      new_at_r <= WIDTH'(1);
+      rpl_at_r <= WIDTH'(1);
     end else if (!i_replay_active) begin
-      rpl_off_r <= '0;
+      rpl_at_r <= WIDTH'(1);
     end
   end
 
@@ -756,12 +587,14 @@ module kus_dll_tx_arb
       nts_r         <= '0;
       wp_r          <= '0;
       frame_start_r <= '0;
+      committed_r   <= '0;
       open_r        <= 1'b0;
       open_segs_r   <= '0;
     end else if (advance && any_new) begin
       nts_r         <= nts_nxt;
       wp_r          <= wp_nxt;
       frame_start_r <= frame_start_nxt;
+      committed_r   <= committed_nxt;
       open_r        <= open_nxt;
       open_segs_r   <= open_segs_nxt;
     end
@@ -797,10 +630,17 @@ module kus_dll_tx_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding < seq_t'(2048));
 
   a_buffer_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (committed - i_tail) <= capacity);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= capacity);
 
   a_written_within_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wp_r - i_tail) <= (committed - i_tail));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wp_r - i_tail) <= used);
+
+  a_committed_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   committed_r == (open_r ? frame_start_r + PTR_W'(open_segs_r) : wp_r));
+
+  a_offsets_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(new_at_r) && $onehot0(rpl_at_r));
 
   a_input_in_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_purge)
@@ -811,6 +651,11 @@ module kus_dll_tx_arb
 
   a_lanes_only_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(i_lanes));
+
+  // The start checks compare by sign, so the capacity must fit in half the pointer range
+  if (RB_BANK_WORDS * WIDTH > 2 ** (PTR_W - 1) || RB_BANK_WORDS < MAX_FRAME_SEGS) begin : g_check_range
+    $error("kus_dll_tx_arb: RB_BANK_WORDS out of range for PTR_W");
+  end
 
   // The placement takes each head as a prefix of valid segments inside the active lanes
   logic [WIDTH-1:0] new_valid;
