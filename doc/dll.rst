@@ -27,8 +27,9 @@ is ``rtl/dll/dll.f``, which needs ``rtl/kus_pkg.sv``, ``kus_fifo`` and
    * - ``kus_dll_rx_dllp``, ``kus_dll_rx_filter``, ``kus_dll_rx_fifo``
      - DLLP intake, sequence filter and receive FIFO of the DW-packed receive
        stream, instantiated by ``kus_dll_rx``
-   * - ``kus_dll_tx``, ``kus_dll_tx_in``, ``kus_dll_tx_arb``, ``kus_dll_tx_retry``, ``kus_dll_tx_sent``, ``kus_dll_tx_replay``
-     - Transmitter, its input buffer, its beat arbiter, its Ack, purge and
+   * - ``kus_dll_tx``, ``kus_dll_tx_in``, ``kus_dll_tx_arb``, ``kus_dll_tx_place``, ``kus_dll_tx_number``, ``kus_dll_tx_retry``, ``kus_dll_tx_sent``, ``kus_dll_tx_replay``
+     - Transmitter, its input buffer, its beat arbiter with the placement of
+       one head and the numbering of the new frames, its Ack, purge and
        replay control with the index table, its count of the frames sent,
        and its replay reader
    * - ``kus_dlcm``, ``kus_dlcm_fc``, ``kus_dlcm_pm``
@@ -867,7 +868,18 @@ follows from whether a stop falls into the last lanes. Both heads are placed
 side by side, the new head once for each outcome of the replay buffer check,
 and the source of the beat and the buffer check select one placement at the
 end. The heads must hold a prefix of valid segments inside the active lanes,
-which the arbiter asserts.
+which the arbiter asserts. The placement of one head is ``kus_dll_tx_place``,
+and the offset of each view into its head is a one-hot register.
+
+The placement ends in a one-hot count of the view segments taken. The
+numbering (``kus_dll_tx_number``) steps
+NEXT_TRANSMIT_SEQ and the write pointer by every possible count from their
+registers, and works out for every possible take how many frames and segments
+it holds, from the view alone. The take then selects one stepped value, so no
+add waits for the placement. The space reserved for the open frame (its start
+plus its length, or the write pointer) is kept in a register that is summed
+the same way for every take, and the buffer check compares the limit, less the
+use, by its sign.
 
 Each DLLP request is first taken into an offer register of its kind (Ack or
 Nak, FC, PM or feature), and the arbiter places only registered offers. A
@@ -884,8 +896,9 @@ the cycle of ``i_purge``, which also empties the offer registers and drops a
 PM DLLP in the pipeline without asserting ``o_pm_sent``. ``o_ev_nak_sent``
 pulses in the cycle after a Nak is placed.
 
-``RB_BANK_WORDS`` must be at least ``MAX_FRAME_SEGS`` (17), which elaboration
-checks. New frames are taken only while ``i_tlp_enable`` is asserted, no replay is
+``RB_BANK_WORDS`` must be at least ``MAX_FRAME_SEGS`` (17), and
+``RB_BANK_WORDS`` times ``WIDTH`` at most half the pointer range
+(2\ :sup:`PTR_W-1`), which elaboration checks. New frames are taken only while ``i_tlp_enable`` is asserted, no replay is
 due or running, fewer than 2048 minus twice ``WIDTH`` frames are
 unacknowledged and the replay buffer has room for the largest frame
 (``MAX_FRAME_SEGS`` segments). Several new frames may start in a beat when the
@@ -1036,39 +1049,41 @@ Timing of the transmitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` (unit ``kus_dll_tx`` alone, ``SYN_ONLY=kus_dll_tx``) gives a
-worst setup slack of -33.1 ps at the ASAP7 slow corner, with 15 failing
-endpoints (+15.0 ps by the layout estimate). The DLLP requests, ``i_purge``,
+worst setup slack of +32.2 ps at the ASAP7 slow corner, with no failing
+endpoint (-41.0 ps by the layout estimate). The DLLP requests, ``i_purge``,
 ``i_tlp_enable``, ``i_retrain_busy`` and ``i_replay_limit`` come from
 registers of ``kus_dll_rx``, ``kus_dlcm``, ``kus_stack_slot`` and the register
 block, and ``syn/constraints.sdc`` times them at 20% of the cycle. The source
 beat, the DLLP contents and ``i_phy_tx_ready`` keep 40%. The DLLP requests
 stop at the offer registers, the arbitration starts from the markers of the
-two heads, the segment data are placed in stage B, the replay RAM pins are
-driven from registers and the replay reader takes each frame's size from the
-RAM.
+two heads and one-hot offsets, the buffer check starts from the registered
+committed space, the segment data are placed in stage B, the replay RAM pins
+are driven from registers and the replay reader takes each frame's size from
+the RAM.
 
 .. list-table:: Worst paths of ``kus_dll_tx`` (``make synth``)
    :header-rows: 1
 
    * - Path
      - Slack (ps)
-   * - The arbiter's replay head offset through the pop of the replay head
-       into the marker shift register of the replay reader (20 logic levels)
-     - -33.1
-   * - The replay reader's frame segment count to itself
-     - -27.2
-   * - The arbiter's new head offset into the markers of stage B, the worst
-       path that ends in the arbiter or stage B
-     - +21.8
-   * - The arbiter's continuation flag (worst path into it)
-     - +220.2
+   * - The arbiter's committed space through the buffer check and the pop of
+       the new head into the marker shift register of ``kus_dll_tx_in``
+       (29 logic levels)
+     - +32.2
+   * - The arbiter's new head offset through the placement into the committed
+       space, the worst path that ends in the arbiter
+     - +50.8
+   * - ``i_phy_tx_ready`` into the replay reader's markers, the worst path
+       into them, which includes the replay pop
+     - +99.0
+   * - The arbiter's committed space into NEXT_TRANSMIT_SEQ
+     - +102.5
 
-Of the failing endpoints, 14 are the replay reader's marker registers behind
-the pop and one is its segment count. The placement of a beat stays in one
-cycle, and its worst slack moves by up to about 100 ps with small changes of
-its logic (versions of the placement that behaved the same in simulation gave
--33.1 to -112.5 ps for the unit), so a difference of that size between two
-runs does not measure a change of the arbiter.
+The placement of a beat stays in one cycle, and its worst slack moves by up to
+about 100 ps with small changes of its logic (versions of the placement that
+behaved the same in simulation gave -33.1 to -112.5 ps for the unit), so a
+difference of that size between two runs does not measure a change of the
+arbiter.
 
 Control and management
 ----------------------
