@@ -1595,6 +1595,63 @@ order and the credits back at idle.
      - ``top_dll_replay_rollover_x16``, ``_x8_ready``, ``_x4``, ``_x1``,
        ``top_dll_replay_min_rollover_x16``
 
+The initialization rows (``dv/tb/kus_tb_tests_initfc.svh`` and
+``dv/tb/kus_tb_tests_dltrans.svh``) drop and retrain one port per trial and
+place the card's first DLLPs by the card model's knobs: ``init_fc_delay``
+with ``init2_gap`` and ``init2_tlp_at`` for the InitFC2 set and a TLP behind
+the InitFC1 set, ``feature_delay``, ``feature_ack_first`` and
+``init1_behind_feature`` for DL_Feature, and ``init1_acknak_pos`` and
+``init1_acknak_gap`` for an Ack or Nak at the InitFC1-Cpl. The PHY model's
+``initfc1_align_dws`` starts the InitFC1 set at a chosen DW of the beat, and
+each trial checks from the PHY or DLLP log that the arrangement it asked for
+was reached, failing otherwise. The card's InitFC1 set always reaches the
+switch after the switch's own set has reached the card.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 62 22
+
+   * - Test
+     - What it does and checks
+     - Rows
+   * - ``dll_init2_sets``
+     - The card's InitFC2 set follows its InitFC1 set by 0 to 5 beats, with
+       the InitFC1-P at DW 0 and near the end of the beat so that the sets
+       share a beat, straddle a boundary or meet at one. With ``+tlp`` a
+       posted write (a configuration read at port 0) goes right behind the
+       InitFC1 set or the InitFC2 set at gaps 0 to 3. Data Link Layer Link
+       Active must be set 16 cycles after the InitFC2 set, Set_Slot_Power_Limit
+       must leave within 120 cycles, the switch must send no InitFC2 later
+       than 100 cycles after it, a host read of the card must not be answered
+       UR, and the TLP must be delivered once and acknowledged with no Nak
+       from the switch and no replay by the card.
+     - ``top_dll_init2_sets_x16``, ``_x8``, ``_x4``,
+       ``top_dll_init2_write_x16``, ``_x8``, ``_x4``,
+       ``top_dll_init2_up_sets``, ``top_dll_init2_up_read``,
+       ``top_dll_init2_min_sets_x16``, ``top_dll_init2_min_write_x4``
+   * - ``dll_edge_feature``
+     - The card's first Data_Link_Feature arrives in beat 0 to 3 after
+       PL_LinkUp, with or without Feature Ack. The port must answer with
+       Feature Ack, reach DL_Active within 900 cycles of PL_LinkUp, show the
+       card's features in Data Link Feature Status and pass writes and reads
+       beyond the card's small credits without an overrun.
+     - ``top_dll_edge_feature``, ``_x4``, ``_up``
+   * - ``dll_edge_init1``
+     - The card's InitFC1 set follows its Feature Ack in the same beat or
+       the next, or the card skips DL_Feature and sends its set in beat 0.
+       The switch must keep the card's InitFC1 values (its InitFC2 set
+       leaves before the card's could arrive) and meet the checks above.
+     - ``top_dll_edge_init1``, ``_x4``, ``_up``
+   * - ``dll_edge_acknak``
+     - A Nak of 4095 or an out-of-range Ack of 0x123 goes ahead of the
+       card's InitFC1-Cpl that completes the record, in the same beat or the
+       one before, or behind it by 0 to 32 beats. One in an earlier beat
+       must change nothing. One in the same beat or later must be taken: the
+       Nak counts in ``NAK_RCVD``, and the Ack sets ``ACKNAK_RANGE`` and
+       ``DL_PROTOCOL`` and is logged in ``ACKNAK_LOG``, with no containment.
+     - ``top_dll_edge_acknak``, ``_x4``, ``_up``,
+       ``top_dll_edge_min_acknak``
+
 Throughput runs
 ===============
 
