@@ -46,7 +46,9 @@ packets packed by DW and takes transmitted ones in 32-byte segments.
   buffer per x16 in four single-port banks, REPLAY_TIMER and REPLAY_NUM with
   retraining on rollover (the replay waits for the retrain to finish), DLLP
   priority, DL_Feature with Scaled FC, InitFC1/InitFC2 with the credits still
-  held by buffered TLPs taken off at a relink, UpdateFC with the header
+  held by buffered TLPs taken off at a relink, the partner's InitFC2, UpdateFC,
+  TLPs, Acks and Naks taken from the receive beat that completes its InitFC
+  record on, UpdateFC with the header
   credits held while the receive FIFO holds more than one beat, ASPM L1 (with
   PM_Active_State_Nak through the local port) and PCI-PM L1 handshakes.
 - 64 KB shared ingress buffer per stack with header and data credit
@@ -123,7 +125,7 @@ tree, with the global reset timed as a data input.
 |---|---|---|---|
 | Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 48 cycles in the default and the minimum build: met | `top_latency`, `top_min_latency` |
 | Egress beat utilization, memory writes with lengths drawn uniformly from 1 to 128 DW, all stacks x16, 20,000 cycles, worst port | at least 90% | 94.2% in the simulator (ports 0, 1 and 5: 94.3%, 94.2%, 94.5%) and 93.0% in Verilator (94.9%, 93.0%, 94.3%): met | `top_utilization` |
-| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes, 10-bit tags with up to 512 reads open, completions split at the Read Completion Boundary), worst port | at least 90% | 76.7% (ports 0, 1 and 5: 82.3%, 78.2%, 76.7%): missed, asserted and listed | `top_utilization_mix` |
+| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes, 10-bit tags with up to 512 reads open, completions split at the Read Completion Boundary), worst port | at least 90% | 77.3% (ports 0, 1 and 5: 83.5%, 78.8%, 77.3%): missed, asserted and listed | `top_utilization_mix` |
 | Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% at every port | 98.4% in the simulator and 93.4% in Verilator: met | `top_perf_p2p_x4` |
 | Egress beats in 2x8, prompt and 500 ns Acks (DR-4) | at least 90% at both ports | port 1 99.8% and 95.5%, port 3 99.8% and 95.7%: met | `top_perf_x8_acks` |
 | Egress beats in 4x4, 500 ns Acks (DR-4) | at least 90% at every port | 88.5%, 89.2%, 88.9%, 89.2% in Verilator (prompt Acks 100.0% at each port): missed and listed | `top_perf_x4_acks` |
@@ -135,16 +137,16 @@ tree, with the global reset timed as a data input.
 | Receive storms, 20 to 52-byte TLPs against a stalled egress, FIFO peak at x16/x8/x4 | no loss, within the bounds of `doc/dll.rst` (8,098/4,049/2,025 bytes) | no loss; 36-byte peaks 3,816/2,016/1,144 bytes | `top_rx_storm_x16`, `_x8`, `_x4` |
 | Receive FIFO peak with credits returned while it holds data, then a phase of 104-byte frames, x16/x8/x4 | one beat plus 11.32 bytes per posted header credit plus the PHY model's 256 banked bytes | 3,816/2,016/1,240 bytes (simulator and Verilator); x4 misses its 1,194 and is listed; 4,320/3,276/1,692 with the guard tied low on a copy | `top_rx_release_guard_x16`, `_x8`, `_x4` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 36 cycles from the data link layer's DL_Up | `top_linkup_first_tlps` |
-| Rules of stack resets, containment, the configuration space and the data link layer | as `doc/interface.rst`, `doc/registers.rst` and `doc/config_space.rst` state them | 58 rows pass in the simulator at seed 1, each of which failed on the tree before its mend | `top_resets_*`, `top_conform_*`, `top_dll_*` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit, global reset timed | at least 0 ps | met: `kus_route` +16.0, `kus_csr` +101.0, `kus_hpc` +163.6, `kus_cfg` +21.8, `kus_stack` +703.5, `kus_stack_bif` +160.5, `kus_stack_slot` +700.9, `kus_stack_ur` +82.6, `kus_stack_rxmap` +185.0, `kus_stack_rb` +415.3, `kus_dll_rx_dllp` +105.1, `kus_dlcm` +5.6, `kus_stack_egress` +70.7, `kus_top` +687.5; missed: `kus_xbar` -1,195.2, `kus_voq` -339.2, `kus_ing` -185.1, `kus_dll_rx_fifo` -149.6, `kus_dll_rx` -94.0, `kus_dll_rx_filter` -54.6, `kus_dll_tx` -90.8; every path from the reset meets but that of `kus_xbar` (-421.5); `kus_ing` and `kus_dll_tx` from a run of that unit alone after its last change (worst paths under Known issues) | `make synth` |
+| Rules of stack resets, containment, the configuration space and the data link layer | as `doc/interface.rst`, `doc/registers.rst` and `doc/config_space.rst` state them | 95 rows pass in the simulator at seed 1; each row written for a mend failed on the tree before it, and the replay and DL_Feature edge rows (`top_dll_replay_*`, `top_dll_edge_feature*`, `top_dll_edge_init1*`) passed there too | `top_resets_*`, `top_conform_*`, `top_dll_*` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit, global reset timed | at least 0 ps | met: `kus_route` +16.0, `kus_csr` +101.0, `kus_hpc` +163.6, `kus_cfg` +21.8, `kus_stack` +703.5, `kus_stack_bif` +160.5, `kus_stack_slot` +693.0, `kus_stack_ur` +82.6, `kus_stack_rxmap` +185.0, `kus_stack_rb` +415.3, `kus_dll_rx_dllp` +85.3, `kus_dll_rx_filter` +32.5, `kus_dlcm` +25.9, `kus_stack_egress` +70.7, `kus_top` +687.5; missed: `kus_xbar` -1,195.2, `kus_voq` -339.2, `kus_ing` -185.1, `kus_dll_rx_fifo` -149.6, `kus_dll_rx` -93.0, `kus_dll_tx` -19.6; every path from the reset meets but that of `kus_xbar` (-421.5) (worst paths under Known issues) | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,111.0 ps (-967.0 by the layout estimate), over 20,000 failing endpoints, 3.99 M cells and 1,046 RAM macros, 2,149 s on two threads; the worst paths are the crossbar's, from an arbiter's owner register into the burst slot registers in 62 logic levels (-715.9 ps on the previous tree, whose worst path was the egress buffer's read address) | `make synth-top` |
-| Router and data link control unit after layout, global route, slow (WC) and fast (BC) corners, global reset timed | no negative setup or hold slack at either corner | router setup +28.15 and +166.35 ps, hold +53.01 and +7.43 ps; `kus_dlcm` setup +31.40 and +518.95 ps, hold +55.38 and +0.11 ps (from one InitFC register into another at the fast corner): met | `make pnr` |
+| Router and data link control unit after layout, global route, slow (WC) and fast (BC) corners, global reset timed | no negative setup or hold slack at either corner | router setup +28.15 and +166.35 ps, hold +53.01 and +7.43 ps; `kus_dlcm` setup +49.93 and +536.92 ps, hold +55.61 and +0.06 ps (from an advertised UpdateFC register into the unsent count at the fast corner): met | `make pnr` |
 | Proofs | decided | 7 of 8 pass: `ing_place` by induction, `dll_replay_counts` without a bound (abc pdr), and bounded with abc bmc3 `ing_credit` (depth 8), `ing_credit_return` (depth 14, past the first return advertised while the slot is up at step 13, one start a beat), `dll_replay` (depth 21, with REPLAY_TIMER 1 so that a time-out is reached at step 14), `voq_order` (8 entries, both paths, depth 9; 8 queued entries first at step 11), `ing_track` (depth 8); `ing_banks` undecided by SymbiYosys (a complete search of its reachable states at 8 cells a bank, `dv/formal/bank_reach.c`, run by hand, finds no negative space in 25,420,710 states) | `make formal` |
 | Murphi models | under 5 minutes each, every planted fault caught | Ack/Nak 2,287,528 states in 45 s, commit pipeline 134,319 states in 39 s, 11 of 11 planted faults caught (not run again on this tree) | `make model` |
-| Mutants (deliberate test bugs), 32 rows | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent by eqy (m20, m22, m27, m30), 2 waived (m29, m34), 3 known survivors (m15, m17, m32), none undecided; the whole table in a local CI run of this tree, 881 s of processor time with its baselines from that run's test stage | `make mutants` |
-| Line and branch coverage of the RTL, test stage's Verilator rows | 90% of lines and of branches per unit | lines 97.9% (5,069 of 5,178) and branches 96.1% (2,463 of 2,562) over 165 Verilator runs of a local CI run of this tree, no exclusions; every unit at 90% but `hpc` lines 73.6% (its unreached lines are property declarations and assertions), `lib` lines 84.0% (constant functions that run at elaboration) and `route` branches 87.8% (nine untaken branches, listed in `dv/coverage/known_gaps.txt`) | `make coverage` |
+| Mutants (deliberate test bugs), 32 rows | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent by eqy (m20, m22, m27, m30), 2 waived (m29, m34), 3 known survivors (m15, m17, m32), none undecided; the whole table in a local CI run of this tree, 2,920 s of processor time with its baselines from that run's test stage | `make mutants` |
+| Line and branch coverage of the RTL, test stage's Verilator rows | 90% of lines and of branches per unit | lines 98.0% (5,255 of 5,364) and branches 96.2% (2,473 of 2,572) over 174 Verilator runs of a local CI run of this tree, no exclusions; every unit at 90% but `hpc` lines 73.6% (its unreached lines are property declarations and assertions), `lib` lines 84.0% (constant functions that run at elaboration) and `route` branches 87.8% (nine untaken branches, listed in `dv/coverage/known_gaps.txt`) | `make coverage` |
 | Cover points of `dv/tb/kus_tb_cov.svh` | every bin | 318 of 326 bins (97.5%); missed: IDO and RO passes of a posted write, the DLCMSM leaving DL_Feature or DL_Init2 for DL_Inactive, the switch's non-posted data credits exhausted and refilled, a reset of stack 2 under traffic and an upstream hot reset when idle | `make coverage` |
-| CI time on 8 cores | about half an hour | 2,172 s (36.2 minutes) for a local `.ci/run` of this tree on this machine, 16,402 s of processor time: test stage 1,960 s (449 passed, 12 listed failures), lint 102 s, elab 5 s, formal 372 s, coverage 7 s, mutants 205 s; missed by about six minutes | `.ci/run` |
+| CI time on 8 cores | about half an hour | 6,667 s (111 minutes) for a local `.ci/run` of this tree, 50,807 s of processor time: test stage 6,020 s (504 passed, 12 listed failures), lint 198 s, elab 8 s, formal 653 s, coverage 15 s, mutants 637 s; missed. The same run of the tree before took 2,172 s on the machine of that day; here `top_x16_basic` took 54 s alone and 99 s under the run's load, and the rows added since account for 17% of the summed run time | `.ci/run` |
 
 ## Limits
 
@@ -176,24 +178,23 @@ Timing (600 MHz, slow corner, `make synth`, global reset timed as a data input)
 - `kus_dll_rx_fifo` -149.6 ps after two attempts: from the gather stage's
   carried flag into the drain's slot ranks, 28 logic levels (-91.7 ps with the
   reset untimed).
-- `kus_dll_rx` -94.0 ps: the NEXT_RCV_SEQ loop of the sequence stage, 28
-  logic levels. Runs of this unit alone (with `SYN_ONLY`) gave -223 to
-  -328 ps on another path, from the sequence stage's squash flag into the
-  FIFO fill count, so the figure depends on how synthesis is run.
-- `kus_dll_rx_filter` -54.6 ps: from the first start register into the rank
-  registers, 24 logic levels. The unit met (+77.7 ps) with the reset untimed
-  and its logic has not changed, so synthesis builds it differently.
-- `kus_dll_tx` -90.8 ps: the replay reader's frame length loop, 28 logic
-  levels, then the beat arbiter's continuation flag into its open segment
-  count, 36 levels (-49.9 ps before the sent tracking of REPLAY_TIMER and the
-  replay stop at an Ack of every TLP were added). The new logic meets by more
-  than 200 ps, and equal forms of it moved the worst path between -63 and
-  -291 ps, so synthesis restructures the arbiter and reader differently with
-  each change.
-- `kus_dlcm` meets by 5.6 ps, from the received FC values into the InitFC
-  offer registers, 18 logic levels. Its slack moves with small RTL changes
-  (late reset paths missed by 8 to 137 ps in trial versions), and its hold
-  slack after layout at the fast corner is 0.11 ps.
+- `kus_dll_rx` -93.0 ps, 25 failing endpoints: from `i_purge` through the
+  flush into the LCRC pipeline's carry registers, 12 logic levels, where one
+  net drives 24 loads (+254.8 ps on the tree before, and -166 ps in a trial
+  version, with no change to that logic). The NEXT_RCV_SEQ loop of the
+  sequence stage, which missed by 94.0 ps and then by 188.6 ps after the
+  receive-beat mend, now meets by 143 ps or more.
+- `kus_dll_tx` -19.6 ps after two attempts at the arbiter and the replay
+  reader, 3 failing endpoints: NEXT_TRANSMIT_SEQ through the check of 2,048
+  unacknowledged TLPs and the take of the new head into the write position
+  and NEXT_TRANSMIT_SEQ itself, 27 and 28 logic levels. The first attempt gave
+  -65.0 and -33.1 ps for its two halves alone and -125.9 ps together; logic
+  variants that behaved the same moved the unit between -125.6 and +33.6 ps.
+  A registered window check (tried, not kept) moved the worst path to the
+  replay reader's head select (-77.8 ps, 107 loads).
+- `kus_dlcm` meets by 25.9 ps, from the received FC values into the InitFC
+  offer registers, 18 logic levels, and its hold slack after layout at the
+  fast corner is 0.06 ps.
 - `make synth-top` misses by 1,111.0 ps on the crossbar's own worst path
   (reset untimed, not run again); synthesis relaxes the whole clock at a miss
   this size, so the paths between units behind it were not listed, and the
@@ -209,7 +210,7 @@ Timing (600 MHz, slow corner, `make synth`, global reset timed as a data input)
   Equivalence checks and gate-level simulation are not built.
 
 Throughput
-- Tray mix (`top_utilization_mix`, listed): 76.7% on the worst port. The
+- Tray mix (`top_utilization_mix`, listed): 77.3% on the worst port. The
   host's partner waited for the switch's credits in 4,999 of 20,000 cycles,
   4,388 of them for completion headers, and a probe in a scratch copy of the
   testbench found the upstream ingress holding 201 to 254 of its 320
@@ -260,9 +261,13 @@ Receive path and data link layer
   an overflow are counted in `PORTp_RX_FIFO_LOST`, tested only by forcing the
   overflow pulse (`top_rx_fifo_lost`). A filter rewind drops TLPs inside the
   filter, which the unit test reaches only when idle.
-- TLPs that a partner sends from its FC_INIT2 before this port has entered
-  DL_Init2 are dropped by the sequence filter and recovered by the partner's
-  Nak or replay timer.
+- The receiver does not keep the order of DLLPs and TLPs inside one receive
+  beat, so the beat that completes the partner's InitFC record counts as
+  received in FC_INIT2 as a whole (`doc/interface.rst`, Flow control). A TLP,
+  Ack or Nak ahead of the completing InitFC in that beat is taken, which a
+  partner that follows the protocol never sends. When the record is complete
+  before the port's own InitFC1 set is sent, the beats received until then
+  stay not live, and their InitFC2s, TLPs and Acks are not taken.
 - A packet cut by a global reset is not completed by the switch; a PHY that
   keeps its link through the reset must end it with EDB.
 - With Scaled FC a partner can be offered up to one scale unit less than its
@@ -270,13 +275,6 @@ Receive path and data link layer
   it is sent.
 - Each DLLP reaches the PHY one cycle after its offer register, and one DLLP
   kind is sent at most every two cycles.
-- An InitFC2 that arrives 0 or 1 cycle after the InitFC1 DLLP that completes
-  the port's records does not take the port to DL_Active. The port then waits
-  for the partner's next UpdateFC or TLP, and until then reports Data Link
-  Layer Link Active clear and answers requests to it with UR (270 cycles in a
-  probe outside the test suites). A gap of 2 cycles or more works. No test
-  covers it; `top_dll_init_acks` delays the card's InitFC1 set to stay clear
-  of it.
 - An Ack or Nak of an old link that reaches a port after it has entered
   FC_INIT2 is still reported out of range. A partner that sends its DLLPs in
   order cannot do this, because its old Acks come before its InitFC1 DLLPs.
@@ -340,12 +338,27 @@ Verification
   checks.
 - `dll_replay` reaches a time-out but, within its depth, no replayed frame
   after it and no second replay, and an Ack of every TLP only in the start
-  cycle of a replay; the Ack of every TLP in mid-replay is reached only by
-  `top_rollover_mid_replay`. That row does not show that its rollover falls
-  inside a replay (the time-out that rolls REPLAY_NUM over comes after a
-  replay has ended); `top_dll_rollover_cut` rolls it over inside one. The
-  transmit monitor allows a replay at most 64 cycles after an Ack, which a x1
-  link, whose transmit pipeline takes about 620 cycles, could exceed legally.
+  cycle of a replay; the Ack of every TLP in mid-replay is reached at the top
+  level by `top_dll_replay_ack_all_*` and `top_rollover_mid_replay`, and a
+  REPLAY_NUM rollover inside a replay by `top_dll_replay_rollover_*` and
+  `top_dll_rollover_cut`. The transmit monitor allows a replay at most 64
+  cycles after an Ack, which a x1 link, whose transmit pipeline takes about
+  620 cycles, could exceed legally, and it takes a replayed frame that ends
+  after an Ack of every TLP as a replay still open unless the row sets
+  `full_ack_ends_replay`, which only the `top_dll_replay_*` rows do. The
+  specification gives no latency from an Ack or Nak to the link, so the
+  replay rows use their own allowance (16 cycles and 12 beat times), which at
+  x1 cannot tell a slow pipeline from a legal one. A Nak that names the
+  newest TLP during a replay is not specified or tested.
+- The transmit arbiter's rewritten buffer check was compared with the former
+  one cycle by cycle in a scratch testbench outside the tree, which never
+  brought the replay buffer within 99 segments of full; the full buffer is
+  reached only by the data link unit tests.
+- Data Link Layer Link Active is read by the host's configuration reads, so
+  the initialization rows sample it some tens of cycles after their
+  16-cycle bound; the upstream port has no such bit, and its rows judge
+  DL_Active by the switch's InitFC2 DLLPs stopping. No cover bin counts the
+  step from FC_INIT1 straight to DL_Active.
 - `xbar_r5_2` reaches one commit waiting at a retry, never two, and no test
   measures the share that a deficit refund restores.
 - The switch model learns of a TLP only when the switch acknowledges it, lets
@@ -368,6 +381,10 @@ Verification
   eight cover bins are missed, each listed with its reason and lines in
   `dv/coverage/known_gaps.txt`. Toggle coverage is not collected, and the
   summary skips Verilator's cover property points.
-- CI misses its half-hour aim by about six minutes (2,172 s in a local run of
-  this tree); the test stage is most of it, and the coverage build of the
-  top-level Verilator model is its longest single step.
+- CI misses its half-hour aim: 6,667 s in a local run of this tree, against
+  2,172 s for the tree before on the machine of that day (lint alone took
+  198 s here against 102 s there). The test stage is most of it, the 37
+  data link rows added with the receive-beat mend and the replay corners take
+  17% of its summed run time, and the coverage build of the top-level
+  Verilator model is its longest single step. A run on a machine this slow
+  comes within ten minutes of the 120-minute CI limit.
