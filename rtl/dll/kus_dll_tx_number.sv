@@ -184,7 +184,6 @@ module kus_dll_tx_number
   end
 
   logic  [WIDTH+1:0]            seq_take;
-  logic  [  WIDTH:0]            pos_take;
   seq_t                         nts_nxt;
   logic  [PTR_W-1:0]            wp_nxt;
   logic  [PTR_W-1:0]            frame_start_nxt;
@@ -197,12 +196,10 @@ module kus_dll_tx_number
   // counters stepped ahead, so that no add waits for the placement.
   always_comb begin
     seq_take = '0;
-    pos_take = '0;
     seq_take[1] = i_take[0];
     for (int take = 1; take <= WIDTH; take++) begin
       if (i_take[take]) begin
         seq_take = seq_take | seq_at[take];
-        pos_take = pos_take | pos_at[take];
       end
     end
     nts_nxt = '0;
@@ -211,18 +208,14 @@ module kus_dll_tx_number
         nts_nxt = nts_nxt | nts_step[index];
       end
     end
-    wp_nxt = i_take[0] ? i_wp : '0;
-    for (int count = 0; count <= WIDTH; count++) begin
-      if (pos_take[count]) begin
-        wp_nxt = wp_nxt | pos_step[count];
-      end
-    end
+    wp_nxt = '0;
     frame_start_nxt = '0;
     committed_nxt = '0;
     open_nxt = 1'b0;
     open_segs_nxt = '0;
     for (int take = 0; take <= WIDTH; take++) begin
       if (i_take[take]) begin
+        wp_nxt = wp_nxt | wp_after[take];
         frame_start_nxt = frame_start_nxt | start_after[take];
         committed_nxt = committed_nxt | committed_after[take];
         open_nxt = open_nxt | open_after[take];
