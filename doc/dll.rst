@@ -1060,8 +1060,8 @@ Timing of the transmitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` (unit ``kus_dll_tx`` alone, ``SYN_ONLY=kus_dll_tx``) gives a
-worst setup slack of -19.6 ps at the ASAP7 slow corner, with 3 failing
-endpoints (+9.0 ps by the layout estimate). The DLLP requests, ``i_purge``,
+worst setup slack of +53.2 ps at the ASAP7 slow corner, with no failing
+endpoint (+9.0 ps by the layout estimate). The DLLP requests, ``i_purge``,
 ``i_tlp_enable``, ``i_retrain_busy`` and ``i_replay_limit`` come from
 registers of ``kus_dll_rx``, ``kus_dlcm``, ``kus_stack_slot`` and the register
 block, and ``syn/constraints.sdc`` times them at 20% of the cycle. The source
@@ -1077,19 +1077,19 @@ the RAM.
 
    * - Path
      - Slack (ps)
+   * - The replay reader's head select through the arbitration into the DLLP
+       words of stage B (23 logic levels)
+     - +53.2
    * - NEXT_TRANSMIT_SEQ through the check of 2,048 unacknowledged TLPs and
-       the take of the new head into the write position and NEXT_TRANSMIT_SEQ
-       itself (27 and 28 logic levels)
-     - -19.6
-   * - The same start into the marker shift register of ``kus_dll_tx_in``
-       behind the pop of the new head
-     - +8.5
+       the take of the new head into NEXT_TRANSMIT_SEQ itself (32 logic
+       levels)
+     - +58.9
 
-Only these three endpoints fail. The placement of a beat stays in one cycle,
-and its worst slack moves by up to about 100 ps with small changes of its
-logic (versions of the replay reader's head and of the placement that behaved
-the same in simulation gave -125.6 to +33.6 ps for the unit), so a difference
-of that size between two runs does not measure a change of the design.
+The placement of a beat stays in one cycle, and its worst slack moves by up to
+about 100 ps with small changes of its logic (versions of the replay reader's
+head and of the placement that behaved the same in simulation gave -125.6 to
++53.2 ps for the unit), so a difference of that size between two runs does not
+measure a change of the design.
 
 Control and management
 ----------------------

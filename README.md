@@ -138,7 +138,7 @@ tree, with the global reset timed as a data input.
 | Receive FIFO peak with credits returned while it holds data, then a phase of 104-byte frames, x16/x8/x4 | one beat plus 11.32 bytes per posted header credit plus the PHY model's 256 banked bytes | 3,816/2,016/1,240 bytes (simulator and Verilator); x4 misses its 1,194 and is listed; 4,320/3,276/1,692 with the guard tied low on a copy | `top_rx_release_guard_x16`, `_x8`, `_x4` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 36 cycles from the data link layer's DL_Up | `top_linkup_first_tlps` |
 | Rules of stack resets, containment, the configuration space and the data link layer | as `doc/interface.rst`, `doc/registers.rst` and `doc/config_space.rst` state them | 95 rows pass in the simulator at seed 1; each row written for a mend failed on the tree before it, and the replay and DL_Feature edge rows (`top_dll_replay_*`, `top_dll_edge_feature*`, `top_dll_edge_init1*`) passed there too | `top_resets_*`, `top_conform_*`, `top_dll_*` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit, global reset timed | at least 0 ps | met: `kus_route` +16.0, `kus_csr` +101.0, `kus_hpc` +163.6, `kus_cfg` +21.8, `kus_stack` +703.5, `kus_stack_bif` +160.5, `kus_stack_slot` +693.0, `kus_stack_ur` +82.6, `kus_stack_rxmap` +185.0, `kus_stack_rb` +415.3, `kus_dll_rx_dllp` +85.3, `kus_dll_rx_filter` +32.5, `kus_dlcm` +25.9, `kus_stack_egress` +70.7, `kus_top` +687.5; missed: `kus_xbar` -1,195.2, `kus_voq` -339.2, `kus_ing` -185.1, `kus_dll_rx_fifo` -149.6, `kus_dll_rx` -93.0, `kus_dll_tx` -19.6; every path from the reset meets but that of `kus_xbar` (-421.5) (worst paths under Known issues) | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit, global reset timed | at least 0 ps | met: `kus_route` +16.0, `kus_csr` +101.0, `kus_hpc` +163.6, `kus_cfg` +21.8, `kus_stack` +703.5, `kus_stack_bif` +160.5, `kus_stack_slot` +693.0, `kus_stack_ur` +82.6, `kus_stack_rxmap` +185.0, `kus_stack_rb` +415.3, `kus_dll_rx_dllp` +85.3, `kus_dll_rx_filter` +32.5, `kus_dlcm` +25.9, `kus_dll_tx` +53.2, `kus_stack_egress` +70.7, `kus_top` +687.5; missed: `kus_xbar` -1,195.2, `kus_voq` -339.2, `kus_ing` -185.1, `kus_dll_rx_fifo` -149.6, `kus_dll_rx` -93.0; every path from the reset meets but that of `kus_xbar` (-421.5) (worst paths under Known issues); `kus_dll_tx` from a run of that unit alone after its last change | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,111.0 ps (-967.0 by the layout estimate), over 20,000 failing endpoints, 3.99 M cells and 1,046 RAM macros, 2,149 s on two threads; the worst paths are the crossbar's, from an arbiter's owner register into the burst slot registers in 62 logic levels (-715.9 ps on the previous tree, whose worst path was the egress buffer's read address) | `make synth-top` |
 | Router and data link control unit after layout, global route, slow (WC) and fast (BC) corners, global reset timed | no negative setup or hold slack at either corner | router setup +28.15 and +166.35 ps, hold +53.01 and +7.43 ps; `kus_dlcm` setup +49.93 and +536.92 ps, hold +55.61 and +0.06 ps (from an advertised UpdateFC register into the unsent count at the fast corner): met | `make pnr` |
 | Proofs | decided | 7 of 8 pass: `ing_place` by induction, `dll_replay_counts` without a bound (abc pdr), and bounded with abc bmc3 `ing_credit` (depth 8), `ing_credit_return` (depth 14, past the first return advertised while the slot is up at step 13, one start a beat), `dll_replay` (depth 21, with REPLAY_TIMER 1 so that a time-out is reached at step 14), `voq_order` (8 entries, both paths, depth 9; 8 queued entries first at step 11), `ing_track` (depth 8); `ing_banks` undecided by SymbiYosys (a complete search of its reachable states at 8 cells a bank, `dv/formal/bank_reach.c`, run by hand, finds no negative space in 25,420,710 states) | `make formal` |
@@ -184,14 +184,11 @@ Timing (600 MHz, slow corner, `make synth`, global reset timed as a data input)
   version, with no change to that logic). The NEXT_RCV_SEQ loop of the
   sequence stage, which missed by 94.0 ps and then by 188.6 ps after the
   receive-beat mend, now meets by 143 ps or more.
-- `kus_dll_tx` -19.6 ps after two attempts at the arbiter and the replay
-  reader, 3 failing endpoints: NEXT_TRANSMIT_SEQ through the check of 2,048
-  unacknowledged TLPs and the take of the new head into the write position
-  and NEXT_TRANSMIT_SEQ itself, 27 and 28 logic levels. The first attempt gave
-  -65.0 and -33.1 ps for its two halves alone and -125.9 ps together; logic
-  variants that behaved the same moved the unit between -125.6 and +33.6 ps.
-  A registered window check (tried, not kept) moved the worst path to the
-  replay reader's head select (-77.8 ps, 107 loads).
+- `kus_dll_tx` meets by 53.2 ps, from the replay reader's head select
+  (107 loads) through the arbitration into stage B, 23 logic levels. Logic
+  variants that behaved the same moved the unit between -125.6 and +53.2 ps
+  (-19.6 ps before the write pointer was taken from the per-take values that
+  the other pointers use), so its margin is not a reliable one.
 - `kus_dlcm` meets by 25.9 ps, from the received FC values into the InitFC
   offer registers, 18 logic levels, and its hold slack after layout at the
   fast corner is 0.06 ps.
