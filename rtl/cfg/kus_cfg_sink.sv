@@ -25,6 +25,7 @@ module kus_cfg_sink
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [SINK_RECORDS-1:0] record_mask_t;
 
   // Segment fields the sink keeps from the input beat
   typedef struct packed {
@@ -34,51 +35,57 @@ module kus_cfg_sink
     logic [KEEP_BITS-1:0] data;
   } kept_seg_t;
 
-  kept_seg_t [              BANKS-1:0]             seg_r;
-  logic      [              BANKS-1:0]             seg_valid_r;
+  kept_seg_t    [              BANKS-1:0]             seg_r;
+  logic         [              BANKS-1:0]             seg_valid_r;
 
   // Record pointers: written, fetched from the banks, and popped
-  ptr_t                                            wr_ptr_r;
-  ptr_t                                            fetch_ptr_r;
-  ptr_t                                            rd_ptr_r;
-  logic      [       SINK_RECORDS-1:0]             ended_r;
-  logic      [       SINK_RECORDS-1:0]             nullified_r;
-  idx_t                                            open_idx_r;
-  idx_t      [              BANKS-1:0]             wr_plus_r;
-  ptr_t                                            wr_nxt;
-  idx_t      [              BANKS-1:0]             seg_idx;
-  idx_t                                            last_idx;
-  logic      [       SINK_RECORDS-1:0]             start_mask;
-  logic      [       SINK_RECORDS-1:0]             end_mask;
-  logic      [       SINK_RECORDS-1:0]             null_mask;
+  ptr_t                                               wr_ptr_r;
+  ptr_t                                               fetch_ptr_r;
+  ptr_t                                               rd_ptr_r;
+  logic         [       SINK_RECORDS-1:0]             ended_r;
+  logic         [       SINK_RECORDS-1:0]             nullified_r;
+  idx_t                                               open_idx_r;
+  idx_t         [              BANKS-1:0]             wr_plus_r;
+  record_mask_t [              BANKS-1:0]             wr_plus_hot_r;
+  record_mask_t                                       open_hot_r;
+  record_mask_t [              BANKS-1:0]             seg_hot;
+  record_mask_t                                       last_hot;
+  logic         [                BANKS:0]             starts_hot;
+  record_mask_t [              BANKS-1:0]             wr_plus_hot_nxt;
+  ptr_t                                               wr_nxt;
+  idx_t         [              BANKS-1:0]             seg_idx;
+  idx_t                                               last_idx;
+  logic         [       SINK_RECORDS-1:0]             start_mask;
+  logic         [       SINK_RECORDS-1:0]             end_mask;
+  logic         [       SINK_RECORDS-1:0]             null_mask;
 
   // Beat decode
-  logic      [              BANKS-1:0]             seg_start;
-  logic      [              BANKS-1:0][       2:0] start_rank;
-  logic      [                    2:0]             starts;
-  logic      [                    2:0]             others;
-  loc_req_t  [              BANKS-1:0]             seg_req;
+  logic         [              BANKS-1:0]             seg_start;
+  logic         [              BANKS-1:0][       2:0] start_rank;
+  logic         [                    2:0]             starts;
+  logic         [                    2:0]             others;
+  loc_req_t     [              BANKS-1:0]             seg_req;
 
   // Bank ports
-  logic      [              BANKS-1:0]             bank_we;
-  logic      [              BANKS-1:0][WORD_W-1:0] bank_waddr;
-  logic      [              BANKS-1:0][ REQ_W-1:0] bank_wdata;
-  logic      [              BANKS-1:0]             bank_re;
-  logic      [             WORD_W-1:0]             bank_raddr;
-  logic      [              BANKS-1:0][ REQ_W-1:0] bank_rdata;
+  logic         [              BANKS-1:0]             bank_we;
+  logic         [              BANKS-1:0][WORD_W-1:0] bank_waddr;
+  logic         [              BANKS-1:0][ REQ_W-1:0] bank_wdata;
+  logic         [              BANKS-1:0]             bank_re;
+  logic         [             WORD_W-1:0]             bank_raddr;
+  logic         [              BANKS-1:0][ REQ_W-1:0] bank_rdata;
 
   // Output queue
-  logic                                            fetch;
-  logic                                            landing_r;
-  logic      [                    1:0]             landing_bank_r;
-  logic                                            out_full;
-  logic                                            out_empty;
-  logic      [$clog2(OUT_DEPTH+1)-1:0]             out_count;
-  logic      [              REQ_W-1:0]             out_data;
-  logic                                            pop;
-  logic                                            drop;
-  idx_t                                            rd_idx;
-  logic      [                    2:0]             ret_r;
+  logic                                               fetch;
+  logic                                               landing_r;
+  logic         [                    1:0]             landing_bank_r;
+  logic                                               out_full;
+  logic                                               out_empty;
+  logic         [$clog2(OUT_DEPTH+1)-1:0]             out_count;
+  logic         [              REQ_W-1:0]             out_data;
+  logic                                               pop;
+  logic                                               drop;
+  idx_t                                               rd_idx;
+  logic         [                    2:0]             ret_r;
 
   // Register the input beat, keeping the framing DW, the header and the first payload DW
   always_ff @(posedge i_clk) begin
@@ -176,27 +183,60 @@ module kus_cfg_sink
     );
   end
 
+  // Find each segment's record again as a one-hot mask, from one-hot copies of the pointers
+  // The masks mark the starts and ends of every record in the same cycle, and taking them from
+  // registers keeps a 32-way decode of the computed index off that path.
+  always_comb begin
+    for (int k = 0; k < BANKS; k++) begin
+      seg_hot[k] = open_hot_r;
+      if (seg_start[k]) begin
+        seg_hot[k] = wr_plus_hot_r[start_rank[k][1:0]];
+      end else if (start_rank[k] != '0) begin
+        seg_hot[k] = wr_plus_hot_r[start_rank[k][1:0]-2'd1];
+      end
+    end
+  end
+
   // Mark the end of each frame, nullified or not
   always_comb begin
     start_mask = '0;
     end_mask   = '0;
     null_mask  = '0;
     last_idx   = open_idx_r;
+    last_hot   = open_hot_r;
     for (int k = 0; k < BANKS; k++) begin
       if (seg_start[k]) begin
-        start_mask[seg_idx[k]] = 1'b1;
+        start_mask = start_mask | seg_hot[k];
       end
       if (seg_valid_r[k] && seg_r[k].eop) begin
-        end_mask[seg_idx[k]]  = 1'b1;
-        null_mask[seg_idx[k]] = seg_r[k].nullify;
+        end_mask = end_mask | seg_hot[k];
+        if (seg_r[k].nullify) begin
+          null_mask = null_mask | seg_hot[k];
+        end
       end
       if (seg_valid_r[k]) begin
         last_idx = seg_idx[k];
+        last_hot = seg_hot[k];
       end
     end
   end
 
   assign wr_nxt = wr_ptr_r + ptr_t'(starts);
+
+  // Rotate the one-hot pointers by the number of starts, counted again as a one-hot
+  // A second count keeps the wide rotation off the adder that feeds the index pointers.
+  always_comb begin
+    for (int n = 0; n <= BANKS; n++) begin
+      starts_hot[n] = ($countones(seg_start) == n);
+    end
+    for (int j = 0; j < BANKS; j++) begin
+      wr_plus_hot_nxt[j] = '0;
+      for (int n = 0; n <= BANKS; n++) begin
+        wr_plus_hot_nxt[j] = wr_plus_hot_nxt[j] | ({SINK_RECORDS{starts_hot[n]}}
+            & ((wr_plus_hot_r[j] << n) | (wr_plus_hot_r[j] >> (SINK_RECORDS - n))));
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -204,16 +244,20 @@ module kus_cfg_sink
       open_idx_r  <= '0;
       ended_r     <= '0;
       nullified_r <= '0;
+      open_hot_r  <= record_mask_t'(1);
       for (int j = 0; j < BANKS; j++) begin
-        wr_plus_r[j] <= idx_t'(j);
+        wr_plus_r[j]     <= idx_t'(j);
+        wr_plus_hot_r[j] <= record_mask_t'(1) << j;
       end
     end else begin
       wr_ptr_r    <= wr_nxt;
       open_idx_r  <= last_idx;
       ended_r     <= end_mask | (ended_r & ~start_mask);
       nullified_r <= (end_mask & null_mask) | (nullified_r & ~start_mask & ~end_mask);
+      open_hot_r  <= last_hot;
       for (int j = 0; j < BANKS; j++) begin
         wr_plus_r[j] <= idx_t'(wr_nxt) + idx_t'(j);
+        wr_plus_hot_r[j] <= wr_plus_hot_nxt[j];
       end
     end
   end
@@ -288,6 +332,16 @@ module kus_cfg_sink
   end
 
   // Assertions
+  for (genvar j = 0; j < BANKS; j++) begin : g_hot_assert
+    a_plus_hot_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wr_plus_hot_r[j] == (record_mask_t'(1) << wr_plus_r[j]));
+  end
+
+  a_open_hot_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_hot_r == (record_mask_t'(1) << open_idx_r));
+
   a_credits_not_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 6'(ret_r) <= held_segs_r);
 
