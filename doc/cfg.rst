@@ -59,6 +59,13 @@ from every Type 0 configuration write that it completes, and the completion
 of that write already carries the new ID. Downstream bridge *p* has the ID
 {Secondary Bus Number of bridge 0, *p* - 1, 0}.
 
+The bridges take their reset from a register, so they enter reset one cycle
+after ``i_rst_n`` falls and leave it one cycle after the rest of the block. A
+reset must therefore last at least two cycles. In the first cycle of a reset
+``o_link_ctl`` and ``o_slot_ctl`` still show the bridge registers, while
+``o_sec_bus_reset``, which reaches the PHYs without a register, is already
+low.
+
 The routing state (``o_snapshot``) is registered. It changes one cycle after
 the bridge registers change, so all fields touched by one write change in the
 same cycle. Its contents differ from the raw registers as follows:
@@ -103,8 +110,14 @@ Executor
 Each cycle the executor picks, in round robin, one job among the oldest sink
 record, the three UR channels (``i_ur_valid``) and the message sources. A job
 that produces a TLP takes a local buffer entry when it is picked and waits
-while none is free. A job goes through three stages: decode, bridge access
-and TLP build. A configuration write holds back further sink records for six
+while none is free. The routing decode of a job is taken from the snapshot in
+the cycle that it is picked: the bridge that a configuration request targets
+and whether it exists, and the port that a UR completion goes to. The job then
+goes through three stages: decode, bridge access and TLP build. The TLP header
+is built and registered in the bridge access stage, with the Message Address,
+Message Data and Slot Power Limit of the bridge sampled there, and it is
+written to the local buffer in the next cycle together with the register DW
+of a read. A configuration write holds back further sink records for six
 cycles, so the next request sees the write in the bridges and in the
 snapshot.
 
