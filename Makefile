@@ -13,6 +13,7 @@ PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 SYN_BUILD ?= $(BUILD)/synth
 SYN_JOBS ?= 2
 SYN_THREADS ?= 4
+PNR_JOBS ?= 4
 PNR_CORES ?= 2
 include $(SYN_DIR)/config.mk
 include $(SYN_DIR)/reduced.mk
@@ -122,7 +123,7 @@ synth-top:
 	[ $${PIPESTATUS[0]} -eq 0 ] || status=1; exit $$status
 
 # Synthesize the reduced build for layout and check that every unit fits, then lay out the units of
-# PNR_LAYOUT_UNITS up to global route
+# PNR_LAYOUT_UNITS through detailed route and check each layout, PNR_JOBS units at once
 pnr-synth:
 	@mkdir -p $(PNR_BUILD)
 	$(call synth_command,$(PNR_BUILD),$(PNR_UNITS)); status=$$?; \
@@ -132,7 +133,8 @@ pnr-synth:
 
 pnr:
 	@$(MAKE) --no-print-directory pnr-synth; status=$$?; \
-	$(call pnr_command,$(PNR_BUILD)/layout,$(PNR_BUILD),$(PNR_LAYOUT_UNITS)) || status=1; \
+	$(call pnr_command,$(PNR_BUILD)/layout,$(PNR_BUILD),$(PNR_LAYOUT_UNITS),$(PNR_UNIT_NAMES)) \
+	  || status=1; \
 	exit $$status
 
 # Every proof in dv/formal/proofs.txt; an undecided proof fails like a failed one

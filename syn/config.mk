@@ -23,10 +23,28 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 
-# Floorplan of a unit, at a low utilization because the die edge must hold every pin of the unit
+# Floorplan of a unit, at a low utilization because the die edge must hold every pin of the unit.
+# A unit with more pins than that edge holds gets a die of its own below, of about 0.1 um of edge a
+# pin, since the pins take every second track of M4 and M5.
+PNR_UNIT ?=
+ifeq ($(PNR_UNIT),kus_cfg_exec)
+export DIE_AREA = 0 0 140 140
+export CORE_AREA = 2 2 138 138
+else ifeq ($(PNR_UNIT),kus_stack_egress)
+export DIE_AREA = 0 0 130 130
+export CORE_AREA = 2 2 128 128
+else ifeq ($(PNR_UNIT),kus_stack_rxmap)
+export DIE_AREA = 0 0 430 430
+export CORE_AREA = 2 2 428 428
+else
 export CORE_UTILIZATION ?= 15
+endif
 export PLACE_DENSITY ?= 0.5
 export GDS_ALLOW_EMPTY = fake.*
+
+# Repair aims at 10 ps of hold slack, because the extracted wires of the detailed route took up
+# to 2 ps of hold slack at BC from paths that met it on the estimate of the global route
+export HOLD_SLACK_MARGIN = 10
 
 # Cells kept out of the netlist, as the platform does
 export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*

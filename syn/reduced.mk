@@ -3,8 +3,13 @@
 # The switch is laid out unit by unit, each unit under 40,000 cells, with the settings of
 # config.mk and the constraints of constraints.sdc. Units that are larger at full size take
 # smaller tables here. The configuration space has no table to shrink, so its sink, message,
-# execution and local buffer blocks are laid out on their own, and kus_cfg keeps the bridges. The
-# top level holds only the wiring between the units.
+# execution and local buffer blocks are laid out on their own, and kus_cfg keeps the bridges.
+#
+# Each unit is synthesized with the other units of the list kept as black boxes. A unit that
+# holds some of them (kus_stack, kus_stack_slot, kus_cfg and kus_top) is laid out without them:
+# its own logic alone, with a port at every net that joined it to a child. Those ports get the
+# default port delays of constraints.sdc, as the pins of a black box have in synthesis. kus_top
+# holds the hot-plug routing and the registers between the units.
 
 PNR_MAX_CELLS = 40000
 
@@ -13,7 +18,8 @@ PNR_UNITS = kus_stack kus_stack_bif kus_stack_rxmap kus_stack_rb kus_stack_slot 
 	kus_dll_rx:WIDTH=1 kus_dll_tx:WIDTH=1 kus_dlcm kus_stack_egress \
 	kus_ing:HDR_ENTRIES=184,DATA_CELLS=512 kus_route kus_voq:HDR_ENTRIES=184 \
 	kus_xbar:LOC_FIFO_SEGS=8 kus_cfg kus_cfg_sink kus_cfg_msg kus_cfg_exec kus_cfg_lbuf kus_hpc \
-	kus_csr
+	kus_csr kus_top
+PNR_UNIT_NAMES = $(foreach entry,$(PNR_UNITS),$(firstword $(subst :, ,$(entry))))
 
-# Units taken through layout so far
-PNR_LAYOUT_UNITS = kus_route kus_dlcm
+# Units laid out, all by default
+PNR_LAYOUT_UNITS ?= $(PNR_UNIT_NAMES)
