@@ -1,82 +1,137 @@
 #!/usr/bin/env bash
-# Layout of units up to global route
+# Layout of units through detailed route, a few at a time
 #
 # usage: tools/pnr.sh OUT_DIR NETLIST_DIR UNIT ...
 #
-# Each unit's netlist (NETLIST_DIR/UNIT/netlist.v, from synth.sh) goes through the OpenROAD flow
-# in $FLOW_HOME with laypnr as its OpenROAD, under syn/config.mk and its constraints, up to global
-# route. The hook pnr_slacks.tcl times every corner after global route. A unit fails the script if
-# its run fails, if a corner of PNR_CORNERS lacks a setup or hold slack, or if any of these slacks
-# is negative. PNR_CORES sets the flow's NUM_CORES.
+# Each unit's netlist (NETLIST_DIR/UNIT/netlist.v, from synth.sh) first goes through
+# syn/cut_children.py, which cuts out the instances of the other units of PNR_CHILDREN. A unit
+# with such instances is laid out as UNIT_cut, its own logic, and the cut also writes the
+# wrapper that puts the children back. The netlist then goes through the OpenROAD flow in
+# $FLOW_HOME, with laypnr as its OpenROAD, under syn/config.mk and its constraints, up to the
+# final report, whose hook pnr_checks.tcl checks the routed layout. pnr_report.py judges each unit
+# and prints the summary. PNR_JOBS units run at once, each with PNR_CORES cores. A unit over
+# PNR_MAX_CELLS cells is not laid out and fails.
 set -u
 
 out=$(mkdir -p "$1" && cd "$1" && pwd)
 netlists=$(cd "$2" && pwd)
 shift 2
 here=$(cd "$(dirname "$0")" && pwd)
-config=$(cd "$here/.." && pwd)/syn/config.mk
+root=$(cd "$here/.." && pwd)
+config=$root/syn/config.mk
 flow=${FLOW_HOME:?FLOW_HOME is not set}
-corners=${PNR_CORNERS:?PNR_CORNERS is not set}
-failures=0
+jobs=${PNR_JOBS:-1}
+cores=${PNR_CORES:-2}
+children=${PNR_CHILDREN:-}
+lefs=${PNR_LEFS:?PNR_LEFS is not set}
+max_cells=${PNR_MAX_CELLS:-0}
+laypnr=$(command -v laypnr) || {
+  echo "pnr: laypnr is not on PATH"
+  exit 1
+}
 
-for unit in "$@"; do
-  dir=$out/$unit
-  netlist=$netlists/$unit/netlist.v
+# Record a unit's result: exit status and seconds, or a reason for the summary
+finish_unit() {
+  local dir=$1 status=$2 seconds=$3 reason=$4
+  echo "$status $seconds" >"$dir/status"
+  [[ -n $reason ]] && echo "$reason" >"$dir/reason"
+}
+
+run_unit() {
+  local unit=$1
+  local dir=$out/$unit
+  local netlist=$netlists/$unit/netlist.v
   rm -rf "$dir"
   mkdir -p "$dir"
-  if [[ ! -f $netlist ]]; then
-    echo "pnr: $unit FAILED, no netlist $netlist"
-    failures=$((failures + 1))
-    continue
+  echo "pnr: $unit started"
+  local start=$SECONDS
+
+  # Synthesis must have ended well
+  local synth_status=
+  [[ -f $netlists/$unit/status ]] && read -r synth_status _ <"$netlists/$unit/status"
+  if [[ ! -f $netlist || $synth_status != 0 ]]; then
+    finish_unit "$dir" 1 0 "synthesis failed or wrote no netlist"
+    echo "pnr: $unit FAILED, no netlist from synthesis"
+    return
+  fi
+
+  # Cut out the child units
+  if ! python3 "$root/syn/cut_children.py" "$netlist" "$dir/cut" --children $children \
+    --lefs $lefs >"$dir/cut.log" 2>&1; then
+    finish_unit "$dir" 1 $((SECONDS - start)) "cut failed, see $dir/cut.log"
+    echo "pnr: $unit FAILED, the cut failed, see $dir/cut.log"
+    return
+  fi
+  local design cells
+  design=$(awk '$1 == "design" {print $2}' "$dir/cut/cut.txt")
+  cells=$(awk '$1 == "cells" {print $2}' "$dir/cut/cut.txt")
+  if [[ -z $design || ! $cells =~ ^[0-9]+$ ]]; then
+    finish_unit "$dir" 1 $((SECONDS - start)) "cut summary unreadable"
+    echo "pnr: $unit FAILED, unreadable $dir/cut/cut.txt"
+    return
+  fi
+  if [[ -f $dir/cut/wrapper.v ]] && ! python3 "$root/syn/check_cut.py" "$netlist" "$dir/cut" \
+    --top "$unit" >>"$dir/cut.log" 2>&1; then
+    finish_unit "$dir" 1 $((SECONDS - start)) "the wrapper does not match, see $dir/cut.log"
+    echo "pnr: $unit FAILED, the wrapper does not rebuild the parent, see $dir/cut.log"
+    return
+  fi
+  if [[ $max_cells -gt 0 && $cells -gt $max_cells ]]; then
+    finish_unit "$dir" 1 $((SECONDS - start)) "$cells cells, over $max_cells, not laid out"
+    echo "pnr: $unit FAILED, $cells cells is over $max_cells, not laid out"
+    return
   fi
 
   # Write the unit's config on top of the shared one
   {
+    echo "export PNR_UNIT = $unit"
     echo "include $config"
-    echo "export DESIGN_NAME = $unit"
+    echo "export DESIGN_NAME = $design"
     echo "export DESIGN_NICKNAME = $unit"
-    echo "export SYNTH_NETLIST_FILES = $netlist"
-    echo "export POST_GLOBAL_ROUTE_TCL = $here/pnr_slacks.tcl"
+    echo "export SYNTH_NETLIST_FILES = $dir/cut/layout.v"
+    echo "export POST_FINAL_REPORT_TCL = $here/pnr_checks.tcl"
   } >"$dir/config.mk"
 
-  echo "pnr: $unit started"
-  start=$SECONDS
-  make -f "$flow/Makefile" DESIGN_CONFIG="$dir/config.mk" OPENROAD_EXE="$(command -v laypnr)" \
-    WORK_HOME="$dir" FLOW_VARIANT=base NUM_CORES="${PNR_CORES:-2}" grt >"$dir/flow.log" 2>&1
-  status=$?
-  seconds=$((SECONDS - start))
-  reports=$dir/reports/asap7/$unit/base
+  local logs=$dir/logs/asap7/$unit/base
+  make -f "$flow/Makefile" DESIGN_CONFIG="$dir/config.mk" OPENROAD_EXE="$laypnr" \
+    WORK_HOME="$dir" FLOW_VARIANT=base NUM_CORES="$cores" "$logs/6_report.log" \
+    >"$dir/flow.log" 2>&1
+  local status=$?
+  local seconds=$((SECONDS - start))
+  finish_unit "$dir" $status $seconds ""
+
+  # Name the netlists that the equivalence check compares
+  local routed=$dir/results/asap7/$unit/base/6_final.v
+  if [[ -f $routed ]]; then
+    {
+      echo "unit $unit"
+      echo "routed $routed"
+      if [[ -f $dir/cut/wrapper.v ]]; then
+        echo "wrapper $dir/cut/wrapper.v"
+        echo "blackboxes $(awk '$1 == "children" {for (i = 2; i <= NF; i++) {
+          sub(/.*:/, "", $i); print $i}}' "$dir/cut/cut.txt" | sort -u | tr '\n' ' ')"
+      else
+        echo "wrapper none"
+      fi
+    } >"$dir/netlists.txt"
+  fi
   if [[ $status -ne 0 ]]; then
     echo "pnr: $unit FAILED (exit $status) after $seconds s, see $dir/flow.log"
-    failures=$((failures + 1))
-    continue
+  else
+    echo "pnr: $unit routed in $seconds s"
   fi
+}
 
-  # Check the setup and hold slack of every corner
-  figures=()
-  problems=()
-  for corner in $corners; do
-    for check in setup hold; do
-      slack=$(awk -v corner="$corner" -v check="$check" \
-        '$1 == corner && $2 == check && NF == 3 {print $3}' "$reports/5_slacks.txt" 2>/dev/null)
-      if [[ ! $slack =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
-        problems+=("no $corner $check slack")
-      elif awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}'; then
-        problems+=("$corner $check slack $slack ps")
-      fi
-      figures+=("$corner $check ${slack:-none}")
-    done
-  done
-  list=$(printf '%s, ' "${figures[@]}")
-  echo "pnr: $unit global route in $seconds s, worst slack (ps): ${list%, }"
-  if [[ ${#problems[@]} -ne 0 ]]; then
-    list=$(printf '%s, ' "${problems[@]}")
-    echo "pnr: $unit FAILED: ${list%, }, see $reports/5_slacks.rpt"
-    failures=$((failures + 1))
+running=0
+for unit in "$@"; do
+  run_unit "$unit" &
+  running=$((running + 1))
+  if [[ $running -ge $jobs ]]; then
+    wait -n
+    running=$((running - 1))
   fi
 done
+wait
 
-if [[ $failures -ne 0 ]]; then
-  echo "pnr: $failures unit(s) failed"
-  exit 1
-fi
+python3 "$here/pnr_report.py" --corners ${PNR_CORNERS:?PNR_CORNERS is not set} \
+  --units "$@" --dir "$out"

@@ -1,36 +1,107 @@
-# Worst slacks of each corner, after global route
+# Checks of a routed layout, after the final report
+#
+# Hook of the flow's final report (POST_FINAL_REPORT_TCL), which has extracted the routed wires
+# with RCX_RULES and read the result back. The hook reads that SPEF again, so that its figures
+# come from the routed wires whatever the report did, and writes 6_checks.txt with one figure a
+# line ("none" where a figure could not be had), 6_slacks.rpt with the worst paths, and 6_drc.rpt
+# with the violations of a rule check of the final layout. tools/pnr_report.py judges the lines.
 
-if {![info exists ::env(CORNERS)] || $::env(CORNERS) eq ""} {
-  error "pnr_slacks: CORNERS is not set"
+set reports $::env(REPORTS_DIR)
+set results $::env(RESULTS_DIR)
+set checks_path $reports/6_checks.txt
+set path_report $reports/6_slacks.rpt
+set drc_report $reports/6_drc.rpt
+file delete -force $checks_path $path_report $drc_report
+set checks [open $checks_path w]
+
+# Parasitics of the routed wires
+set spef $results/6_final.spef
+set extracted 0
+if {[info exists ::env(RCX_RULES)] && $::env(RCX_RULES) ne "" && [file exists $spef]
+    && [file size $spef] > 0} {
+  read_spef $spef
+  set extracted 1
 }
-set slack_path $::env(REPORTS_DIR)/5_slacks.txt
-set path_report $::env(REPORTS_DIR)/5_slacks.rpt
-file delete -force $slack_path $path_report
-set slack_file [open $slack_path w]
+puts $checks "extracted $extracted"
 
-# Write "CORNER setup|hold SLACK" for every corner, "none" where no path is timed
+# Drivers without parasitics, leaving out outputs that drive nothing
+set annotation $reports/6_annotation.txt
+report_parasitic_annotation -report_unannotated > $annotation
+set block [ord::get_db_block]
+set handle [open $annotation r]
+set counts {}
+set bare_drivers 0
+foreach line [split [read $handle] "\n"] {
+  if {[regexp {^Found (\d+) (partially )?unannotated drivers\.$} $line -> count]} {
+    lappend counts $count
+  } elseif {[regexp {^\s+(\S+)$} $line -> pin]} {
+    set iterm [$block findITerm $pin]
+    if {$iterm eq "NULL"} {
+      incr bare_drivers
+      continue
+    }
+    set net [$iterm getNet]
+    if {$net ne "NULL" && [llength [$net getITerms]] + [llength [$net getBTerms]] > 1} {
+      incr bare_drivers
+    }
+  }
+}
+close $handle
+if {[llength $counts] == 2} {
+  puts $checks "unannotated $bare_drivers"
+} else {
+  puts $checks "unannotated none"
+}
+
+# Nets without wire, among the signal nets with two pins or more
+set bare 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr bare
+  }
+}
+puts $checks "unrouted $bare"
+puts $checks "routed [design_is_routed]"
+puts $checks "opens [check_wiring]"
+
+# Rule check of the final layout, as the router checks
+drt::check_drc -output_file $drc_report -marker_name final_check
+set category [$block findMarkerCategory final_check]
+if {$category eq "NULL"} {
+  puts $checks "drc none"
+} else {
+  puts $checks "drc [$category getMarkerCount]"
+}
+
+# Worst setup and hold slack of each corner, "none" where no path is timed
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set slack [worst_slack -corner $corner -$delay]
-    if {abs($slack) >= 1e29} {
-      puts $slack_file "$corner $check none"
+    if {$extracted == 0 || abs($slack) >= 1e29} {
+      puts $checks "$corner $check none"
     } else {
-      puts $slack_file [format "%s %s %.2f" $corner $check $slack]
+      puts $checks [format "%s %s %.2f" $corner $check $slack]
     }
-    puts "pnr_slacks: $corner worst $check slack $slack"
-    report_checks -corner $corner -path_delay $delay -format full -fields {fanout} \
-      >> $path_report
+    puts "pnr_checks: $corner worst $check slack $slack"
+    report_checks -corner $corner -path_delay $delay -format full -fields {fanout} >> $path_report
   }
 }
-close $slack_file
 
-# Add the worst paths from the reset input
+# Worst paths from the reset input
 set reset [get_ports -quiet i_rst_n]
 if {[llength $reset] > 0} {
   foreach corner $::env(CORNERS) {
     foreach delay {max min} {
-      report_checks -from $reset -corner $corner -path_delay $delay -format full -fields {fanout} \
-        >> $path_report
+      report_checks -from $reset -corner $corner -path_delay $delay -format full \
+        -fields {fanout} >> $path_report
     }
   }
 }
+puts $checks "end"
+close $checks

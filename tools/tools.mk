@@ -22,5 +22,8 @@ synth_command = SYN_FILE_LIST=$(RTL_F) SYN_LIBS="$(SYN_CELL_LIBS)" \
 	SYN_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) SYN_THREADS=$(SYN_THREADS) SYN_JOBS=$(SYN_JOBS) \
 	bash tools/synth.sh $(1) $(2)
 
-# Layout of the units $(3) from the netlists in $(2), into the folder $(1)
-pnr_command = PNR_CORES=$(PNR_CORES) PNR_CORNERS="$(CORNERS)" bash tools/pnr.sh $(1) $(2) $(3)
+# Layout of the units $(3) from the netlists in $(2), into the folder $(1), with the units of $(4)
+# cut out where a unit holds them
+pnr_command = PNR_JOBS=$(PNR_JOBS) PNR_CORES=$(PNR_CORES) PNR_CORNERS="$(CORNERS)" \
+	PNR_MAX_CELLS=$(PNR_MAX_CELLS) PNR_CHILDREN="$(4)" \
+	PNR_LEFS="$(wildcard $(PLATFORM_DIR)/lef/*.lef)" bash tools/pnr.sh $(1) $(2) $(3)
