@@ -89,6 +89,7 @@ run_unit() {
     echo "export DESIGN_NAME = $design"
     echo "export DESIGN_NICKNAME = $unit"
     echo "export SYNTH_NETLIST_FILES = $dir/cut/layout.v"
+    echo "export POST_DETAIL_ROUTE_TCL = $here/pnr_repair.tcl"
     echo "export POST_FINAL_REPORT_TCL = $here/pnr_checks.tcl"
   } >"$dir/config.mk"
 

@@ -15,6 +15,7 @@ import re
 import sys
 
 PEAK = re.compile(r"Peak memory: (\d+)KB")
+FAILED_STEP = re.compile(r"\*\*\* \[\S+: do-(\S+)\] Error")
 NUMBER = re.compile(r"^-?\d+(\.\d+)?$")
 
 
@@ -60,6 +61,7 @@ def judge(unit, folder, corners):
     """Figures of one unit and the reasons it fails"""
     row = {"unit": unit, "cells": "-", "placed": "-", "seconds": "-", "peak": "-",
            "router": "-", "drc": "-", "unrouted": "-", "opens": "-"}
+    row.update({f"{corner} {check}": "-" for corner in corners for check in ("setup", "hold")})
     problems = []
     summary = os.path.join(folder, "status")
     if not os.path.isfile(summary):
@@ -79,7 +81,13 @@ def judge(unit, folder, corners):
             problems.append(handle.read().strip())
         return row, problems
     if exit_status != 0:
-        problems.append(f"flow failed (exit {exit_status}), see {folder}/flow.log")
+        step = "?"
+        flow_log = os.path.join(folder, "flow.log")
+        if os.path.isfile(flow_log):
+            with open(flow_log, encoding="utf-8", errors="replace") as handle:
+                steps = FAILED_STEP.findall(handle.read())
+            step = steps[0] if steps else step
+        return row, [f"the flow failed at step {step} (exit {exit_status}), see {flow_log}"]
 
     base = os.path.join(folder, "{}", "asap7", unit, "base")
     logs = base.format("logs")
@@ -94,12 +102,16 @@ def judge(unit, folder, corners):
     # Violations that the detailed router left
     try:
         with open(os.path.join(logs, "5_2_route.json"), encoding="utf-8") as handle:
-            router = json.load(handle)["detailedroute__route__drc_errors"]
-        row["router"] = str(int(router))
-        if int(router) != 0:
+            metrics = json.load(handle)
+        router = int(metrics["detailedroute__route__drc_errors"])
+        antennas = int(metrics["detailedroute__antenna__violating__nets"])
+        row["router"] = str(router)
+        if router != 0:
             problems.append(f"the router left {router} violations, see {reports}/5_route_drc.rpt")
+        if antennas != 0:
+            problems.append(f"{antennas} nets break antenna rules, see {reports}/drt_antennas.log")
     except (OSError, KeyError, ValueError, TypeError):
-        problems.append("no violation count of the detailed router")
+        problems.append("no violation or antenna count of the detailed router")
     try:
         with open(os.path.join(logs, "6_report.json"), encoding="utf-8") as handle:
             row["placed"] = str(int(json.load(handle)["finish__design__instance__count__stdcell"]))
