@@ -60,7 +60,7 @@ def main():
         except (RuntimeError, OSError, KeyError, ValueError) as error:
             print(f"check_cut: FAIL {error}")
             return 1
-    # Flattened names keep the cut instance's name in front
+    # Drop the cut instance's name that flattening put in front
     before, constants_before = nets(original, "")
     after, constants_after = nets(rebuilt, f"{args.instance}.")
     missing = before - after

@@ -284,7 +284,7 @@ def cut(module, children, cells):
             raise NetlistError(f"instance {instance['name']} of {instance['cell']} is neither a "
                                "cell of the LEF files nor a child unit")
 
-    # Drivers and users of every net bit
+    # Find the drivers and users of every net bit
     drivers = {}
     own_users = {}
     child_pins = {}
@@ -342,7 +342,7 @@ def write_outputs(module, own, kept, drivers, own_users, child_pins, cut_name, o
     new_outputs = []
     split_outputs = []
 
-    # Original ports that the own cells use, whole
+    # Keep whole the original ports that the own cells use
     kept_ports = []
     for name in module.port_order:
         direction = module.directions[name]
@@ -360,7 +360,7 @@ def write_outputs(module, own, kept, drivers, own_users, child_pins, cut_name, o
         kept_ports.append(name)
     kept_set = set(kept_ports)
 
-    # Nets between the own cells and the children, and own outputs of split ports
+    # Add a port for each net between the own cells and the children
     for key in sorted(own_users, key=lambda key: (key[0], -1 if key[1] is None else key[1])):
         name, _ = key
         if name in kept_set:
@@ -379,13 +379,12 @@ def write_outputs(module, own, kept, drivers, own_users, child_pins, cut_name, o
             rename[key] = new
             new_inputs.append((new, key))
         elif pins or is_output_port:
-            label = pins[0] if pins else (module.name, name, key[1] or 0,
-                                          2 if key[1] is not None else 1)
+            label = pins[0] if pins else ("", name, key[1] or 0, 2 if key[1] is not None else 1)
             new = port_name(taken, *label)
             rename[key] = new
             new_outputs.append((new, key))
 
-    # Cut module
+    # Write the cut module
     lines = [f"// Own logic of {module.name}, its child units cut out",
              f"module {cut_name}("]
     port_list = [verilog_name(name) for name in kept_ports]
@@ -422,7 +421,7 @@ def write_outputs(module, own, kept, drivers, own_users, child_pins, cut_name, o
     with open(os.path.join(out_dir, "layout.v"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines) + "\n")
 
-    # Wrapper with the parent's ports
+    # Write the wrapper with the parent's ports
     instance_name = "u_cut"
     names = {instance["name"] for instance in module.instances}
     while instance_name in names:
