@@ -1,16 +1,11 @@
 #!/usr/bin/env bash
-# Layout of units through detailed route, a few at a time
+# Layout of units through detailed route
 #
 # usage: tools/pnr.sh OUT_DIR NETLIST_DIR UNIT ...
 #
-# Each unit's netlist (NETLIST_DIR/UNIT/netlist.v, from synth.sh) first goes through
-# syn/cut_children.py, which cuts out the instances of the other units of PNR_CHILDREN. A unit
-# with such instances is laid out as UNIT_cut, its own logic, and the cut also writes the
-# wrapper that puts the children back. The netlist then goes through the OpenROAD flow in
-# $FLOW_HOME, with laypnr as its OpenROAD, under syn/config.mk and its constraints, up to the
-# final report, whose hook pnr_checks.tcl checks the routed layout. pnr_report.py judges each unit
-# and prints the summary. PNR_JOBS units run at once, each with PNR_CORES cores. A unit over
-# PNR_MAX_CELLS cells is not laid out and fails.
+# NETLIST_DIR/UNIT/netlist.v comes from synth.sh. Where a unit holds units of PNR_CHILDREN, their
+# instances are cut out and the unit is laid out as UNIT_cut. PNR_JOBS units run at once, each with
+# PNR_CORES cores, and pnr_report.py prints the summary.
 set -u
 
 out=$(mkdir -p "$1" && cd "$1" && pwd)
@@ -30,7 +25,7 @@ laypnr=$(command -v laypnr) || {
   exit 1
 }
 
-# Record a unit's result: exit status and seconds, or a reason for the summary
+# Record a unit's exit status and seconds, and a reason where it ended early
 finish_unit() {
   local dir=$1 status=$2 seconds=$3 reason=$4
   echo "$status $seconds" >"$dir/status"
@@ -46,7 +41,7 @@ run_unit() {
   echo "pnr: $unit started"
   local start=$SECONDS
 
-  # Synthesis must have ended well
+  # Take only a netlist of a synthesis that ended well
   local synth_status=
   [[ -f $netlists/$unit/status ]] && read -r synth_status _ <"$netlists/$unit/status"
   if [[ ! -f $netlist || $synth_status != 0 ]]; then

@@ -1,10 +1,9 @@
 # Checks of a routed layout, after the final report
-#
-# Hook of the flow's final report (POST_FINAL_REPORT_TCL), which has extracted the routed wires
-# with RCX_RULES and read the result back. The hook reads that SPEF again, so that its figures
-# come from the routed wires whatever the report did, and writes 6_checks.txt with one figure a
-# line ("none" where a figure could not be had), 6_slacks.rpt with the worst paths, and 6_drc.rpt
-# with the violations of a rule check of the final layout. tools/pnr_report.py judges the lines.
+
+# The final report (POST_FINAL_REPORT_TCL runs at its end) has extracted the routed wires with
+# RCX_RULES and read them back. The hook reads that SPEF again, so that its slacks are those of the
+# routed wires whatever the report did. Each figure goes on a line of 6_checks.txt, "none" where it
+# could not be had, for tools/pnr_report.py.
 
 set reports $::env(REPORTS_DIR)
 set results $::env(RESULTS_DIR)
@@ -14,7 +13,7 @@ set drc_report $reports/6_drc.rpt
 file delete -force $checks_path $path_report $drc_report
 set checks [open $checks_path w]
 
-# Parasitics of the routed wires
+# Read the parasitics of the routed wires
 set spef $results/6_final.spef
 set extracted 0
 if {[info exists ::env(RCX_RULES)] && $::env(RCX_RULES) ne "" && [file exists $spef]
@@ -24,7 +23,7 @@ if {[info exists ::env(RCX_RULES)] && $::env(RCX_RULES) ne "" && [file exists $s
 }
 puts $checks "extracted $extracted"
 
-# Drivers without parasitics, leaving out outputs that drive nothing
+# Count drivers without parasitics, leaving out outputs that drive nothing
 set annotation $reports/6_annotation.txt
 report_parasitic_annotation -report_unannotated > $annotation
 set block [ord::get_db_block]
@@ -53,7 +52,7 @@ if {[llength $counts] == 2} {
   puts $checks "unannotated none"
 }
 
-# Nets without wire, among the signal nets with two pins or more
+# Count signal nets of two pins or more that have no wire
 set bare 0
 foreach net [$block getNets] {
   if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
@@ -70,7 +69,7 @@ puts $checks "unrouted $bare"
 puts $checks "routed [design_is_routed]"
 puts $checks "opens [check_wiring]"
 
-# Rule check of the final layout, as the router checks
+# Check the rules on the final layout, as the router checks them
 drt::check_drc -output_file $drc_report -marker_name final_check
 set category [$block findMarkerCategory final_check]
 if {$category eq "NULL"} {
@@ -79,7 +78,7 @@ if {$category eq "NULL"} {
   puts $checks "drc [$category getMarkerCount]"
 }
 
-# Worst setup and hold slack of each corner, "none" where no path is timed
+# Write the worst setup and hold slack of each corner, "none" where no path is timed
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set slack [worst_slack -corner $corner -$delay]
@@ -93,7 +92,7 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Worst paths from the reset input
+# Add the worst paths from the reset input
 set reset [get_ports -quiet i_rst_n]
 if {[llength $reset] > 0} {
   foreach corner $::env(CORNERS) {

@@ -99,7 +99,7 @@ def judge(unit, folder, corners):
     if peaks:
         row["peak"] = f"{max(peaks) / 1024 / 1024:.1f}"
 
-    # Violations that the detailed router left
+    # Read the violations that the detailed router left
     try:
         with open(os.path.join(logs, "5_2_route.json"), encoding="utf-8") as handle:
             metrics = json.load(handle)
@@ -118,7 +118,7 @@ def judge(unit, folder, corners):
     except (OSError, KeyError, ValueError, TypeError):
         pass
 
-    # Checks of the hook after the final report
+    # Read the checks of the hook after the final report
     checks = read_pairs(os.path.join(reports, "6_checks.txt"))
     if checks is None or checks.get("end") != "end":
         problems.append("the checks after the final report did not finish")
@@ -142,7 +142,7 @@ def judge(unit, folder, corners):
         problems.append(f"{value} drivers of loads without parasitics, see "
                         f"{reports}/6_annotation.txt")
 
-    # Setup and hold slack of every corner
+    # Check the setup and hold slack of every corner
     paths = worst_paths(os.path.join(reports, "6_slacks.rpt"))
     for corner in corners:
         for check in ("setup", "hold"):
