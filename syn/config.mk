@@ -23,21 +23,30 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 
-# Floorplan of a unit, at a low utilization because the die edge must hold every pin of the unit.
-# A unit with more pins than that edge holds gets a die of its own below, of about 0.1 um of edge a
-# pin, since the pins take every second track of M4 and M5.
-PNR_UNIT ?=
-ifeq ($(PNR_UNIT),kus_cfg_exec)
-export DIE_AREA = 0 0 140 140
-export CORE_AREA = 2 2 138 138
-else ifeq ($(PNR_UNIT),kus_stack_egress)
-export DIE_AREA = 0 0 130 130
-export CORE_AREA = 2 2 128 128
-else ifeq ($(PNR_UNIT),kus_stack_rxmap)
-export DIE_AREA = 0 0 430 430
-export CORE_AREA = 2 2 428 428
+# Floorplan of a unit
+# The core holds the cells and macros at 15% utilization, low to leave room for the hold buffers
+# of the ports. A unit whose pins need more edge than that die has gets a square die sized for its
+# pins instead, with PNR_PIN_EDGE um of perimeter a pin: the pins take every second track of M4
+# and M5 (0.096 um), and about a tenth of the slots stays free for the pin placer. tools/pnr.sh
+# sets the cell and macro area (PNR_CELL_AREA, um2) and the port bits (PNR_PORT_BITS) of the
+# netlist that is laid out, so no unit needs a floorplan of its own.
+PNR_UTILIZATION = 15
+PNR_PIN_EDGE = 0.11
+PNR_CORE_MARGIN = 2
+PNR_CELL_AREA ?=
+PNR_PORT_BITS ?=
+ifneq ($(PNR_PORT_BITS),)
+PNR_PIN_DIE := $(shell awk -v area=$(PNR_CELL_AREA) -v bits=$(PNR_PORT_BITS) \
+	-v utilization=$(PNR_UTILIZATION) -v edge=$(PNR_PIN_EDGE) -v margin=$(PNR_CORE_MARGIN) \
+	'BEGIN { cells = sqrt(area * 100 / utilization) + 2 * margin; pins = bits * edge / 4; \
+	side = int(pins) + 1; if (pins > cells) print side, margin, side - margin }')
+endif
+ifneq ($(PNR_PIN_DIE),)
+export DIE_AREA = 0 0 $(word 1,$(PNR_PIN_DIE)) $(word 1,$(PNR_PIN_DIE))
+export CORE_AREA = $(word 2,$(PNR_PIN_DIE)) $(word 2,$(PNR_PIN_DIE)) $(word 3,$(PNR_PIN_DIE)) \
+	$(word 3,$(PNR_PIN_DIE))
 else
-export CORE_UTILIZATION ?= 15
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
 endif
 export PLACE_DENSITY ?= 0.5
 export GDS_ALLOW_EMPTY = fake.*

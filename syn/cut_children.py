@@ -271,6 +271,35 @@ def read_lef_directions(paths):
     return directions
 
 
+def read_lef_sizes(paths):
+    """Width times height of every macro of the LEF files, in um2"""
+    sizes = {}
+    for path in paths:
+        macro = None
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) < 2:
+                    continue
+                if words[0] == "MACRO":
+                    macro = words[1]
+                elif words[0] == "SIZE" and macro and len(words) >= 4 and words[2] == "BY":
+                    sizes[macro] = float(words[1]) * float(words[3])
+                elif words[0] == "END" and words[1] == macro:
+                    macro = None
+    return sizes
+
+
+def floorplan_lines(module, own, sizes, ports, cut_bits=0):
+    """Cell area and port bits of the module that is laid out, for its floorplan"""
+    missing = sorted({instance["cell"] for instance in own if instance["cell"] not in sizes})
+    if missing:
+        raise NetlistError(f"no size in the LEF files for {' '.join(missing)}")
+    area = sum(sizes[instance["cell"]] for instance in own)
+    bits = cut_bits + sum(len(module.width_bits(name)) for name in ports)
+    return f"area {area:.1f}\nport_bits {bits}\n"
+
+
 def cut(module, children, cells):
     """Split the module into its own cells and the child instances, and find the cut nets"""
     own = []
@@ -482,6 +511,7 @@ def main():
         if parser_state.peek()[1] is not None:
             raise NetlistError("the netlist holds more than one module")
         cells = read_lef_directions(args.lefs)
+        sizes = read_lef_sizes(args.lefs)
         children = set(args.children) - {module.name}
         own, kept, drivers, own_users, child_pins = cut(module, children, cells)
     except (NetlistError, OSError) as error:
@@ -493,14 +523,21 @@ def main():
         with open(args.netlist, encoding="utf-8") as source, \
                 open(os.path.join(args.out_dir, "layout.v"), "w", encoding="utf-8") as target:
             target.write(source.read())
+        try:
+            floorplan = floorplan_lines(module, own, sizes, module.port_order)
+        except NetlistError as error:
+            print(f"cut: FAIL {args.netlist}: {error}")
+            return 1
         with open(summary_path, "w", encoding="utf-8") as handle:
-            handle.write(f"design {module.name}\ncells {len(own)}\nchildren none\n")
+            handle.write(f"design {module.name}\ncells {len(own)}\nchildren none\n{floorplan}")
         return 0
 
     cut_name = module.name + args.suffix
     try:
         result = write_outputs(module, own, kept, drivers, own_users, child_pins, cut_name,
                                args.out_dir)
+        floorplan = floorplan_lines(module, own, sizes, result["kept_ports"],
+                                    result["inputs"] + result["outputs"])
     except NetlistError as error:
         print(f"cut: FAIL {args.netlist}: {error}")
         return 1
@@ -510,6 +547,7 @@ def main():
                      f"kept_ports {len(result['kept_ports'])}\ncut_inputs {result['inputs']}\n"
                      f"cut_outputs {result['outputs']}\n"
                      f"split_outputs {' '.join(result['split']) or 'none'}\n")
+        handle.write(floorplan)
     print(f"cut: {cut_name}: {len(result['kept_ports'])} ports of {module.name}, "
           f"{result['inputs']} inputs and {result['outputs']} outputs at the cut")
     if result["split"]:

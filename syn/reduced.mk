@@ -6,14 +6,17 @@
 # execution and local buffer blocks are laid out on their own, and kus_cfg keeps the bridges.
 #
 # Each unit is synthesized with the other units of the list kept as black boxes. A unit that
-# holds some of them (kus_stack, kus_stack_slot, kus_cfg and kus_top) is laid out without them:
-# its own logic alone, with a port at every net that joined it to a child. Those ports get the
-# default port delays of constraints.sdc, as the pins of a black box have in synthesis. kus_top
-# holds the hot-plug routing and the registers between the units.
+# holds some of them (kus_stack, kus_stack_slot, kus_cfg and kus_top, and any parent whose children
+# are added to the list) is laid out without them: its own logic alone, with a port at every net
+# that joined it to a child. Those ports get the default port delays of constraints.sdc, as the
+# pins of a black box have in synthesis. A child is laid out once, with the parameters of its own
+# entry, whatever parameters its parents give it. kus_top holds the hot-plug routing and the
+# registers between the units. The die of each unit follows its cell area and port bits, as
+# config.mk describes.
 
 PNR_MAX_CELLS = 40000
 
-# Units and their parameters (UNIT:NAME=VALUE,...)
+# Units and their parameters (UNIT or UNIT:NAME=VALUE,NAME=VALUE)
 PNR_UNITS = kus_stack kus_stack_bif kus_stack_rxmap kus_stack_rb kus_stack_slot kus_stack_ur \
 	kus_dll_rx:WIDTH=1 kus_dll_tx:WIDTH=1 kus_dlcm kus_stack_egress \
 	kus_ing:HDR_ENTRIES=184,DATA_CELLS=512 kus_route kus_voq:HDR_ENTRIES=184 \
