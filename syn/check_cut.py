@@ -44,6 +44,18 @@ def nets(module, prefix):
     return {frozenset(pins) for pins in joined.values() if len(pins) > 1}, sorted(constants)
 
 
+def boxes(module, prefix):
+    """Type and parameters of each cell and child instance, without the scope that flatten adds"""
+    found = {}
+    for name, cell in module["cells"].items():
+        if cell["type"] == "$scopeinfo":
+            continue
+        if name.startswith(prefix):
+            name = name[len(prefix):]
+        found[name] = (cell["type"], tuple(sorted(cell.get("parameters", {}).items())))
+    return found
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("netlist", help="the parent's synthesized netlist")
@@ -65,14 +77,20 @@ def main():
     after, constants_after = nets(rebuilt, f"{args.instance}.")
     missing = before - after
     extra = after - before
+    boxes_before = boxes(original, "")
+    boxes_after = boxes(rebuilt, f"{args.instance}.")
     print(f"check_cut: {args.top}: {len(before)} nets before the cut, {len(after)} after")
-    if missing or extra or constants_before != constants_after:
+    if missing or extra or constants_before != constants_after or boxes_before != boxes_after:
         for pins in list(missing)[:5]:
             print(f"check_cut: net lost: {sorted(pins)[:6]}")
         for pins in list(extra)[:5]:
             print(f"check_cut: net added: {sorted(pins)[:6]}")
         if constants_before != constants_after:
             print("check_cut: the constant pins differ")
+        for name in sorted(set(boxes_before) | set(boxes_after)):
+            if boxes_before.get(name) != boxes_after.get(name):
+                print(f"check_cut: instance {name} differs: {boxes_before.get(name)} before, "
+                      f"{boxes_after.get(name)} after")
         print(f"check_cut: FAIL {len(missing)} nets lost, {len(extra)} added")
         return 1
     print("check_cut: the wrapper joins the same pins as the parent")

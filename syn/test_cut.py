@@ -2,7 +2,8 @@
 """Test of the cut of child units
 
 Cuts the two children out of dv/tests/cases/cut_parent.v, compares the ports of the cut module
-with those worked out by hand from that netlist, and checks the wrapper with check_cut.py.
+with those worked out by hand from that netlist, checks the wrapper with check_cut.py, and checks
+that the check refuses a copy of the wrapper without the child's parameter.
 """
 
 import glob
@@ -56,6 +57,24 @@ def main():
                                  folder, "--top", "cut_parent"], capture_output=True, text=True)
         print(result.stdout, end="")
         failures += result.returncode != 0
+
+        # Drop the child's parameter from a copy of the wrapper, which the check must refuse
+        print("test_cut: checking that a wrapper without the child's parameter fails")
+        wrapper = os.path.join(folder, "wrapper.v")
+        with open(wrapper, encoding="utf-8") as handle:
+            text = handle.read()
+        changed = text.replace("#(.DEPTH(32'sh00000010)) ", "")
+        if changed == text:
+            print("test_cut: FAIL the wrapper does not keep the child's parameter")
+            failures += 1
+        with open(wrapper, "w", encoding="utf-8") as handle:
+            handle.write(changed)
+        result = subprocess.run([sys.executable, os.path.join(ROOT, "syn", "check_cut.py"), CASE,
+                                 folder, "--top", "cut_parent"], capture_output=True, text=True)
+        print(result.stdout, end="")
+        if result.returncode == 0:
+            print("test_cut: FAIL the check passed a wrapper that lost a parameter")
+            failures += 1
     print("test_cut: PASS" if failures == 0 else f"test_cut: FAIL {failures} problem(s)")
     return 1 if failures else 0
 

@@ -22,8 +22,8 @@ module cut_parent(i_clk, i_a, i_b, o_x, o_y, o_z);
     .o_t(n3)
   );
 
-  // n3 joins the two children alone, and n4 comes from a tie cell
-  cut_other u_other (
+  // n3 joins the two children alone, n4 comes from a tie cell, and the child takes a parameter
+  cut_other #(.DEPTH(32'sh00000010)) u_other (
     .i_p(n2),
     .i_q(n3),
     .i_r(n4),
