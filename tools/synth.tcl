@@ -4,7 +4,8 @@
 #   SYN_TOP, SYN_FILE_LIST, SYN_PARAMS (NAME=VALUE, comma-separated), SYN_LIBS, SYN_MACRO_LIBS,
 #   SYN_MODEL_DIR (folder of the macros' simulation models, which are not read), SYN_BLACKBOXES
 #   (modules kept as black boxes), SYN_DONT_USE, SYN_SDC, SYN_MEMORY_MAX_BITS, SYN_THREADS,
-#   SYN_OUT, SYN_PATHS (paths reported)
+#   SYN_OUT, SYN_PATHS (paths reported), SYN_STAGES (1 writes the inner stages to SYN_OUT/stages
+#   for the equivalence check, without changing the netlist)
 
 proc setting {name {fallback ""}} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
@@ -73,7 +74,11 @@ set_design_rules -same_polarity
 read_sdc [setting SYN_SDC]
 
 puts "synth: synthesizing"
-synthesize
+if {[setting SYN_STAGES 0] eq "1"} {
+  synthesize -stages $out/stages
+} else {
+  synthesize
+}
 write_verilog $out/netlist.v
 
 puts "synth: writing the reports"
