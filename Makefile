@@ -13,10 +13,19 @@ PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 SYN_BUILD ?= $(BUILD)/synth
 SYN_JOBS ?= 2
 SYN_THREADS ?= 4
+SYN_STAGES ?= 0
 PNR_CORES ?= 2
 include $(SYN_DIR)/config.mk
 include $(SYN_DIR)/reduced.mk
 PNR_BUILD ?= $(BUILD)/pnr
+EQ_BUILD ?= $(PNR_BUILD)
+EQ_UNITS ?= $(PNR_UNITS)
+EQ_BUDGET ?= 3600
+EQ_THREADS ?= 2
+EQ_MUTANT_UNITS ?= kus_dlcm
+
+# Units with the parameters that PNR_UNITS gives them
+unit_entries = $(foreach unit,$(1),$(or $(filter $(unit):%,$(PNR_UNITS)),$(unit)))
 
 include tools/tools.mk
 
@@ -64,7 +73,7 @@ define each_top
 endef
 
 .PHONY: all lint lint-verilator lint-slang test regress elab model coverage formal mutants synth \
-	synth-top pnr-synth pnr check-tools clean
+	synth-top pnr-synth pnr eq eq-unit eq-mutants check-tools clean
 
 all: lint test elab
 
@@ -122,7 +131,9 @@ synth-top:
 	[ $${PIPESTATUS[0]} -eq 0 ] || status=1; exit $$status
 
 # Synthesize the reduced build for layout and check that every unit fits, then lay out the units of
-# PNR_LAYOUT_UNITS up to global route
+# PNR_LAYOUT_UNITS up to global route. The synthesis of the reduced build also writes its inner
+# stages, which guide the equivalence check of each unit.
+pnr-synth: SYN_STAGES = 1
 pnr-synth:
 	@mkdir -p $(PNR_BUILD)
 	$(call synth_command,$(PNR_BUILD),$(PNR_UNITS)); status=$$?; \
@@ -133,6 +144,36 @@ pnr-synth:
 pnr:
 	@$(MAKE) --no-print-directory pnr-synth; status=$$?; \
 	$(call pnr_command,$(PNR_BUILD)/layout,$(PNR_BUILD),$(PNR_LAYOUT_UNITS)) || status=1; \
+	$(call eq_command,$(PNR_BUILD),$(call unit_entries,$(PNR_LAYOUT_UNITS)),$(PNR_UNITS),--layout-only) \
+	  || status=1; \
+	exit $$status
+
+# Prove the synthesized netlist of each unit of EQ_UNITS in the layout build EQ_BUILD equal to its
+# RTL, and the netlist of its layout where it has one. PNR_UNITS must be the list that the build
+# was synthesized with, because its other units are the black boxes.
+eq:
+	$(call eq_command,$(EQ_BUILD),$(call unit_entries,$(EQ_UNITS)),$(PNR_UNITS))
+
+# Prove one netlist: EQ_OUT (result folder), EQ_UNIT, EQ_NETLIST, and optionally EQ_HINTS (stages
+# folder of the unit's synthesis) and EQ_WRAPPER (parent wrapper around a netlist whose children
+# were cut out)
+eq-unit:
+	$(call eq_unit_command,$(EQ_OUT),$(call unit_entries,$(EQ_UNIT)),$(EQ_NETLIST),$(PNR_UNITS),$(EQ_HINTS),$(EQ_WRAPPER))
+
+# Plant one changed gate at a time into copies of the synthesized netlist of each unit of
+# EQ_MUTANT_UNITS in EQ_BUILD, and into the netlist of its layout that 'make eq' wrote, and check
+# that the equivalence check fails on every copy
+eq-mutants:
+	@status=0; \
+	for entry in $(call unit_entries,$(EQ_MUTANT_UNITS)); do \
+	  unit=$${entry%%:*}; \
+	  for netlist in $(EQ_BUILD)/$$unit/netlist.v $(EQ_BUILD)/eq/$$unit/layout/routed.v; do \
+	    [ -f $$netlist ] || continue; \
+	    kind=$$(basename $$netlist .v); \
+	    $(call eq_mutant_command,$(EQ_BUILD)/eq-mutants/$$kind,$$entry,$$netlist,$(PNR_UNITS),$(EQ_BUILD)/$$unit/stages) \
+	      || status=1; \
+	  done; \
+	done; \
 	exit $$status
 
 # Every proof in dv/formal/proofs.txt; an undecided proof fails like a failed one
