@@ -57,10 +57,13 @@ run_unit() {
     echo "pnr: $unit FAILED, the cut failed, see $dir/cut.log"
     return
   fi
-  local design cells
+  local design cells area port_bits
   design=$(awk '$1 == "design" {print $2}' "$dir/cut/cut.txt")
   cells=$(awk '$1 == "cells" {print $2}' "$dir/cut/cut.txt")
-  if [[ -z $design || ! $cells =~ ^[0-9]+$ ]]; then
+  area=$(awk '$1 == "area" {print $2}' "$dir/cut/cut.txt")
+  port_bits=$(awk '$1 == "port_bits" {print $2}' "$dir/cut/cut.txt")
+  if [[ -z $design || ! $cells =~ ^[0-9]+$ || ! $area =~ ^[0-9]+(\.[0-9]+)?$ ||
+    ! $port_bits =~ ^[0-9]+$ ]]; then
     finish_unit "$dir" 1 $((SECONDS - start)) "cut summary unreadable"
     echo "pnr: $unit FAILED, unreadable $dir/cut/cut.txt"
     return
@@ -77,9 +80,11 @@ run_unit() {
     return
   fi
 
-  # Write the unit's config on top of the shared one
+  # Write the unit's config on top of the shared one, with the figures that size its die
   {
     echo "export PNR_UNIT = $unit"
+    echo "PNR_CELL_AREA = $area"
+    echo "PNR_PORT_BITS = $port_bits"
     echo "include $config"
     echo "export DESIGN_NAME = $design"
     echo "export DESIGN_NICKNAME = $unit"

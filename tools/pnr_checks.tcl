@@ -78,6 +78,26 @@ if {$category eq "NULL"} {
   puts $checks "drc [$category getMarkerCount]"
 }
 
+# Count the endpoints and inputs that have no constraint, which no slack covers. Messages of a
+# timing update that the check starts are passed by.
+sta::with_output_to_variable setup_text {
+  check_setup -verbose -unconstrained_endpoints -no_input_delay -no_clock
+}
+set unconstrained 0
+set setup_lines [split [string trim $setup_text] "\n"]
+foreach line $setup_lines {
+  if {[regexp {There (are|is) (\d+) } $line -> verb count]} {
+    incr unconstrained $count
+  } elseif {![regexp {^(\s|\[WARNING |\[INFO )} $line]} {
+    set unconstrained none
+    break
+  }
+}
+puts $checks "unconstrained $unconstrained"
+set handle [open $reports/6_unconstrained.txt w]
+puts $handle $setup_text
+close $handle
+
 # Write the worst setup and hold slack of each corner, "none" where no path is timed
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {

@@ -2,9 +2,9 @@
 """Layout summary of the units
 
 A unit fails on a failed flow step, on a violation left by the router or found by the rule
-check, on a net without wire or an open, on a driver without extracted parasitics, and on a
-setup or hold slack that is negative or missing at any corner. A figure that cannot be read
-fails the unit.
+check, on a net without wire or an open, on a driver without extracted parasitics, on an
+endpoint or input without constraint, and on a setup or hold slack that is negative or missing
+at any corner. A figure that cannot be read fails the unit.
 """
 
 import argparse
@@ -126,9 +126,11 @@ def judge(unit, folder, corners):
     if checks.get("extracted") != "1":
         problems.append("no parasitics extracted from the routed wires")
     for key, label in (("unrouted", "nets without wire"), ("opens", "opens found by the metal check"),
-                       ("drc", "violations found by the rule check")):
+                       ("drc", "violations found by the rule check"),
+                       ("unconstrained", "endpoints, inputs or clock pins without constraint")):
         value = checks.get(key, "none")
-        row[key] = value
+        if key in row:
+            row[key] = value
         if not re.match(r"^\d+$", value):
             problems.append(f"no count of {label}")
         elif int(value) != 0:

@@ -24,6 +24,6 @@ synth_command = SYN_FILE_LIST=$(RTL_F) SYN_LIBS="$(SYN_CELL_LIBS)" \
 
 # Layout of the units $(3) from the netlists in $(2), into the folder $(1), with the units of $(4)
 # cut out where a unit holds them
-pnr_command = PNR_JOBS=$(PNR_JOBS) PNR_CORES=$(PNR_CORES) PNR_CORNERS="$(CORNERS)" \
+pnr_command = FLOW_HOME=$(FLOW_HOME) PNR_JOBS=$(PNR_JOBS) PNR_CORES=$(PNR_CORES) PNR_CORNERS="$(CORNERS)" \
 	PNR_MAX_CELLS=$(PNR_MAX_CELLS) PNR_CHILDREN="$(4)" \
 	PNR_LEFS="$(wildcard $(PLATFORM_DIR)/lef/*.lef)" bash tools/pnr.sh $(1) $(2) $(3)
