@@ -27,11 +27,11 @@ export MACRO_PLACE_HALO = 2 2
 # The core holds the cells and macros at 15% utilization, low to leave room for the hold buffers
 # of the ports. A unit whose pins need more edge than that die has gets a square die sized for its
 # pins instead, with PNR_PIN_EDGE um of perimeter a pin: the pins take every second track of M4
-# and M5 (0.096 um), and about a tenth of the slots stays free for the pin placer. tools/pnr.sh
+# and M5 (0.096 um), and about 8% of the slots stays free for the pin placer. tools/pnr.sh
 # sets the cell and macro area (PNR_CELL_AREA, um2) and the port bits (PNR_PORT_BITS) of the
 # netlist that is laid out, so no unit needs a floorplan of its own.
 PNR_UTILIZATION = 15
-PNR_PIN_EDGE = 0.11
+PNR_PIN_EDGE = 0.105
 PNR_CORE_MARGIN = 2
 PNR_CELL_AREA ?=
 PNR_PORT_BITS ?=
