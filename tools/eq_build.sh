@@ -33,8 +33,9 @@ check() {
   local result
   result=$(cat "$dir/result" 2>/dev/null || echo "FAIL no result")
   if [[ $result == pass* ]]; then
-    read -r _ seconds memory <<<"$result"
-    rows+=("$(printf '%-16s %-7s %-14s %8s %8s' "$unit" "$kind" pass "$seconds" "$memory")")
+    read -r _ seconds memory terms <<<"$result"
+    rows+=("$(printf '%-16s %-7s %-6s %8s %8s  %s' "$unit" "$kind" pass "$seconds" "$memory" \
+      "$terms")")
   else
     rows+=("$(printf '%-16s %-7s %s' "$unit" "$kind" "$result")")
     failures=$((failures + 1))
@@ -87,7 +88,7 @@ done
 
 mkdir -p "$build/eq"
 {
-  printf '%-16s %-7s %-14s %8s %8s\n' unit netlist result 'time (s)' 'mem (MB)'
+  printf '%-16s %-7s %-6s %8s %8s  %s\n' unit netlist result 'time (s)' 'mem (MB)' terms
   printf '%s\n' "${rows[@]}"
 } | tee "$report"
 if [[ $failures -ne 0 ]]; then

@@ -183,11 +183,13 @@ if [[ -n $hints ]]; then
   hint_line="hints: ['in/stages']"
 fi
 
-# Write the job with x of the reference free or as a don't-care
+# Write the job, with x of the reference free or a don't-care, and with or without the reset
 lib_list=''
 for lib in $libs; do
   lib_list+="'$lib', "
 done
+golden_x=free
+reset_line=''
 write_job() {
   cat >"$out/job.yaml" <<EOF
 input_paths:
@@ -197,10 +199,11 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: $1
+golden_x: $golden_x
 coarse_cells: true
 clock: ['i_clk']
 $hint_line
+$reset_line
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 budget_wall_s: $budget
@@ -208,10 +211,13 @@ threads: $threads
 EOF
 }
 
-# Prove, and pass only on exit 0
+# Prove, keeping the files of each try, and pass only on exit 0
+tries=0
 prove() {
-  write_job "$1"
-  echo "eq: $unit proving with golden_x $1, budget $budget s"
+  tries=$((tries + 1))
+  write_job
+  terms="golden_x $golden_x${reset_line:+, from the reset}"
+  echo "eq: $unit proving with $terms, budget $budget s"
   start=$SECONDS
   (cd "$out" && /usr/bin/time -f '%M' -o time.txt eqcheck --config job.yaml) >"$out/eqcheck.out" 2>&1
   status=$?
@@ -219,8 +225,32 @@ prove() {
   memory=$(($(tail -n 1 "$out/time.txt" 2>/dev/null || echo 0) / 1024))
   verdict=$(grep -o 'Verdict: .*' "$out/eqcheck.out" | tail -n 1)
   echo "eq: $unit exit $status in $seconds s, $memory MB"
+  for file in job.yaml report.json eqcheck.out eqcheck.log; do
+    [[ -f $out/$file ]] && cp "$out/$file" "$out/try$tries-$file"
+  done
 }
-prove free
+prove
+
+# Retry an open result from the reset, because synthesis drops registers that are constant or
+# equal once the reset has been held, and without the reset the netlist can start in a state
+# that the RTL lacks. Every active-low reset input of the unit is held for one cycle.
+resets=$(grep -oE '^\s*input\s+(\[[0-9]+:0\]\s*)?i_[a-z0-9_]*rst_n\s*;' "$out/in/ref.v" \
+  | sed -E 's/^\s*input\s+//; s/\s*;$//; s/\[([0-9]+):0\]\s*/\1 /')
+if [[ $status -eq 2 && -n $resets ]]; then
+  map=''
+  while read -r first second; do
+    if [[ -z $second ]]; then
+      map+="$first: 0, "
+    else
+      for ((bit = 0; bit <= first; bit++)); do
+        map+="'$second[$bit]': 0, "
+      done
+    fi
+  done <<<"$resets"
+  reset_line=$(printf 'reset: {%s}\nreset_cycles: 1' "${map%, }")
+  echo "eq: $unit has no answer without the reset, so it runs again from the reset"
+  prove
+fi
 
 # Retry a difference with x as a don't-care where the RTL leaves values open (x, undriven or
 # case items without a match), because synthesis may give those values any level
@@ -228,12 +258,14 @@ open_values=$(awk '$1 ~ /^(x|z|undriven|full_case|parallel_case)$/' "$out/in/ref
 if [[ $status -eq 1 && -n $open_values ]]; then
   echo "eq: $unit differs, and its RTL leaves values open:"
   sed 's/^/eq:   /' <<<"$open_values"
-  mv "$out/report.json" "$out/report_free.json"
-  prove dont_care
+  golden_x=dont_care
+  prove
 fi
 
+terms=$golden_x
+[[ -n $reset_line ]] && terms+=",reset"
 case $status in
-  0) echo "pass $seconds $memory" >"$out/result"
+  0) echo "pass $seconds $memory $terms" >"$out/result"
      echo "eq: $unit pass: ${verdict#Verdict: }"
      exit 0 ;;
   1) fail "not equivalent (exit 1) after $seconds s, see $out/report.json" ;;
