@@ -6,8 +6,9 @@ module kus_xbar_gen
 #(
     parameter bit LOCAL_SRC = 1'b0,
     parameter int D = 2 * XFER_OPEN_MAX,
+    parameter int STAGE_DEPTH = XB_STAGE,
     localparam int DW = $clog2(D),
-    localparam int SPACE_W = $clog2(XB_STAGE + 1)
+    localparam int SPACE_W = $clog2(STAGE_DEPTH + 1)
 ) (
     // staging buffer
     // The space never exceeds four in use

@@ -124,19 +124,22 @@ module kus_xbar_out
       .o_beat      (packed_beat)
   );
 
-  // Register the beat toward its sink
+  // Register the beat toward its sink. The beat's contents need no reset, because they are
+  // cleared in every cycle without a beat, and so from the second cycle of reset on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_beat_valid <= 1'b0;
       o_beat_sink  <= '0;
       o_beat_slot  <= '0;
-      o_beat       <= '0;
     end else begin
       o_beat_valid <= pk_valid_r;
       o_beat_sink  <= pk_sink_r;
       o_beat_slot  <= pk_slot_r;
-      o_beat       <= pk_valid_r ? packed_beat : '0;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_beat <= pk_valid_r ? packed_beat : '0;
   end
 
   // An end enters the queue with its last beat's registers, so it is not reported before the beat

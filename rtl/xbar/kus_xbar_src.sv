@@ -5,7 +5,9 @@ module kus_xbar_src
   import kus_xbar_pkg::*;
 #(
     parameter int SOURCE = 0,
-    parameter bit LOCAL_SRC = 1'b0
+    parameter bit LOCAL_SRC = 1'b0,
+    parameter int OPEN_DEPTH = 2 * XFER_OPEN_MAX,
+    parameter int STAGE_DEPTH = XB_STAGE
 ) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
@@ -54,118 +56,118 @@ module kus_xbar_src
     input  hid_t       [          3:0]                    i_rx_hid
 );
 
-  localparam int D = 2 * XFER_OPEN_MAX;
+  localparam int D = OPEN_DEPTH;
   localparam int DW = $clog2(D);
   localparam int EQ = 6;
 
   typedef logic [DW-1:0] dix_t;
 
   // Open TLPs and markers
-  xb_adm_t                                         d_adm           [D];
-  tlp_hdr_t                                        d_hdr           [D];
-  logic     [                  31:0]               d_dig           [D];
-  logic     [                  10:0]               d_len           [D];
-  logic     [                  10:0]               d_pend          [D];
-  logic     [                   4:0]               d_ncell         [D];
-  cell_t    [     MAX_TLP_CELLS-1:0]               d_map           [D];
-  logic     [                   4:0]               d_arr           [D];
-  xb_pos_t                                         d_base          [D];
-  logic     [                   4:0]               d_gcnt          [D];
-  logic     [                 D-1:0]               d_hv;
-  logic     [                 D-1:0]               d_h4;
-  logic     [                 D-1:0]               d_td;
-  logic     [                 D-1:0]               d_ctl;
-  logic     [                 D-1:0]               d_drop;
-  logic     [                 D-1:0]               d_retry;
-  logic     [                 D-1:0]               d_cancel;
-  logic     [                 D-1:0]               d_nore;
-  logic     [                 D-1:0]               d_lostc;
-  logic     [                 D-1:0]               d_lostf;
-  logic     [                 D-1:0]               d_sent;
-  logic     [                 D-1:0]               d_gdone;
-  logic     [                 D-1:0]               d_stop;
+  xb_adm_t                                            d_adm           [D];
+  tlp_hdr_t                                           d_hdr           [D];
+  logic     [                     31:0]               d_dig           [D];
+  logic     [                     10:0]               d_len           [D];
+  logic     [                     10:0]               d_pend          [D];
+  logic     [                      4:0]               d_ncell         [D];
+  cell_t    [        MAX_TLP_CELLS-1:0]               d_map           [D];
+  logic     [                      4:0]               d_arr           [D];
+  xb_pos_t                                            d_base          [D];
+  logic     [                      4:0]               d_gcnt          [D];
+  logic     [                    D-1:0]               d_hv;
+  logic     [                    D-1:0]               d_h4;
+  logic     [                    D-1:0]               d_td;
+  logic     [                    D-1:0]               d_ctl;
+  logic     [                    D-1:0]               d_drop;
+  logic     [                    D-1:0]               d_retry;
+  logic     [                    D-1:0]               d_cancel;
+  logic     [                    D-1:0]               d_nore;
+  logic     [                    D-1:0]               d_lostc;
+  logic     [                    D-1:0]               d_lostf;
+  logic     [                    D-1:0]               d_sent;
+  logic     [                    D-1:0]               d_gdone;
+  logic     [                    D-1:0]               d_stop;
 
-  dix_t                                            wr_r;
-  dix_t                                            bp_r;
-  logic     [                  DW:0]               cnt_r;
-  logic     [                  DW:0]               goff_r;
-  logic     [                   4:0]               gi_r;
-  segs_t                                           bseg_r;
-  xb_pos_t                                         cf_r;
-  logic                                            hold_r;
-  logic                                            hold_drained_r;
-  logic     [                   1:0]               hq_v_r;
-  dix_t     [                   1:0]               hq_ix_r;
+  dix_t                                               wr_r;
+  dix_t                                               bp_r;
+  logic     [                     DW:0]               cnt_r;
+  logic     [                     DW:0]               goff_r;
+  logic     [                      4:0]               gi_r;
+  segs_t                                              bseg_r;
+  xb_pos_t                                            cf_r;
+  logic                                               hold_r;
+  logic                                               hold_drained_r;
+  logic     [                      1:0]               hq_v_r;
+  dix_t     [                      1:0]               hq_ix_r;
 
   // End queue
-  logic     [      $clog2(EQ+1)-1:0]               eq_cnt_r;
+  logic     [         $clog2(EQ+1)-1:0]               eq_cnt_r;
 
   // Staging buffer. The local source has none, and the space never exceeds four in use.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [                   2:0]               wr_n;
-  cell_t    [                   3:0]               wr_cell;
-  logic     [$clog2(XB_STAGE+1)-1:0]               st_space;
+  logic     [                      2:0]               wr_n;
+  cell_t    [                      3:0]               wr_cell;
+  logic     [$clog2(STAGE_DEPTH+1)-1:0]               st_space;
   /* verilator lint_on UNUSEDSIGNAL */
-  xb_pos_t                                         st_wp;
-  logic     [                   4:0]               win_full;
-  logic     [                   4:0][SEG_BITS-1:0] win_data;
+  xb_pos_t                                            st_wp;
+  logic     [                      4:0]               win_full;
+  logic     [                      4:0][SEG_BITS-1:0] win_data;
 
   // Generator decisions
-  logic     [                   1:0]               g_adv;
-  logic     [                   4:0]               gi_nxt;
-  logic     [                   1:0]               g_touch;
-  logic     [                   1:0]               g_done;
-  logic     [                   1:0][         4:0] g_cnt;
-  xb_pos_t  [                   1:0]               g_base;
-  dix_t     [                   1:0]               g_ix;
+  logic     [                      1:0]               g_adv;
+  logic     [                      4:0]               gi_nxt;
+  logic     [                      1:0]               g_touch;
+  logic     [                      1:0]               g_done;
+  logic     [                      1:0][         4:0] g_cnt;
+  xb_pos_t  [                      1:0]               g_base;
+  dix_t     [                      1:0]               g_ix;
 
   // Builder decisions
-  logic     [                   1:0]               b_adv;
-  segs_t                                           bseg_nxt;
-  xb_pos_t                                         cf_nxt;
-  logic                                            b_beat;
-  logic     [                   3:0]               l_valid;
-  logic     [                   3:0]               l_next;
-  segs_t    [                   3:0]               l_seg;
-  logic     [                   3:0]               l_fill;
-  logic     [                   3:0]               l_null;
-  logic     [                   3:0][         2:0] l_ca;
-  logic     [                   3:0][         2:0] l_cb;
-  logic     [                   1:0]               e_push;
-  xb_end_t  [                   1:0]               e_rec;
-  logic     [                   1:0]               b_sent;
-  logic                                            b_retry;
-  logic     [                 D-1:0]               d_down;
-  logic     [                 D-1:0]               d_stop_down;
-  logic                                            down_x;
-  logic                                            down_y;
-  logic                                            any_retry;
-  logic                                            turn_pop;
-  logic     [                   1:0]               pop_sink;
-  logic     [                   1:0]               b_sink;
-  slot_t                                           beat_slot;
-  logic                                            out_idle;
-  logic     [                   1:0]               e_pend;
-  dix_t                                            xi;
-  dix_t                                            yi;
+  logic     [                      1:0]               b_adv;
+  segs_t                                              bseg_nxt;
+  xb_pos_t                                            cf_nxt;
+  logic                                               b_beat;
+  logic     [                      3:0]               l_valid;
+  logic     [                      3:0]               l_next;
+  segs_t    [                      3:0]               l_seg;
+  logic     [                      3:0]               l_fill;
+  logic     [                      3:0]               l_null;
+  logic     [                      3:0][         2:0] l_ca;
+  logic     [                      3:0][         2:0] l_cb;
+  logic     [                      1:0]               e_push;
+  xb_end_t  [                      1:0]               e_rec;
+  logic     [                      1:0]               b_sent;
+  logic                                               b_retry;
+  logic     [                    D-1:0]               d_down;
+  logic     [                    D-1:0]               d_stop_down;
+  logic                                               down_x;
+  logic                                               down_y;
+  logic                                               any_retry;
+  logic                                               turn_pop;
+  logic     [                      1:0]               pop_sink;
+  logic     [                      1:0]               b_sink;
+  slot_t                                              beat_slot;
+  logic                                               out_idle;
+  logic     [                      1:0]               e_pend;
+  dix_t                                               xi;
+  dix_t                                               yi;
 
   // Admission written into the table
-  logic                                            push;
-  xb_adm_t                                         push_adm;
-  logic                                            push_end_now;
-  logic                                            push_end_before;
-  logic                                            push_ct;
-  logic                                            push_bad;
-  xb_adm_t                                         push_entry;
-  logic     [                   3:0]               rx_end_r;
-  logic     [                   3:0]               rx_end_bad_r;
-  hid_t     [                   3:0]               rx_end_hid_r;
-  hid_t     [                   3:0]               rx_end_hid2_r;
+  logic                                               push;
+  xb_adm_t                                            push_adm;
+  logic                                               push_end_now;
+  logic                                               push_end_before;
+  logic                                               push_ct;
+  logic                                               push_bad;
+  xb_adm_t                                            push_entry;
+  logic     [                      3:0]               rx_end_r;
+  logic     [                      3:0]               rx_end_bad_r;
+  hid_t     [                      3:0]               rx_end_hid_r;
+  hid_t     [                      3:0]               rx_end_hid2_r;
 
   // Payload cells of the header entry arriving this cycle, and of the TLP admitted last cycle
   // from its data credits, so that the cell count is in the table before its header entry arrives
-  logic     [                   4:0]               cells_in;
-  logic     [                   4:0]               cells_of_cr;
+  logic     [                      4:0]               cells_in;
+  logic     [                      4:0]               cells_of_cr;
   assign cells_in = LOCAL_SRC ? 5'd0 : 5'((9'(i_hdr_rd_data.pay_dw) + 9'd7) >> 3);
   assign cells_of_cr = LOCAL_SRC ? 5'd0 : 5'((9'(d_adm[hq_ix_r[0]].data_cr) + 9'd1) >> 1);
 
@@ -221,7 +223,9 @@ module kus_xbar_src
 
   // Staging buffer and payload reads
   if (!LOCAL_SRC) begin : g_stage
-    kus_xbar_stage u_stage (
+    kus_xbar_stage #(
+        .DEPTH(STAGE_DEPTH)
+    ) u_stage (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_wr_n        (wr_n),
@@ -248,8 +252,9 @@ module kus_xbar_src
   assign d_stop = d_drop | d_retry | d_cancel;
 
   kus_xbar_gen #(
-      .LOCAL_SRC(LOCAL_SRC),
-      .D        (D)
+      .LOCAL_SRC  (LOCAL_SRC),
+      .D          (D),
+      .STAGE_DEPTH(STAGE_DEPTH)
   ) u_gen (
       .i_space       (st_space),
       .i_wp          (st_wp),
@@ -421,7 +426,27 @@ module kus_xbar_src
     return f;
   endfunction
 
-  // Keep the open TLPs
+  // Match the arrivals of the open cut-through TLPs. The slot shows a TLP's cells only while it
+  // is busy with it, and its end one cycle after it was last shown.
+  logic [D-1:0] rx_seen;
+  logic [D-1:0] rx_done;
+
+  always_comb begin
+    for (int e = 0; e < D; e++) begin
+      rx_seen[e] = 1'b0;
+      rx_done[e] = 1'b0;
+      for (int s = 0; s < 4; s++) begin
+        if (d_adm[e].slot == slot_t'(s)) begin
+          rx_seen[e] = i_rx_busy[s] && (i_rx_hid[s] == d_adm[e].hid);
+          rx_done[e] = i_rx_end[s] && (rx_end_hid_r[s] == d_adm[e].hid);
+        end
+      end
+      rx_seen[e] = rx_seen[e] && d_ctl[e] && !LOCAL_SRC;
+      rx_done[e] = rx_done[e] && d_ctl[e] && !LOCAL_SRC;
+    end
+  end
+
+  // Keep the control state of the open TLPs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_r           <= '0;
@@ -450,13 +475,9 @@ module kus_xbar_src
       hq_v_r  <= {hq_v_r[0], push && !push_adm.marker};
       hq_ix_r <= {hq_ix_r[0], wr_r};
 
-      // Generator progress, before the builder moves on
+      // Mark the TLPs whose cells are all generated
       for (int t = 0; t < 2; t++) begin
-        if (g_touch[t]) begin
-          d_base[g_ix[t]] <= g_base[t];
-          d_gcnt[g_ix[t]] <= g_cnt[t];
-          if (g_done[t]) d_gdone[g_ix[t]] <= 1'b1;
-        end
+        if (g_touch[t] && g_done[t]) d_gdone[g_ix[t]] <= 1'b1;
       end
       gi_r <= gi_nxt;
       goff = goff_r + (DW + 1)'(g_adv);
@@ -467,22 +488,11 @@ module kus_xbar_src
         goff_r <= goff - (DW + 1)'(b_adv) - (DW + 1)'(merge_marker);
       end
 
-      // Follow the TLPs still arriving, and drop everything while the source is in reset
-      // The ingress reports an end one cycle after the TLP was last shown, when its slot may
-      // already show the next TLP. The end is therefore matched against last cycle's TLP, and
-      // the cell count and map are taken only while the slot is busy with this TLP. An idle
-      // slot shows a retired tracker entry, which can carry this TLP's header entry number from
-      // an earlier TLP with other cells.
+      // Close the TLPs that end, and drop everything while the source is in reset
       for (int e = 0; e < D; e++) begin
-        if (!LOCAL_SRC && d_ctl[e]) begin
-          if (i_rx_busy[d_adm[e].slot] && (i_rx_hid[d_adm[e].slot] == d_adm[e].hid)) begin
-            d_map[e] <= i_rx_cellmap[d_adm[e].slot];
-            d_arr[e] <= i_rx_cells[d_adm[e].slot];
-          end
-          if (i_rx_end[d_adm[e].slot] && (rx_end_hid_r[d_adm[e].slot] == d_adm[e].hid)) begin
-            d_ctl[e] <= 1'b0;
-            if (i_rx_end_bad[d_adm[e].slot]) d_drop[e] <= 1'b1;
-          end
+        if (rx_done[e]) begin
+          d_ctl[e] <= 1'b0;
+          if (i_rx_end_bad[d_adm[e].slot]) d_drop[e] <= 1'b1;
         end
         if (!i_src_up) begin
           d_drop[e] <= 1'b1;
@@ -493,36 +503,10 @@ module kus_xbar_src
         if (!i_fc_valid[d_adm[e].port]) d_lostc[e] <= 1'b1;
       end
 
-      // Count the cells of the TLP admitted last cycle
-      if (hq_v_r[0]) begin
-        d_ncell[hq_ix_r[0]] <= cells_of_cr;
-      end
-
-      // Capture the header entry two cycles after the admission
+      // Take the header entry two cycles after the admission
       if (hq_v_r[1]) begin
-        tlp_hdr_t hdr;
-        hdr = i_hdr_rd_data.hdr;
-        if (d_adm[hq_ix_r[1]].t0_convert && (hdr_type(hdr) == TYPE_CFG1)) begin
-          hdr[4:0] = TYPE_CFG0;
-        end
         d_hv[hq_ix_r[1]] <= 1'b1;
-        d_hdr[hq_ix_r[1]] <= hdr;
-        d_dig[hq_ix_r[1]] <= i_hdr_rd_data.digest;
-        d_h4[hq_ix_r[1]] <= hdr_is_4dw(hdr);
-        d_td[hq_ix_r[1]] <= hdr_td(hdr) && !LOCAL_SRC;
-        d_pend[hq_ix_r[1]] <= 11'd1 + 11'(hdr_dws(hdr)) + 11'(i_hdr_rd_data.pay_dw);
-        d_len[hq_ix_r[1]] <= 11'd1 + 11'(hdr_dws(
-            hdr
-        )) + 11'(i_hdr_rd_data.pay_dw) + 11'(hdr_td(
-            hdr
-        ) && !LOCAL_SRC) + 11'd1;
-        if (d_ncell[hq_ix_r[1]] == '0) begin
-          d_gdone[hq_ix_r[1]] <= 1'b1;
-          d_gcnt[hq_ix_r[1]]  <= '0;
-        end
-        if (!d_adm[hq_ix_r[1]].ct) begin
-          d_map[hq_ix_r[1]] <= i_hdr_rd_data.cells;
-        end
+        if (d_ncell[hq_ix_r[1]] == '0) d_gdone[hq_ix_r[1]] <= 1'b1;
       end
 
       // Builder progress
@@ -545,7 +529,6 @@ module kus_xbar_src
 
       // Take a new TLP or marker
       if (push) begin
-        d_adm[wr_r]    <= push_entry;
         d_hv[wr_r]     <= 1'b0;
         d_ctl[wr_r]    <= !LOCAL_SRC && push_ct && !push_end_now && i_src_up;
         d_drop[wr_r]   <= push_bad || !i_src_up;
@@ -556,20 +539,75 @@ module kus_xbar_src
         d_lostf[wr_r]  <= !i_sink_up[push_adm.port];
         d_sent[wr_r]   <= 1'b0;
         d_gdone[wr_r]  <= 1'b0;
-        d_gcnt[wr_r]   <= '0;
         wr_r           <= wr_r + 1'b1;
       end
-
-      // Load the free entry with the arriving TLP of the burst's slot in every cycle, so that
-      // the late admission does not gate these wide writes. A TLP admitted whole takes its map
-      // from its header entry instead. The local source has no arrivals and loads zero cells.
-      if (cnt_r != (DW + 1)'(D)) begin
-        d_arr[wr_r] <= i_rx_cells[push_adm.slot];
-        if (!LOCAL_SRC) begin
-          d_map[wr_r] <= i_rx_cellmap[push_adm.slot];
-        end
-      end
       cnt_r <= cnt_r + (DW + 1)'(push) - (DW + 1)'(b_adv) - (DW + 1)'(merge_marker);
+    end
+  end
+
+  // Keep the contents of the open TLPs. They need no reset, because an entry is read only once
+  // its admission has written it.
+  always_ff @(posedge i_clk) begin
+    // Record the generator's progress
+    for (int t = 0; t < 2; t++) begin
+      if (g_touch[t]) begin
+        d_base[g_ix[t]] <= g_base[t];
+        d_gcnt[g_ix[t]] <= g_cnt[t];
+      end
+    end
+
+    // Count the cells of the TLP admitted last cycle
+    if (hq_v_r[0]) begin
+      d_ncell[hq_ix_r[0]] <= cells_of_cr;
+    end
+
+    // Capture the header entry two cycles after the admission
+    if (hq_v_r[1]) begin
+      tlp_hdr_t hdr;
+      hdr = i_hdr_rd_data.hdr;
+      if (d_adm[hq_ix_r[1]].t0_convert && (hdr_type(hdr) == TYPE_CFG1)) begin
+        hdr[4:0] = TYPE_CFG0;
+      end
+      d_hdr[hq_ix_r[1]] <= hdr;
+      d_dig[hq_ix_r[1]] <= i_hdr_rd_data.digest;
+      d_h4[hq_ix_r[1]] <= hdr_is_4dw(hdr);
+      d_td[hq_ix_r[1]] <= hdr_td(hdr) && !LOCAL_SRC;
+      d_pend[hq_ix_r[1]] <= 11'd1 + 11'(hdr_dws(hdr)) + 11'(i_hdr_rd_data.pay_dw);
+      d_len[hq_ix_r[1]] <= 11'd1 + 11'(hdr_dws(
+          hdr
+      )) + 11'(i_hdr_rd_data.pay_dw) + 11'(hdr_td(
+          hdr
+      ) && !LOCAL_SRC) + 11'd1;
+      if (d_ncell[hq_ix_r[1]] == '0) d_gcnt[hq_ix_r[1]] <= '0;
+    end
+
+    // Take a new TLP or marker
+    if (push) begin
+      d_adm[wr_r]  <= push_entry;
+      d_gcnt[wr_r] <= '0;
+    end
+
+    // Load the cell maps. The free entry takes the arriving TLP of the burst's slot in every
+    // cycle, so that the late admission does not gate these wide writes, and a TLP admitted whole
+    // takes its map from its header entry. The local source has no arrivals and loads zero
+    // cells. The arrival match comes late from the inputs, so it selects last.
+    for (int e = 0; e < D; e++) begin
+      logic load_free;
+      logic load_hdr;
+      load_free = (dix_t'(e) == wr_r) && (cnt_r != (DW + 1)'(D));
+      load_hdr  = hq_v_r[1] && (dix_t'(e) == hq_ix_r[1]) && !d_adm[e].ct;
+      if (rx_seen[e] && !load_free && !load_hdr) begin
+        d_map[e] <= i_rx_cellmap[d_adm[e].slot];
+      end else if (load_free && !LOCAL_SRC) begin
+        d_map[e] <= i_rx_cellmap[push_adm.slot];
+      end else if (load_hdr) begin
+        d_map[e] <= i_hdr_rd_data.cells;
+      end
+      if (rx_seen[e] && !load_free) begin
+        d_arr[e] <= i_rx_cells[d_adm[e].slot];
+      end else if (load_free) begin
+        d_arr[e] <= i_rx_cells[push_adm.slot];
+      end
     end
   end
 
@@ -581,7 +619,7 @@ module kus_xbar_src
 
   // Admit while the open TLPs are within the queues' limit
   assign o_room       = ((cnt_r + (DW + 1)'(eq_cnt_r) + (DW + 1)'(e_pend)) <=
-                         (DW + 1)'(XFER_OPEN_MAX - 1)) && !hold_r;
+                         (DW + 1)'(XFER_OPEN_MAX - 1)) && (cnt_r <= (DW + 1)'(D - 3)) && !hold_r;
   assign o_hold = hold_r;
   assign o_retry_now = any_retry;
   assign o_empty = !push && (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0) && out_idle;

@@ -3,27 +3,30 @@
 module kus_xbar_stage
   import kus_pkg::*;
   import kus_xbar_pkg::*;
-(
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+#(
+    parameter int DEPTH = XB_STAGE
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
     // cell numbers written in stream order, up to four per cycle
-    input  logic    [               2:0]       i_wr_n,
-    input  cell_t   [               3:0]       i_wr_cell,
-    output xb_pos_t                            o_wp,
-    output logic    [$clog2(XB_STAGE+1)-1:0]   o_space,
+    input  logic    [                2:0]               i_wr_n,
+    input  cell_t   [                3:0]               i_wr_cell,
+    output xb_pos_t                                     o_wp,
+    output logic    [$clog2(DEPTH+1)-1:0]               o_space,
     // consumption front: every position below it is no longer needed
-    input  xb_pos_t                            i_cf,
-    output logic    [               4:0]       o_win_full,
-    output logic    [               4:0][SEG_BITS-1:0] o_win_data,
+    input  xb_pos_t                                     i_cf,
+    output logic    [                4:0]               o_win_full,
+    output logic    [                4:0][SEG_BITS-1:0] o_win_data,
     // payload reads, data two cycles after the request
-    output logic    [               3:0]       o_cell_rd_en,
-    output cell_t   [               3:0]       o_cell_rd_cell,
-    input  logic    [               3:0][SEG_BITS-1:0] i_cell_rd_data
+    output logic    [                3:0]               o_cell_rd_en,
+    output cell_t   [                3:0]               o_cell_rd_cell,
+    input  logic    [                3:0][SEG_BITS-1:0] i_cell_rd_data
 );
 
-  localparam int IDX_W = $clog2(XB_STAGE);
+  localparam int IDX_W = $clog2(DEPTH);
   localparam int FREE_MAX = 8;
-  localparam int HALF = XB_STAGE / 2;
+  localparam int HALF = DEPTH / 2;
+  localparam int GROUP_W = IDX_W - 2;
 
   typedef logic [IDX_W-1:0] idx_t;
 
@@ -41,22 +44,22 @@ module kus_xbar_stage
     ST_FULL   = 2'd3
   } st_e;
 
-  st_e                                 st_r      [XB_STAGE];
-  cell_t                               cell_r    [XB_STAGE];
-  logic    [SEG_BITS-1:0]              data_lo_r [HALF];
-  logic    [SEG_BITS-1:0]              data_hi_r [HALF];
-  xb_pos_t                             wp_r;
-  xb_pos_t                             fr_r;
-  logic    [XB_STAGE-1:0]              live;
-  logic    [          3:0][XB_STAGE-1:0] pend;
-  logic    [          3:0]             iss;
-  idx_t    [          3:0]             iss_idx;
-  logic    [          1:0][3:0]        iss_v_r;
-  idx_t    [          1:0][3:0]        iss_idx_r;
-  logic    [$clog2(FREE_MAX+1)-1:0]    free_n;
+  st_e                                         st_r      [DEPTH];
+  cell_t                                       cell_r    [DEPTH];
+  logic    [          SEG_BITS-1:0]            data_lo_r [ HALF];
+  logic    [          SEG_BITS-1:0]            data_hi_r [ HALF];
+  xb_pos_t                                     wp_r;
+  xb_pos_t                                     fr_r;
+  logic    [             DEPTH-1:0]            live;
+  logic    [                   3:0][DEPTH-1:0] pend;
+  logic    [                   3:0]            iss;
+  idx_t    [                   3:0]            iss_idx;
+  logic    [                   1:0][      3:0] iss_v_r;
+  idx_t    [                   1:0][      3:0] iss_idx_r;
+  logic    [$clog2(FREE_MAX+1)-1:0]            free_n;
   // The occupancy never exceeds the buffer, so its top bits are always zero
   /* verilator lint_off UNUSEDSIGNAL */
-  xb_pos_t                             used;
+  xb_pos_t                                     used;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Data of a slot, from the half of the buffer that holds it
@@ -68,7 +71,7 @@ module kus_xbar_stage
   always_comb begin
     xb_pos_t ahead;
     ahead = wp_r - i_cf;
-    for (int i = 0; i < XB_STAGE; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       idx_t off;
       off     = idx_t'(i) - ix(i_cf);
       live[i] = (xb_pos_t'(off) < ahead);
@@ -83,16 +86,16 @@ module kus_xbar_stage
     for (int b = 0; b < 4; b++) begin
       // The rotation keeps the low half of the doubled vector
       /* verilator lint_off UNUSEDSIGNAL */
-      logic [2*XB_STAGE-1:0] twice;
+      logic [2*DEPTH-1:0] twice;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic [XB_STAGE-1:0]   rot;
-      logic                  found;
-      idx_t                  first;
+      logic [  DEPTH-1:0] rot;
+      logic               found;
+      idx_t               first;
       twice = {pend[b], pend[b]} >> ix(i_cf);
-      rot   = twice[XB_STAGE-1:0];
+      rot   = twice[DEPTH-1:0];
       found = 1'b0;
       first = '0;
-      for (int i = XB_STAGE - 1; i >= 0; i--) begin
+      for (int i = DEPTH - 1; i >= 0; i--) begin
         if (rot[i]) begin
           found = 1'b1;
           first = idx_t'(i);
@@ -122,12 +125,12 @@ module kus_xbar_stage
   end
 
   assign used = wp_r - fr_r;
-  assign o_space = ($clog2(XB_STAGE + 1))'(XB_STAGE) - ($clog2(XB_STAGE + 1))'(used);
+  assign o_space = ($clog2(DEPTH + 1))'(DEPTH) - ($clog2(DEPTH + 1))'(used);
   assign o_wp = wp_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int i = 0; i < XB_STAGE; i++) begin
+      for (int i = 0; i < DEPTH; i++) begin
         st_r[i] <= ST_FREE;
       end
       wp_r      <= '0;
@@ -138,7 +141,7 @@ module kus_xbar_stage
       // Free first, so that a slot written in the same cycle is the newer state
       for (int j = 0; j < FREE_MAX; j++) begin
         if (($clog2(FREE_MAX + 1))'(j) < free_n) begin
-          st_r[ix(fr_r + xb_pos_t'(j))] <= ST_FREE;
+          st_r[ix(fr_r+xb_pos_t'(j))] <= ST_FREE;
         end
       end
       for (int b = 0; b < 4; b++) begin
@@ -151,7 +154,7 @@ module kus_xbar_stage
       end
       for (int j = 0; j < 4; j++) begin
         if (3'(j) < i_wr_n) begin
-          st_r[ix(wp_r + xb_pos_t'(j))] <= ST_PEND;
+          st_r[ix(wp_r+xb_pos_t'(j))] <= ST_PEND;
         end
       end
       wp_r      <= wp_r + xb_pos_t'(i_wr_n);
@@ -166,7 +169,7 @@ module kus_xbar_stage
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < 4; j++) begin
       if (3'(j) < i_wr_n) begin
-        cell_r[ix(wp_r + xb_pos_t'(j))] <= i_wr_cell[j];
+        cell_r[ix(wp_r+xb_pos_t'(j))] <= i_wr_cell[j];
       end
     end
     for (int b = 0; b < 4; b++) begin
@@ -179,15 +182,22 @@ module kus_xbar_stage
     end
   end
 
-  // The window of five positions from the front
+  // Read the window of five positions from the front as two groups of four slots, then pick the
+  // five from the eight
   always_comb begin
-    xb_pos_t ahead;
+    xb_pos_t                             ahead;
+    logic    [GROUP_W-1:0]               group;
+    logic    [        7:0][SEG_BITS-1:0] eight;
     ahead = wp_r - i_cf;
+    group = GROUP_W'(ix(i_cf) >> 2);
+    for (int k = 0; k < 8; k++) begin
+      eight[k] = data_of({GROUP_W'(group + GROUP_W'(k / 4)), 2'(k % 4)});
+    end
     for (int j = 0; j < 5; j++) begin
       idx_t i;
       i             = ix(i_cf) + idx_t'(j);
       o_win_full[j] = (xb_pos_t'(j) < ahead) && (st_r[i] == ST_FULL);
-      o_win_data[j] = data_of(i);
+      o_win_data[j] = eight[3'(i_cf[1:0])+3'(j)];
       // A cell whose data lands this cycle can be packed at once
       for (int b = 0; b < 4; b++) begin
         if (iss_v_r[1][b] && (iss_idx_r[1][b] == i) && (xb_pos_t'(j) < ahead)) begin
@@ -204,12 +214,13 @@ module kus_xbar_stage
 
   a_front_within_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((i_cf - fr_r) <= (wp_r - fr_r)) && ((wp_r - fr_r) <= xb_pos_t'(XB_STAGE)));
+      ((i_cf - fr_r) <= (wp_r - fr_r)) && ((wp_r - fr_r) <= xb_pos_t'(DEPTH)));
 
   for (genvar j = 0; j < 4; j++) begin : g_write_checks
     a_write_free_slot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (3'(j) < i_wr_n) |-> (st_r[ix(wp_r + xb_pos_t'(j))] == ST_FREE));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (3'(j) < i_wr_n) |-> (st_r[ix(
+        wp_r+xb_pos_t'(j)
+    )] == ST_FREE));
   end
 
   for (genvar b = 0; b < 4; b++) begin : g_read_checks
