@@ -10,81 +10,73 @@ module kus_xbar_gen
     localparam int DW = $clog2(D),
     localparam int SPACE_W = $clog2(STAGE_DEPTH + 1)
 ) (
-    // staging buffer
+    // staging buffer positions not yet reserved, and the next one
     // The space never exceeds four in use
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic    [      SPACE_W-1:0]         i_space,
+    input  logic    [SPACE_W-1:0]         i_space,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  xb_pos_t                             i_wp,
+    input  xb_pos_t                       i_wp,
     // generator position: the entry and cell it resumes at
-    input  logic    [           DW-1:0]         i_bp,
-    input  logic    [             DW:0]         i_offset,
-    input  logic    [             DW:0]         i_count,
-    input  logic    [              4:0]         i_from,
+    input  logic    [     DW-1:0]         i_bp,
+    input  logic    [       DW:0]         i_offset,
+    input  logic    [       DW:0]         i_count,
+    input  logic    [        4:0]         i_from,
     // open TLPs
-    // Only the marker and cut-through flags of an admission are read
+    // Only the marker flag of an admission is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  xb_adm_t                             i_adm         [D],
+    input  xb_adm_t                       i_adm      [D],
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [            D-1:0]         i_hv,
-    input  logic    [            D-1:0]         i_gdone,
-    input  logic    [            D-1:0]         i_stop,
-    input  logic    [            D-1:0]         i_ctl,
-    input  logic    [              4:0]         i_arr         [D],
-    input  logic    [              4:0]         i_ncell       [D],
-    input  cell_t   [MAX_TLP_CELLS-1:0]         i_map         [D],
-    input  xb_pos_t                             i_base        [D],
-    // header entry arriving this cycle
-    input  logic                                i_arriving,
-    input  logic    [           DW-1:0]         i_arriving_ix,
-    input  cell_t   [MAX_TLP_CELLS-1:0]         i_arriving_map,
-    // cells written to the staging buffer and the progress of the two TLPs looked at
-    output logic    [              2:0]         o_wr_n,
-    output cell_t   [              3:0]         o_wr_cell,
-    output logic    [              1:0]         o_adv,
-    output logic    [              4:0]         o_from_nxt,
-    output logic    [              1:0]         o_touch,
-    output logic    [              1:0]         o_done,
-    output logic    [              1:0][   4:0] o_cnt,
-    output xb_pos_t [              1:0]         o_base,
-    output logic    [              1:0][DW-1:0] o_ix
+    input  logic    [      D-1:0]         i_gdone,
+    input  logic    [      D-1:0]         i_stop,
+    input  logic    [      D-1:0]         i_ctl,
+    input  logic    [        4:0]         i_arr      [D],
+    input  logic    [        4:0]         i_ncell    [D],
+    input  xb_pos_t                       i_base     [D],
+    // positions reserved, the cells they take and the progress of the two TLPs looked at
+    output logic    [        2:0]         o_wr_n,
+    output logic    [        3:0]         o_lane_tlp,
+    output logic    [        3:0][   3:0] o_lane_cell,
+    output logic    [        1:0]         o_adv,
+    output logic    [        4:0]         o_from_nxt,
+    output logic    [        1:0]         o_touch,
+    output logic    [        1:0]         o_done,
+    output logic    [        1:0][   4:0] o_cnt,
+    output xb_pos_t [        1:0]         o_base,
+    output logic    [        1:0][DW-1:0] o_ix
 );
 
   typedef logic [DW-1:0] dix_t;
 
-  // Generate the cell numbers of the open TLPs in order, from two TLPs a cycle at most
+  // Reserve positions for the cells of the open TLPs in order, from two TLPs a cycle at most. The
+  // cell numbers are read in the next cycle, so a TLP is counted from its data credits before its
+  // header entry arrives.
   always_comb begin
     logic [4:0] budget;
     logic [2:0] used;
     logic       go;
-    budget    = (i_space >= SPACE_W'(4)) ? 5'd4 : 5'(i_space);
-    used      = '0;
-    go        = 1'b1;
-    o_adv     = '0;
-    o_touch   = '0;
-    o_done    = '0;
-    o_cnt     = '0;
-    o_base    = '0;
-    o_wr_cell = '0;
+    budget      = (i_space >= SPACE_W'(4)) ? 5'd4 : 5'(i_space);
+    used        = '0;
+    go          = 1'b1;
+    o_adv       = '0;
+    o_touch     = '0;
+    o_done      = '0;
+    o_cnt       = '0;
+    o_base      = '0;
+    o_lane_tlp  = '0;
+    o_lane_cell = '0;
     for (int t = 0; t < 2; t++) begin
-      dix_t                      e;
-      logic                      arriving;
-      logic  [              4:0] ncell;
-      cell_t [MAX_TLP_CELLS-1:0] map;
-      logic  [              4:0] from;
-      logic  [              4:0] avail;
-      logic  [              4:0] n;
-      e        = i_bp + dix_t'(i_offset) + dix_t'(t);
-      o_ix[t]  = e;
-      avail    = '0;
-      n        = '0;
-      from     = (t == 0) ? i_from : 5'd0;
-      // The header entry arriving this cycle is used at once
-      arriving = i_arriving && (i_arriving_ix == e);
-      ncell    = i_ncell[e];
-      map      = (arriving && !i_adm[e].ct) ? i_arriving_map : i_map[e];
-      if (go && ((i_offset + (DW + 1)'(t)) < i_count) && (i_adm[e].marker || i_hv[e] || arriving))
-      begin
+      dix_t       e;
+      logic [4:0] ncell;
+      logic [4:0] from;
+      logic [4:0] avail;
+      logic [4:0] n;
+      e       = i_bp + dix_t'(i_offset) + dix_t'(t);
+      o_ix[t] = e;
+      avail   = '0;
+      n       = '0;
+      from    = (t == 0) ? i_from : 5'd0;
+      ncell   = i_ncell[e];
+      if (go && ((i_offset + (DW + 1)'(t)) < i_count)) begin
         if (i_adm[e].marker || i_gdone[e]) begin
           o_done[t] = 1'b1;
         end else begin
@@ -96,7 +88,8 @@ module kus_xbar_gen
           o_done[t]  = i_stop[e] || (from + n == ncell);
           for (int j = 0; j < 4; j++) begin
             if (5'(j) < n) begin
-              o_wr_cell[used+3'(j)] = map[4'(from+5'(j))];
+              o_lane_tlp[used+3'(j)]  = 1'(t);
+              o_lane_cell[used+3'(j)] = 4'(from + 5'(j));
             end
           end
           used = used + 3'(n);

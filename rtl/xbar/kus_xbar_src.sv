@@ -57,119 +57,130 @@ module kus_xbar_src
 );
 
   localparam int D = OPEN_DEPTH;
+  localparam int SPACE_W = $clog2(STAGE_DEPTH + 1);
   localparam int DW = $clog2(D);
   localparam int EQ = 6;
 
   typedef logic [DW-1:0] dix_t;
 
   // Open TLPs and markers
-  xb_adm_t                                            d_adm           [D];
-  tlp_hdr_t                                           d_hdr           [D];
-  logic     [                     31:0]               d_dig           [D];
-  logic     [                     10:0]               d_len           [D];
-  logic     [                     10:0]               d_pend          [D];
-  logic     [                      4:0]               d_ncell         [D];
-  cell_t    [        MAX_TLP_CELLS-1:0]               d_map           [D];
-  logic     [                      4:0]               d_arr           [D];
-  xb_pos_t                                            d_base          [D];
-  logic     [                      4:0]               d_gcnt          [D];
-  logic     [                    D-1:0]               d_hv;
-  logic     [                    D-1:0]               d_h4;
-  logic     [                    D-1:0]               d_td;
-  logic     [                    D-1:0]               d_ctl;
-  logic     [                    D-1:0]               d_drop;
-  logic     [                    D-1:0]               d_retry;
-  logic     [                    D-1:0]               d_cancel;
-  logic     [                    D-1:0]               d_nore;
-  logic     [                    D-1:0]               d_lostc;
-  logic     [                    D-1:0]               d_lostf;
-  logic     [                    D-1:0]               d_sent;
-  logic     [                    D-1:0]               d_gdone;
-  logic     [                    D-1:0]               d_stop;
+  xb_adm_t                                    d_adm           [D];
+  tlp_hdr_t                                   d_hdr           [D];
+  logic     [             31:0]               d_dig           [D];
+  logic     [             10:0]               d_len           [D];
+  logic     [             10:0]               d_pend          [D];
+  logic     [              4:0]               d_ncell         [D];
+  cell_t    [MAX_TLP_CELLS-1:0]               d_map           [D];
+  logic     [              4:0]               d_arr           [D];
+  xb_pos_t                                    d_base          [D];
+  logic     [              4:0]               d_gcnt          [D];
+  logic     [            D-1:0]               d_hv;
+  logic     [            D-1:0]               d_h4;
+  logic     [            D-1:0]               d_td;
+  logic     [            D-1:0]               d_ctl;
+  logic     [            D-1:0]               d_drop;
+  logic     [            D-1:0]               d_retry;
+  logic     [            D-1:0]               d_cancel;
+  logic     [            D-1:0]               d_nore;
+  logic     [            D-1:0]               d_lostc;
+  logic     [            D-1:0]               d_lostf;
+  logic     [            D-1:0]               d_sent;
+  logic     [            D-1:0]               d_gdone;
+  logic     [            D-1:0]               d_stop;
 
-  dix_t                                               wr_r;
-  dix_t                                               bp_r;
-  logic     [                     DW:0]               cnt_r;
-  logic     [                     DW:0]               goff_r;
-  logic     [                      4:0]               gi_r;
-  segs_t                                              bseg_r;
-  xb_pos_t                                            cf_r;
-  logic                                               hold_r;
-  logic                                               hold_drained_r;
-  logic     [                      1:0]               hq_v_r;
-  dix_t     [                      1:0]               hq_ix_r;
+  dix_t                                       wr_r;
+  dix_t                                       bp_r;
+  logic     [             DW:0]               cnt_r;
+  logic     [             DW:0]               goff_r;
+  logic     [              4:0]               gi_r;
+  segs_t                                      bseg_r;
+  xb_pos_t                                    cf_r;
+  logic                                       hold_r;
+  logic                                       hold_drained_r;
+  logic     [              1:0]               hq_v_r;
+  dix_t     [              1:0]               hq_ix_r;
 
   // End queue
-  logic     [         $clog2(EQ+1)-1:0]               eq_cnt_r;
+  logic     [ $clog2(EQ+1)-1:0]               eq_cnt_r;
 
   // Staging buffer. The local source has none, and the space never exceeds four in use.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [                      2:0]               wr_n;
-  cell_t    [                      3:0]               wr_cell;
-  logic     [$clog2(STAGE_DEPTH+1)-1:0]               st_space;
+  logic     [              2:0]               wr_n;
+  logic     [              2:0]               res_n;
+  cell_t    [              3:0]               wr_cell;
+  logic     [      SPACE_W-1:0]               res_space;
+  xb_pos_t                                    st_fr;
   /* verilator lint_on UNUSEDSIGNAL */
-  xb_pos_t                                            st_wp;
-  logic     [                      4:0]               win_full;
-  logic     [                      4:0][SEG_BITS-1:0] win_data;
+  xb_pos_t                                    res_wp_r;
+  xb_pos_t                                    st_fr_r;
+  logic     [              3:0]               res_tlp;
+  logic     [              3:0][         3:0] res_cell;
+  logic     [              2:0]               cn_n_r;
+  dix_t     [              1:0]               cn_ix_r;
+  logic     [              1:0]               cn_hdr_r;
+  logic     [              3:0]               cn_tlp_r;
+  logic     [              3:0][         3:0] cn_cell_r;
+  logic     [              4:0]               win_full;
+  logic     [              4:0][SEG_BITS-1:0] win_data;
 
   // Generator decisions
-  logic     [                      1:0]               g_adv;
-  logic     [                      4:0]               gi_nxt;
-  logic     [                      1:0]               g_touch;
-  logic     [                      1:0]               g_done;
-  logic     [                      1:0][         4:0] g_cnt;
-  xb_pos_t  [                      1:0]               g_base;
-  dix_t     [                      1:0]               g_ix;
+  logic     [              1:0]               g_adv;
+  logic     [              4:0]               gi_nxt;
+  logic     [              1:0]               g_touch;
+  logic     [              1:0]               g_done;
+  logic     [              1:0][         4:0] g_cnt;
+  xb_pos_t  [              1:0]               g_base;
+  dix_t     [              1:0]               g_ix;
 
   // Builder decisions
-  logic     [                      1:0]               b_adv;
-  segs_t                                              bseg_nxt;
-  xb_pos_t                                            cf_nxt;
-  logic                                               b_beat;
-  logic     [                      3:0]               l_valid;
-  logic     [                      3:0]               l_next;
-  segs_t    [                      3:0]               l_seg;
-  logic     [                      3:0]               l_fill;
-  logic     [                      3:0]               l_null;
-  logic     [                      3:0][         2:0] l_ca;
-  logic     [                      3:0][         2:0] l_cb;
-  logic     [                      1:0]               e_push;
-  xb_end_t  [                      1:0]               e_rec;
-  logic     [                      1:0]               b_sent;
-  logic                                               b_retry;
-  logic     [                    D-1:0]               d_down;
-  logic     [                    D-1:0]               d_stop_down;
-  logic                                               down_x;
-  logic                                               down_y;
-  logic                                               any_retry;
-  logic                                               turn_pop;
-  logic     [                      1:0]               pop_sink;
-  logic     [                      1:0]               b_sink;
-  slot_t                                              beat_slot;
-  logic                                               out_idle;
-  logic     [                      1:0]               e_pend;
-  dix_t                                               xi;
-  dix_t                                               yi;
+  logic     [              1:0]               b_adv;
+  segs_t                                      bseg_nxt;
+  xb_pos_t                                    cf_nxt;
+  logic                                       b_beat;
+  logic     [              3:0]               l_valid;
+  logic     [              3:0]               l_next;
+  segs_t    [              3:0]               l_seg;
+  logic     [              3:0]               l_fill;
+  logic     [              3:0]               l_null;
+  logic     [              3:0][         2:0] l_ca;
+  logic     [              3:0][         2:0] l_cb;
+  logic     [              1:0]               e_push;
+  xb_end_t  [              1:0]               e_rec;
+  logic     [              1:0]               b_sent;
+  logic                                       b_retry;
+  logic     [            D-1:0]               d_down;
+  logic     [            D-1:0]               d_stop_down;
+  logic                                       down_x;
+  logic                                       down_y;
+  logic                                       any_retry;
+  logic                                       turn_pop;
+  logic     [              1:0]               pop_sink;
+  logic     [              1:0]               b_sink;
+  slot_t                                      beat_slot;
+  logic                                       out_idle;
+  logic     [              1:0]               e_pend;
+  dix_t                                       xi;
+  dix_t                                       yi;
 
   // Admission written into the table
-  logic                                               push;
-  xb_adm_t                                            push_adm;
-  logic                                               push_end_now;
-  logic                                               push_end_before;
-  logic                                               push_ct;
-  logic                                               push_bad;
-  xb_adm_t                                            push_entry;
-  logic     [                      3:0]               rx_end_r;
-  logic     [                      3:0]               rx_end_bad_r;
-  hid_t     [                      3:0]               rx_end_hid_r;
-  hid_t     [                      3:0]               rx_end_hid2_r;
+  logic                                       push;
+  xb_adm_t                                    push_adm;
+  logic                                       push_end_now;
+  logic                                       push_end_before;
+  logic                                       push_ct;
+  logic                                       push_bad;
+  xb_adm_t                                    push_entry;
+  logic     [              3:0]               rx_end_r;
+  logic     [              3:0]               rx_end_bad_r;
+  hid_t     [              3:0]               rx_end_hid_r;
+  hid_t     [              3:0]               rx_end_hid2_r;
 
-  // Payload cells of the header entry arriving this cycle, and of the TLP admitted last cycle
-  // from its data credits, so that the cell count is in the table before its header entry arrives
-  logic     [                      4:0]               cells_in;
-  logic     [                      4:0]               cells_of_cr;
+  // Payload cells of the header entry arriving this cycle, and of the admission from its data
+  // credits, so that the cell count is in the table before its header entry arrives
+  logic     [              4:0]               cells_in;
+  logic     [              4:0]               cells_of_cr;
   assign cells_in = LOCAL_SRC ? 5'd0 : 5'((9'(i_hdr_rd_data.pay_dw) + 9'd7) >> 3);
-  assign cells_of_cr = LOCAL_SRC ? 5'd0 : 5'((9'(d_adm[hq_ix_r[0]].data_cr) + 9'd1) >> 1);
+  assign cells_of_cr = LOCAL_SRC ? 5'd0 : 5'((9'(push_adm.data_cr) + 9'd1) >> 1);
 
   function automatic port_t src_port_of(slot_t slot);
     if (LOCAL_SRC) return port_t'(LOCAL_PORT);
@@ -230,8 +241,7 @@ module kus_xbar_src
         .i_rst_n       (i_rst_n),
         .i_wr_n        (wr_n),
         .i_wr_cell     (wr_cell),
-        .o_wp          (st_wp),
-        .o_space       (st_space),
+        .o_fr          (st_fr),
         .i_cf          (cf_r),
         .o_win_full    (win_full),
         .o_win_data    (win_data),
@@ -240,50 +250,82 @@ module kus_xbar_src
         .i_cell_rd_data(i_cell_rd_data)
     );
   end else begin : g_no_stage
-    assign st_wp          = '0;
-    assign st_space       = '0;
+    assign st_fr          = '0;
     assign win_full       = '0;
     assign win_data       = '0;
     assign o_cell_rd_en   = '0;
     assign o_cell_rd_cell = '0;
   end
 
-  // Cell numbers of the open TLPs, from two TLPs a cycle at most
+  // Reserve staging positions for the cells of the open TLPs, from two TLPs a cycle at most
   assign d_stop = d_drop | d_retry | d_cancel;
+  assign res_space = SPACE_W'(STAGE_DEPTH) - SPACE_W'(res_wp_r - st_fr_r);
 
   kus_xbar_gen #(
       .LOCAL_SRC  (LOCAL_SRC),
       .D          (D),
       .STAGE_DEPTH(STAGE_DEPTH)
   ) u_gen (
-      .i_space       (st_space),
-      .i_wp          (st_wp),
-      .i_bp          (bp_r),
-      .i_offset      (goff_r),
-      .i_count       (cnt_r),
-      .i_from        (gi_r),
-      .i_adm         (d_adm),
-      .i_hv          (d_hv),
-      .i_gdone       (d_gdone),
-      .i_stop        (d_stop),
-      .i_ctl         (d_ctl),
-      .i_arr         (d_arr),
-      .i_ncell       (d_ncell),
-      .i_map         (d_map),
-      .i_base        (d_base),
-      .i_arriving    (hq_v_r[1]),
-      .i_arriving_ix (hq_ix_r[1]),
-      .i_arriving_map(i_hdr_rd_data.cells),
-      .o_wr_n        (wr_n),
-      .o_wr_cell     (wr_cell),
-      .o_adv         (g_adv),
-      .o_from_nxt    (gi_nxt),
-      .o_touch       (g_touch),
-      .o_done        (g_done),
-      .o_cnt         (g_cnt),
-      .o_base        (g_base),
-      .o_ix          (g_ix)
+      .i_space    (res_space),
+      .i_wp       (res_wp_r),
+      .i_bp       (bp_r),
+      .i_offset   (goff_r),
+      .i_count    (cnt_r),
+      .i_from     (gi_r),
+      .i_adm      (d_adm),
+      .i_gdone    (d_gdone),
+      .i_stop     (d_stop),
+      .i_ctl      (d_ctl),
+      .i_arr      (d_arr),
+      .i_ncell    (d_ncell),
+      .i_base     (d_base),
+      .o_wr_n     (res_n),
+      .o_lane_tlp (res_tlp),
+      .o_lane_cell(res_cell),
+      .o_adv      (g_adv),
+      .o_from_nxt (gi_nxt),
+      .o_touch    (g_touch),
+      .o_done     (g_done),
+      .o_cnt      (g_cnt),
+      .o_base     (g_base),
+      .o_ix       (g_ix)
   );
+
+  // Keep the reservations of this cycle. Their cell numbers are read in the next cycle, from the
+  // header entry arriving then or from the table. The free pointer of the staging buffer is taken
+  // a cycle late, which only delays the reuse of a freed position.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_wp_r <= '0;
+      st_fr_r  <= '0;
+      cn_n_r   <= '0;
+    end else begin
+      res_wp_r <= res_wp_r + xb_pos_t'(res_n);
+      st_fr_r  <= st_fr;
+      cn_n_r   <= res_n;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cn_ix_r   <= g_ix;
+    cn_tlp_r  <= res_tlp;
+    cn_cell_r <= res_cell;
+    for (int t = 0; t < 2; t++) begin
+      cn_hdr_r[t] <= hq_v_r[0] && (hq_ix_r[0] == g_ix[t]) && !d_adm[g_ix[t]].ct;
+    end
+  end
+
+  // Read the cell numbers of last cycle's reservations
+  always_comb begin
+    cell_t [1:0][MAX_TLP_CELLS-1:0] map;
+    for (int t = 0; t < 2; t++) begin
+      map[t] = cn_hdr_r[t] ? i_hdr_rd_data.cells : d_map[cn_ix_r[t]];
+    end
+    for (int k = 0; k < 4; k++) begin
+      wr_cell[k] = map[cn_tlp_r[k]][cn_cell_r[k]];
+    end
+    wr_n = cn_n_r;
+  end
 
   // Register per open TLP whether its port is down. The free entry takes the port of the
   // admission that may be written into it, so that a TLP is judged from its first cycle.
@@ -556,9 +598,9 @@ module kus_xbar_src
       end
     end
 
-    // Count the cells of the TLP admitted last cycle
-    if (hq_v_r[0]) begin
-      d_ncell[hq_ix_r[0]] <= cells_of_cr;
+    // Count the cells of the admission
+    if (push) begin
+      d_ncell[wr_r] <= cells_of_cr;
     end
 
     // Capture the header entry two cycles after the admission
