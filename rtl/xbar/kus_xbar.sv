@@ -228,8 +228,6 @@ module kus_xbar
           .o_beat_sink   (beat_sink[s]),
           .o_beat_slot   (beat_slot[s]),
           .o_beat        (beat[s]),
-          .o_hdr_rd_en   (o_lhdr_rd_en),
-          .o_hdr_rd_hid  (o_lhdr_rd_hid),
           .i_hdr_rd_data (i_lhdr_rd_data),
           .o_cell_rd_en  (local_cell_rd_en),
           .o_cell_rd_cell(local_cell_rd_cell),
@@ -270,8 +268,6 @@ module kus_xbar
           .o_beat_sink   (beat_sink[s]),
           .o_beat_slot   (beat_slot[s]),
           .o_beat        (beat[s]),
-          .o_hdr_rd_en   (o_hdr_rd_en[s]),
-          .o_hdr_rd_hid  (o_hdr_rd_hid[s]),
           .i_hdr_rd_data (i_hdr_rd_data[s]),
           .o_cell_rd_en  (o_cell_rd_en[s]),
           .o_cell_rd_cell(o_cell_rd_cell[s]),
@@ -284,6 +280,16 @@ module kus_xbar
           .i_rx_hid      (i_rx_hid[s])
       );
     end
+  end
+
+  // Read the header entry of every admitted TLP
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      o_hdr_rd_en[s]  = push[s] && !push_adm[s].marker;
+      o_hdr_rd_hid[s] = push_adm[s].hid;
+    end
+    o_lhdr_rd_en  = push[LOCAL_SOURCE] && !push_adm[LOCAL_SOURCE].marker;
+    o_lhdr_rd_hid = push_adm[LOCAL_SOURCE].hid;
   end
 
   // Each sink takes the marker pops of its sources

@@ -16,8 +16,8 @@ module kus_xbar_gen
     input  logic    [SPACE_W-1:0]         i_space,
     /* verilator lint_on UNUSEDSIGNAL */
     input  xb_pos_t                       i_wp,
-    // generator position: the entry and cell it resumes at
-    input  logic    [     DW-1:0]         i_bp,
+    // generator position: the entry and cell it resumes at, and that entry's place from the oldest
+    input  logic    [     DW-1:0]         i_gp,
     input  logic    [       DW:0]         i_offset,
     input  logic    [       DW:0]         i_count,
     input  logic    [        4:0]         i_from,
@@ -70,7 +70,7 @@ module kus_xbar_gen
       logic [4:0] from;
       logic [4:0] avail;
       logic [4:0] n;
-      e       = i_bp + dix_t'(i_offset) + dix_t'(t);
+      e       = i_gp + dix_t'(t);
       o_ix[t] = e;
       avail   = '0;
       n       = '0;

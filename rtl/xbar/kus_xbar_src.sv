@@ -38,8 +38,6 @@ module kus_xbar_src
     output slot_t                                         o_beat_slot,
     output beat_t                                         o_beat,
     // ingress buffer reads
-    output logic                                          o_hdr_rd_en,
-    output hid_t                                          o_hdr_rd_hid,
     input  hdr_entry_t                                    i_hdr_rd_data,
     output logic       [          3:0]                    o_cell_rd_en,
     output cell_t      [          3:0]                    o_cell_rd_cell,
@@ -92,6 +90,7 @@ module kus_xbar_src
   dix_t                                       bp_r;
   logic     [             DW:0]               cnt_r;
   logic     [             DW:0]               goff_r;
+  dix_t                                       gp_r;
   logic     [              4:0]               gi_r;
   segs_t                                      bseg_r;
   xb_pos_t                                    cf_r;
@@ -225,12 +224,8 @@ module kus_xbar_src
     push_entry.ct = push_ct;
   end
 
-  assign push         = i_push;
-  assign push_adm     = i_push_adm;
-
-  // Header reads for admitted TLPs
-  assign o_hdr_rd_en  = push && !push_adm.marker;
-  assign o_hdr_rd_hid = push_adm.hid;
+  assign push     = i_push;
+  assign push_adm = i_push_adm;
 
   // Staging buffer and payload reads
   if (!LOCAL_SRC) begin : g_stage
@@ -268,7 +263,7 @@ module kus_xbar_src
   ) u_gen (
       .i_space    (res_space),
       .i_wp       (res_wp_r),
-      .i_bp       (bp_r),
+      .i_gp       (gp_r),
       .i_offset   (goff_r),
       .i_count    (cnt_r),
       .i_from     (gi_r),
@@ -495,6 +490,7 @@ module kus_xbar_src
       bp_r           <= '0;
       cnt_r          <= '0;
       goff_r         <= '0;
+      gp_r           <= '0;
       gi_r           <= '0;
       bseg_r         <= '0;
       cf_r           <= '0;
@@ -523,8 +519,10 @@ module kus_xbar_src
       end
       gi_r <= gi_nxt;
       goff = goff_r + (DW + 1)'(g_adv);
+      gp_r <= gp_r + dix_t'(g_adv);
       if (goff < ((DW + 1)'(b_adv) + (DW + 1)'(merge_marker))) begin
         goff_r <= '0;
+        gp_r   <= bp_r + dix_t'(b_adv) + dix_t'(merge_marker);
         gi_r   <= '0;
       end else begin
         goff_r <= goff - (DW + 1)'(b_adv) - (DW + 1)'(merge_marker);
@@ -664,7 +662,7 @@ module kus_xbar_src
                          (DW + 1)'(XFER_OPEN_MAX - 1)) && (cnt_r <= (DW + 1)'(D - 3)) && !hold_r;
   assign o_hold = hold_r;
   assign o_retry_now = any_retry;
-  assign o_empty = !push && (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0) && out_idle;
+  assign o_empty = (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0) && out_idle;
 
   // Tell the scheduler of a retry one cycle later, while the hold already stops admissions
   always_ff @(posedge i_clk) begin
@@ -685,6 +683,9 @@ module kus_xbar_src
 
   a_generator_behind_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) goff_r <= cnt_r);
+
+  a_generator_pointer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gp_r == (bp_r + dix_t'(goff_r)));
 
   a_frame_length_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
