@@ -153,33 +153,36 @@ module kus_xbar_out
     end
   end
 
-  // Ends wait here and leave one per cycle
+  // Ends wait here and leave one per cycle. The entries need no reset, because the end shown is
+  // cleared while the queue is empty.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eq_cnt_r <= '0;
-      eq_r     <= '0;
     end else begin
-      logic    [EQ_W-1:0] c;
-      xb_end_t [  EQ-1:0] q;
-      q = eq_r;
-      c = eq_cnt_r;
-      if (c != '0) begin
-        for (int j = 0; j < EQ - 1; j++) q[j] = q[j+1];
-        c = c - 1'b1;
-      end
-      for (int k = 0; k < 2; k++) begin
-        if (e_push_r[k]) begin
-          q[c[$clog2(EQ)-1:0]] = e_rec_r[k];
-          c = c + 1'b1;
-        end
-      end
-      eq_r     <= q;
-      eq_cnt_r <= c;
+      eq_cnt_r <= eq_cnt_r - EQ_W'(eq_cnt_r != '0) + EQ_W'(e_push_r[0]) + EQ_W'(e_push_r[1]);
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    logic    [EQ_W-1:0] c;
+    xb_end_t [  EQ-1:0] q;
+    q = eq_r;
+    c = eq_cnt_r;
+    if (c != '0) begin
+      for (int j = 0; j < EQ - 1; j++) q[j] = q[j+1];
+      c = c - 1'b1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (e_push_r[k]) begin
+        q[c[$clog2(EQ)-1:0]] = e_rec_r[k];
+        c = c + 1'b1;
+      end
+    end
+    eq_r <= q;
+  end
+
   assign o_end_valid   = (eq_cnt_r != '0);
-  assign o_end         = eq_r[0];
+  assign o_end         = o_end_valid ? eq_r[0] : '0;
   assign o_end_count   = eq_cnt_r;
   assign o_end_pending = 2'(e_push_r[0]) + 2'(e_push_r[1]);
   assign o_idle        = !pk_valid_r && !o_beat_valid;
