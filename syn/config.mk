@@ -33,8 +33,8 @@ export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Units synthesized and reported on their own, each with the units inside it as black boxes
 SYN_UNITS = kus_stack kus_stack_bif kus_stack_rxmap kus_stack_rb kus_stack_slot kus_stack_ur \
-	kus_dll_rx kus_dll_rx_dllp kus_dll_rx_filter kus_dll_rx_fifo kus_dll_tx kus_dlcm kus_stack_egress kus_ing kus_route kus_voq kus_xbar kus_cfg \
-	kus_hpc kus_csr
+	kus_dll_rx kus_dll_rx_dllp kus_dll_rx_filter kus_dll_rx_fifo kus_dll_tx kus_dlcm kus_stack_egress kus_ing kus_route kus_voq kus_xbar \
+	kus_xbar_sched kus_xbar_credit kus_xbar_src kus_xbar_stage kus_cfg kus_hpc kus_csr
 
 # Cell libraries of the slow corner, as the platform lists them for CORNER WC
 SYN_CELL_LIBS = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
