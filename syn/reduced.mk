@@ -11,8 +11,8 @@
 # (reservations) are laid out on their own. Every source is a kus_xbar_src, laid out once at the
 # parameters of a stack source, because the local source is the same module without the staging
 # buffer and the arrival tracking, so its paths are a subset. The stack source takes a table of 8
-# entries for open TLPs and markers instead of 16 here. Its staging buffer, kus_xbar_stage, is laid out on its own with 16
-# cells instead of 32.
+# entries for open TLPs and markers instead of 16 here. Its staging buffer, kus_xbar_stage, is
+# laid out on its own with 16 cells instead of 32.
 
 PNR_MAX_CELLS = 40000
 
