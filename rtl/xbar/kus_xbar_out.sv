@@ -153,8 +153,8 @@ module kus_xbar_out
     end
   end
 
-  // Ends wait here and leave one per cycle. The entries need no reset, because the end shown is
-  // cleared while the queue is empty.
+  // Ends wait here and leave one per cycle. The entries need no reset, because the head entry is
+  // cleared whenever the queue runs empty, and so from the second cycle of reset on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eq_cnt_r <= '0;
@@ -172,6 +172,7 @@ module kus_xbar_out
       for (int j = 0; j < EQ - 1; j++) q[j] = q[j+1];
       c = c - 1'b1;
     end
+    if (c == '0) q[0] = '0;
     for (int k = 0; k < 2; k++) begin
       if (e_push_r[k]) begin
         q[c[$clog2(EQ)-1:0]] = e_rec_r[k];
@@ -182,7 +183,7 @@ module kus_xbar_out
   end
 
   assign o_end_valid   = (eq_cnt_r != '0);
-  assign o_end         = o_end_valid ? eq_r[0] : '0;
+  assign o_end         = eq_r[0];
   assign o_end_count   = eq_cnt_r;
   assign o_end_pending = 2'(e_push_r[0]) + 2'(e_push_r[1]);
   assign o_idle        = !pk_valid_r && !o_beat_valid;
