@@ -47,61 +47,88 @@ module kus_xbar_gen
 
   typedef logic [DW-1:0] dix_t;
 
+  // Cells each open TLP can take now, worked out for every entry ahead of the pointer
+  logic [D-1:0][4:0] limit;
+  logic [D-1:0]      whole;
+
+  always_comb begin
+    for (int e = 0; e < D; e++) begin
+      limit[e] = i_ctl[e] ? xb_min5(i_arr[e], i_ncell[e]) : i_ncell[e];
+      whole[e] = (limit[e] == i_ncell[e]);
+    end
+  end
+
   // Reserve positions for the cells of the open TLPs in order, from two TLPs a cycle at most. The
   // cell numbers are read in the next cycle, so a TLP is counted from its data credits before its
-  // header entry arrives.
+  // header entry arrives. The second TLP is looked at only once the first is done, so the count
+  // of both is the first TLP's rest plus the second TLP's cells, up to the budget.
   always_comb begin
     logic [4:0] budget;
-    logic [2:0] used;
-    logic       go;
-    budget      = (i_space >= SPACE_W'(4)) ? 5'd4 : 5'(i_space);
-    used        = '0;
-    go          = 1'b1;
-    o_adv       = '0;
-    o_touch     = '0;
-    o_done      = '0;
-    o_cnt       = '0;
-    o_base      = '0;
-    o_lane_tlp  = '0;
-    o_lane_cell = '0;
+    logic [1:0] open;
+    logic [1:0] skip;
+    logic [1:0] stop;
+    logic [4:0] from;
+    logic [4:0] rest0;
+    logic [4:0] rest1;
+    logic [4:0] both;
+    logic [4:0] n0;
+    logic [4:0] used;
+    logic       first_done;
+    budget = (i_space >= SPACE_W'(4)) ? 5'd4 : 5'(i_space);
+    from   = i_from;
     for (int t = 0; t < 2; t++) begin
-      dix_t       e;
-      logic [4:0] ncell;
-      logic [4:0] from;
-      logic [4:0] avail;
-      logic [4:0] n;
-      e       = i_gp + dix_t'(t);
-      o_ix[t] = e;
-      avail   = '0;
-      n       = '0;
-      from    = (t == 0) ? i_from : 5'd0;
-      ncell   = i_ncell[e];
-      if (go && ((i_offset + (DW + 1)'(t)) < i_count)) begin
-        if (i_adm[e].marker || i_gdone[e]) begin
-          o_done[t] = 1'b1;
-        end else begin
-          avail      = i_stop[e] ? from : (i_ctl[e] ? xb_min5(i_arr[e], ncell) : ncell);
-          n          = xb_min5(budget - 5'(used), (avail > from) ? avail - from : 5'd0);
-          o_touch[t] = 1'b1;
-          o_base[t]  = (from == '0) ? i_wp + xb_pos_t'(used) : i_base[e];
-          o_cnt[t]   = from + n;
-          o_done[t]  = i_stop[e] || (from + n == ncell);
-          for (int j = 0; j < 4; j++) begin
-            if (5'(j) < n) begin
-              o_lane_tlp[used+3'(j)]  = 1'(t);
-              o_lane_cell[used+3'(j)] = 4'(from + 5'(j));
-            end
-          end
-          used = used + 3'(n);
-        end
-      end
-      if (!o_done[t]) begin
-        go = 1'b0;
-      end
-      if (go) begin
-        o_adv = o_adv + 2'd1;
+      o_ix[t] = i_gp + dix_t'(t);
+      open[t] = (i_offset + (DW + 1)'(t)) < i_count;
+      skip[t] = i_adm[o_ix[t]].marker || i_gdone[o_ix[t]];
+      stop[t] = i_stop[o_ix[t]];
+    end
+    rest0      = (!stop[0] && (limit[o_ix[0]] > from)) ? limit[o_ix[0]] - from : 5'd0;
+    rest1      = stop[1] ? 5'd0 : limit[o_ix[1]];
+    both       = rest0 + rest1;
+    n0         = (open[0] && !skip[0]) ? xb_min5(budget, rest0) : 5'd0;
+    first_done = open[0] && (skip[0] || stop[0] || (whole[o_ix[0]] && (rest0 <= budget)));
+
+    o_touch    = '0;
+    o_done     = '0;
+    o_cnt      = '0;
+    o_base     = '0;
+    used       = '0;
+    if (open[0] && !skip[0]) begin
+      o_touch[0] = 1'b1;
+      o_cnt[0]   = from + n0;
+      o_base[0]  = (from == '0) ? i_wp : i_base[o_ix[0]];
+      used       = n0;
+    end
+    o_done[0] = first_done;
+    if (first_done && open[1]) begin
+      logic [4:0] start;
+      start = skip[0] ? 5'd0 : rest0;
+      if (skip[1]) begin
+        o_done[1] = 1'b1;
+      end else begin
+        logic [4:0] total;
+        total      = skip[0] ? xb_min5(budget, rest1) : xb_min5(budget, both);
+        o_touch[1] = 1'b1;
+        o_cnt[1]   = total - start;
+        o_base[1]  = i_wp + xb_pos_t'(start);
+        o_done[1]  = stop[1] || (whole[o_ix[1]] && (total - start == rest1));
+        used       = total;
       end
     end
+
+    // Place the cells on the write lanes in stream order
+    o_lane_tlp  = '0;
+    o_lane_cell = '0;
+    for (int k = 0; k < 4; k++) begin
+      if (5'(k) < n0) begin
+        o_lane_cell[k] = 4'(from + 5'(k));
+      end else begin
+        o_lane_tlp[k]  = 1'b1;
+        o_lane_cell[k] = 4'(5'(k) - n0);
+      end
+    end
+
+    o_adv = (first_done && o_done[1]) ? 2'd2 : (first_done ? 2'd1 : 2'd0);
     if (o_adv == 2'd0) begin
       o_from_nxt = o_cnt[0];
     end else if ((o_adv == 2'd1) && o_touch[1]) begin
@@ -109,7 +136,7 @@ module kus_xbar_gen
     end else begin
       o_from_nxt = '0;
     end
-    o_wr_n = LOCAL_SRC ? 3'd0 : used;
+    o_wr_n = LOCAL_SRC ? 3'd0 : 3'(used);
   end
 
 endmodule
