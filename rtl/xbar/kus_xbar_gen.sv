@@ -72,8 +72,10 @@ module kus_xbar_gen
     logic [4:0] rest1;
     logic [4:0] both;
     logic [4:0] n0;
-    logic [4:0] used;
+    logic [2:0] used;
     logic       first_done;
+    logic [4:0] start;
+    logic [4:0] total;
     budget = (i_space >= SPACE_W'(4)) ? 5'd4 : 5'(i_space);
     from   = i_from;
     for (int t = 0; t < 2; t++) begin
@@ -93,26 +95,26 @@ module kus_xbar_gen
     o_cnt      = '0;
     o_base     = '0;
     used       = '0;
+    start      = '0;
+    total      = '0;
     if (open[0] && !skip[0]) begin
       o_touch[0] = 1'b1;
       o_cnt[0]   = from + n0;
       o_base[0]  = (from == '0) ? i_wp : i_base[o_ix[0]];
-      used       = n0;
+      used       = 3'(n0);
     end
     o_done[0] = first_done;
     if (first_done && open[1]) begin
-      logic [4:0] start;
       start = skip[0] ? 5'd0 : rest0;
       if (skip[1]) begin
         o_done[1] = 1'b1;
       end else begin
-        logic [4:0] total;
         total      = skip[0] ? xb_min5(budget, rest1) : xb_min5(budget, both);
         o_touch[1] = 1'b1;
         o_cnt[1]   = total - start;
         o_base[1]  = i_wp + xb_pos_t'(start);
         o_done[1]  = stop[1] || (whole[o_ix[1]] && (total - start == rest1));
-        used       = total;
+        used       = 3'(total);
       end
     end
 
@@ -136,7 +138,7 @@ module kus_xbar_gen
     end else begin
       o_from_nxt = '0;
     end
-    o_wr_n = LOCAL_SRC ? 3'd0 : 3'(used);
+    o_wr_n = LOCAL_SRC ? 3'd0 : used;
   end
 
 endmodule
