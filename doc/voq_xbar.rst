@@ -461,13 +461,19 @@ pipeline:
    header entry read.
 2. *Header* (``kus_xbar_src``): the header entry arrives two cycles later into
    the source's table of open TLPs. The TLP's payload cells are counted from
-   its data credits in the cycle between, so the count is in the table when
-   the header entry arrives.
-3. *Cells* (``kus_xbar_gen`` and ``kus_xbar_stage``): the cell numbers of the open TLPs, in order
-   and up to four per cycle from at most two TLPs, fill a staging buffer of
-   32 cells, starting in the cycle the header entry arrives; the oldest cell
-   of each payload bank that is not yet read is read, and its data lands in
-   its staging slot two cycles later, where it can be packed at once.
+   its data credits as it is admitted, so the count is in the table when the
+   header entry arrives.
+3. *Cells* (``kus_xbar_gen`` and ``kus_xbar_stage``): the generator reserves
+   staging positions for the cells of the open TLPs, in order and up to four
+   per cycle from at most two TLPs, from the cycle after the admission. In the
+   next cycle the source reads the cell numbers of those positions, from the
+   header entry arriving then or from its table, and writes them into a
+   staging buffer of 32 cells. The buffer registers one read request per
+   payload bank, for the oldest unread cell of the bank from the front or,
+   when there is none, for the first cell of the bank written in that cycle.
+   The data lands in its staging slot two cycles after the request, where it
+   can be packed at once. A cut-through TLP's cells are reserved in the cycle
+   after their arrival is seen.
 4. *Packing* (``kus_xbar_build`` and ``kus_xbar_out``): every cycle the oldest
    open TLP sends its next segments, up to four, and when it ends inside the
    beat the next TLP of the same burst starts in the free segments. The
@@ -824,8 +830,9 @@ the end of the previous TLP of the same burst; a beat therefore carries at
 most one start. This gives four segments per cycle toward one sink for TLPs of
 four segments or more and one TLP start per cycle for shorter ones, across
 TLP boundaries, ingress slots and queues. The staging buffer of 32 cells
-covers the loop from a freed slot to its data (about five cycles at four
-cells per cycle) with a beat to spare, and its reads are scheduled per bank
+covers the loop from a freed slot to its data (about seven cycles at four
+cells per cycle, because the generator sees a freed slot a cycle late and the
+read request is registered) with a beat to spare, and its reads are scheduled per bank
 oldest first, so two TLPs packed into one beat whose cells sit in the same
 bank cost no beat (review row R3-5).
 
@@ -930,6 +937,61 @@ from it is dropped: a started frame is filled and nullified, the others are
 skipped, and no end is reported. While an egress stack is in reset nothing is
 written to it. ``o_stack_idle[s]`` is high when no TLP is open from or toward
 stack *s* and no burst of it is bound.
+
+Layout
+~~~~~~
+
+For layout (``make pnr``) the crossbar is cut into the units listed in
+``syn/reduced.mk``, each synthesized with the others as black boxes and timed
+at its pins with the port budgets of ``syn/constraints.sdc``. Every source is
+one ``kus_xbar_src``, laid out once with the parameters of a stack source. The
+local source is the same module without the staging buffer and the arrival
+tracking, so its paths are a subset of the stack source's. The reduced build
+keeps every path and shrinks only the depths below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 16 16 16
+
+   * - Unit
+     - Contents and reduced parameters
+     - Cells
+     - Port bits
+     - Full-size depth
+   * - ``kus_xbar``
+     - Wiring, port state decode, header read ports and beat multiplexers
+     - 8,681
+     - 38,337
+     - (none)
+   * - ``kus_xbar_sched``
+     - Requests, arbiters, bursts and admissions
+     - 102,371
+     - 27,490
+     - (none)
+   * - ``kus_xbar_credit``
+     - Reservations, ``LOC_FIFO_SEGS`` 8
+     - 17,372
+     - 1,760
+     - 32
+   * - ``kus_xbar_src``
+     - Table, generator, packing and beat assembly, ``OPEN_DEPTH`` 8 and
+       ``STAGE_DEPTH`` 16
+     - 35,183
+     - 3,389
+     - 16 and 32
+   * - ``kus_xbar_stage``
+     - Staging buffer and payload reads, ``DEPTH`` 16
+     - 32,249
+     - 2,422
+     - 32
+
+The figures come from ``make pnr-synth`` with the crossbar entries of
+``syn/reduced.mk``. ``kus_xbar_sched`` is still over the 40,000-cell limit, so
+``make pnr-synth`` fails on it. Three boundaries are not yet registered. The
+staging buffer's front (``i_cf``) selects the packing window and the oldest
+unread cells in the same cycle (-439 ps at its 40% budget), and the sources'
+marker pops (``o_turn_pop``) and retry flag (``o_retry_now``) are decided by
+the packing step and read by the scheduler in the same cycle.
 
 Verification
 ------------
@@ -1183,3 +1245,48 @@ The packing decision of a source reads its two oldest TLPs through a
 the two oldest TLPs held in registers. The clock is out of reach in every
 run, so synthesis relaxes every path and the worst figure shifts between
 runs.
+
+Runs of ``make pnr-synth`` with ``PNR_UNITS="kus_xbar_src:SOURCE=1"`` measured
+a stack source alone, with its staging buffer and at full depths:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Design
+     - Worst slack (ps)
+     - Cells
+     - Worst paths
+   * - Single-cycle generator, read requests decided from the front in the
+       cycle they are sent, reset on every table register
+     - -679.1
+     - 112,683
+     - ``bp_r`` through the generator into the staging buffer's cell
+       numbers (41 logic levels); the front ``cf_r`` into
+       ``o_cell_rd_cell`` (-631 ps); ``i_rx_hid`` into the cell maps
+       (-269 ps); the reset into the cell maps (-224 ps)
+   * - Table contents without reset, positions reserved a cycle before the
+       cell numbers are read, registered read requests, per-entry limits in
+       the generator
+     - -498.8
+     - 106,135
+     - the staging buffer's free pointer through the in-order free scan
+       into the slot states; ``bp_r`` through the packing decision into
+       ``o_turn_pop`` and ``o_retry_now`` at their 40% budget (-477 and
+       -436 ps) and into the front (-406 ps); a table entry's arrived cells
+       through the generator's count (-461 ps); ``i_rx_hid`` into the cell
+       maps (-334 ps)
+
+In the reduced build, with the staging buffer as a unit of its own, the source
+measures -202.5 ps (the generator's count, then the packing decision at
+-139 ps) and the staging buffer -439.2 ps (its front input).
+
+``make synth`` of the whole crossbar measured -1,120.8 ps with 10,260 failing
+endpoints after these changes, and ``make pnr-synth`` of ``kus_xbar`` whole at
+``LOC_FIFO_SEGS`` 8 measured -1,193.0 ps with 12,551 failing endpoints
+(-1,271.6 ps and 15,167 before), the worst paths still starting at
+``i_weight``. The reset reaches every register with 40.6 ps to spare
+(-446.3 ps before). The source's own worst path in both runs is ``bp_r``
+through the packing decision (-779 and -742 ps), worse than in the source
+alone, because synthesis relaxes every path of a design that misses the clock
+by that much.
