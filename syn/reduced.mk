@@ -13,6 +13,14 @@
 # entry, whatever parameters its parents give it. kus_top holds the hot-plug routing and the
 # registers between the units. The die of each unit follows its cell area and port bits, as
 # config.mk describes.
+#
+# The crossbar is laid out as five units. kus_xbar keeps the wiring, the port state decode and the
+# beat multiplexers toward the sinks. kus_xbar_sched (admissions) and kus_xbar_credit
+# (reservations) are laid out on their own. Every source is a kus_xbar_src, laid out once at the
+# parameters of a stack source, because the local source is the same module without the staging
+# buffer and the arrival tracking, so its paths are a subset. The stack source takes a table of 8
+# entries for open TLPs and markers instead of 16 here. Its staging buffer, kus_xbar_stage, is
+# laid out on its own with 16 cells instead of 32.
 
 PNR_MAX_CELLS = 40000
 
@@ -20,8 +28,9 @@ PNR_MAX_CELLS = 40000
 PNR_UNITS = kus_stack kus_stack_bif kus_stack_rxmap kus_stack_rb kus_stack_slot kus_stack_ur \
 	kus_dll_rx:WIDTH=1 kus_dll_tx:WIDTH=1 kus_dlcm kus_stack_egress \
 	kus_ing:HDR_ENTRIES=184,DATA_CELLS=512 kus_route kus_voq:HDR_ENTRIES=184 \
-	kus_xbar:LOC_FIFO_SEGS=8 kus_cfg kus_cfg_sink kus_cfg_msg kus_cfg_exec kus_cfg_lbuf kus_hpc \
-	kus_csr kus_top
+	kus_xbar:LOC_FIFO_SEGS=8 kus_xbar_sched kus_xbar_credit:LOC_FIFO_SEGS=8 \
+	kus_xbar_src:OPEN_DEPTH=8,STAGE_DEPTH=16 kus_xbar_stage:DEPTH=16 \
+	kus_cfg kus_cfg_sink kus_cfg_msg kus_cfg_exec kus_cfg_lbuf kus_hpc kus_csr kus_top
 PNR_UNIT_NAMES = $(foreach entry,$(PNR_UNITS),$(firstword $(subst :, ,$(entry))))
 
 # Units laid out, all by default

@@ -124,19 +124,22 @@ module kus_xbar_out
       .o_beat      (packed_beat)
   );
 
-  // Register the beat toward its sink
+  // Register the beat toward its sink. The beat's contents need no reset, because they are
+  // cleared in every cycle without a beat, and so from the second cycle of reset on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_beat_valid <= 1'b0;
       o_beat_sink  <= '0;
       o_beat_slot  <= '0;
-      o_beat       <= '0;
     end else begin
       o_beat_valid <= pk_valid_r;
       o_beat_sink  <= pk_sink_r;
       o_beat_slot  <= pk_slot_r;
-      o_beat       <= pk_valid_r ? packed_beat : '0;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_beat <= pk_valid_r ? packed_beat : '0;
   end
 
   // An end enters the queue with its last beat's registers, so it is not reported before the beat
@@ -150,29 +153,33 @@ module kus_xbar_out
     end
   end
 
-  // Ends wait here and leave one per cycle
+  // Ends wait here and leave one per cycle. The entries need no reset, because the head entry is
+  // cleared whenever the queue runs empty, and so from the second cycle of reset on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eq_cnt_r <= '0;
-      eq_r     <= '0;
     end else begin
-      logic    [EQ_W-1:0] c;
-      xb_end_t [  EQ-1:0] q;
-      q = eq_r;
-      c = eq_cnt_r;
-      if (c != '0) begin
-        for (int j = 0; j < EQ - 1; j++) q[j] = q[j+1];
-        c = c - 1'b1;
-      end
-      for (int k = 0; k < 2; k++) begin
-        if (e_push_r[k]) begin
-          q[c[$clog2(EQ)-1:0]] = e_rec_r[k];
-          c = c + 1'b1;
-        end
-      end
-      eq_r     <= q;
-      eq_cnt_r <= c;
+      eq_cnt_r <= eq_cnt_r - EQ_W'(eq_cnt_r != '0) + EQ_W'(e_push_r[0]) + EQ_W'(e_push_r[1]);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic    [EQ_W-1:0] c;
+    xb_end_t [  EQ-1:0] q;
+    q = eq_r;
+    c = eq_cnt_r;
+    if (c != '0) begin
+      for (int j = 0; j < EQ - 1; j++) q[j] = q[j+1];
+      c = c - 1'b1;
+    end
+    if (c == '0) q[0] = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (e_push_r[k]) begin
+        q[c[$clog2(EQ)-1:0]] = e_rec_r[k];
+        c = c + 1'b1;
+      end
+    end
+    eq_r <= q;
   end
 
   assign o_end_valid   = (eq_cnt_r != '0);
