@@ -27,8 +27,9 @@ module kus_xbar_guard
     input  slot_t           [NUM_SOURCES-1:0]                         i_retry_slot,
     input  hid_t            [NUM_SOURCES-1:0]                         i_retry_hid,
     /* verilator lint_on UNUSEDSIGNAL */
-    // the start rule of the arriving TLP, this cycle's and last cycle's for the TLP shown then
-    output logic            [            2:0][3:0]                    o_ct_ok_nxt,
+    // the start rule of the arriving TLP for every size in this cycle, and last cycle's rule for
+    // the TLP shown then
+    output logic            [            2:0][3:0][  MAX_TLP_CELLS:0] o_size_ok,
     output logic            [            2:0][3:0]                    o_ct_ok,
     // the TLP retried on each slot, and the TLPs that ended bad
     output logic            [            2:0][3:0]                    o_retried,
@@ -59,6 +60,7 @@ module kus_xbar_guard
   logic [2:0][3:0][4:0] block_timer_r;
   hid_t [2:0][3:0] rx_hid_r;
   logic [2:0][3:0] ct_ok_r;
+  logic [2:0][3:0] ct_ok_nxt;
   logic [2:0][3:0][CELL_TIME_W-1:0] cell_time_r;
   logic [2:0][3:0][2:0] beat_cells_r;
   logic [NUM_PORTS-1:0][2:0] pl_speed_r;
@@ -70,7 +72,7 @@ module kus_xbar_guard
   logic [2:0][3:0] pace_changed;
 
   // Threshold table per slot: the cells that must have arrived for a TLP of C cells to start
-  localparam int MAX_CELLS = 16;
+  localparam int MAX_CELLS = MAX_TLP_CELLS;
   localparam int ACC_W = 15;
   logic [2:0][3:0][MAX_CELLS:0][4:0] thr_tbl_r;
   logic [2:0][3:0] tbl_valid_r;
@@ -199,24 +201,30 @@ module kus_xbar_guard
   always_comb begin
     for (int s = 0; s < 3; s++) begin
       for (int k = 0; k < 4; k++) begin
-        logic [MAX_CELLS:0] size_ok;
-        logic               ok;
         for (int c = 0; c <= MAX_CELLS; c++) begin
-          size_ok[c] = tbl_valid_r[s][k] ? (i_rx_cells[s][k] >= thr_tbl_r[s][k][c]) :
+          o_size_ok[s][k][c] = tbl_valid_r[s][k] ? (i_rx_cells[s][k] >= thr_tbl_r[s][k][c]) :
               (i_rx_cells[s][k] >= 5'(c));
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      for (int k = 0; k < 4; k++) begin
+        logic ok;
         ok = 1'b0;
         for (int p = 0; p < NUM_DESTS; p++) begin
           for (int c = 0; c < NUM_CLS; c++) begin
             logic [7:0] total;
             total = 8'((9'(i_head[s][k][p][c].data_cr) + 9'd1) >> 1);
             if (i_head_valid[s][k][p][c] && (i_head[s][k][p][c].hid == i_rx_hid[s][k]) &&
-                (total <= 8'(MAX_CELLS)) && size_ok[total[4:0]]) begin
+                (total <= 8'(MAX_CELLS)) && o_size_ok[s][k][total[4:0]]) begin
               ok = 1'b1;
             end
           end
         end
-        o_ct_ok_nxt[s][k] = ok && i_rx_busy[s][k];
+        ct_ok_nxt[s][k] = ok && i_rx_busy[s][k];
       end
     end
   end
@@ -236,7 +244,7 @@ module kus_xbar_guard
       o_retried_hid <= '0;
       rx_hid_r      <= '0;
     end else begin
-      ct_ok_r  <= o_ct_ok_nxt;
+      ct_ok_r  <= ct_ok_nxt;
       rx_hid_r <= i_rx_hid;
 
 

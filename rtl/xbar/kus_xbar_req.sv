@@ -33,21 +33,25 @@ module kus_xbar_req
     input  logic            [NUM_SOURCES-1:0]                             i_retry,
     input  slot_t           [NUM_SOURCES-1:0]                             i_retry_slot,
     input  hid_t            [NUM_SOURCES-1:0]                             i_retry_hid,
-    // requests per egress port, ingress port and class: registered, and for the admission
+    // requests per egress port, ingress port and class, registered
     output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_want,
     output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_paid,
     output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_cand,
-    output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_adm_ok,
-    output logic            [  NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] o_arriving
+    // heads of the path of each source's burst, judged for the admission
+    input  slot_t           [NUM_SOURCES-1:0]                             i_path_slot,
+    input  port_t           [NUM_SOURCES-1:0]                             i_path_port,
+    input  logic            [NUM_SOURCES-1:0][  NUM_CLS-1:0]              i_path_valid,
+    input  voq_head_t       [NUM_SOURCES-1:0][  NUM_CLS-1:0]              i_path_head,
+    output logic            [NUM_SOURCES-1:0][  NUM_CLS-1:0]              o_path_ok,
+    output logic            [NUM_SOURCES-1:0][  NUM_CLS-1:0]              o_path_arriving
 );
 
   logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] want_nxt;
   logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] paid_nxt;
   logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] cand_nxt;
-  logic [NUM_DESTS-1:0][NUM_DESTS-1:0][NUM_CLS-1:0] adm_ok;
 
   // Cut-through and bad TLP guards per ingress slot
-  logic [2:0][3:0] in_progress_ok_nxt;
+  logic [2:0][3:0][MAX_TLP_CELLS:0] size_ok;
   logic [2:0][3:0] in_progress_ok_r;
   logic [2:0][3:0] retried_r;
   hid_t [2:0][3:0] retried_hid_r;
@@ -84,15 +88,31 @@ module kus_xbar_req
     return rx_busy_r[source][slot] && (rx_hid_r[source][slot] == hid);
   endfunction
 
+  // Take this cycle's start rule for a head of the TLP arriving on its slot. The head selects
+  // the bit of its own size, so the arrival cycle holds the compare and one multiplexer, and no
+  // search of the slot's heads.
+  function automatic logic rule_now(int source, int slot, logic [7:0] data_cr);
+    logic [7:0] total;
+    if (source == LOCAL_SOURCE) return 1'b0;
+    total = 8'((9'(data_cr) + 9'd1) >> 1);
+    return (total <= 8'(MAX_TLP_CELLS)) && size_ok[source][slot][total[4:0]];
+  endfunction
+
+  // Take last cycle's start rule for the TLP the slot showed then
+  function automatic logic rule_last(int source, slot_t slot);
+    if (source == LOCAL_SOURCE) return 1'b0;
+    return in_progress_ok_r[source][slot];
+  endfunction
+
   // Tell whether the head's TLP may leave the ingress buffer now
   // (the requests use this cycle's start rule, the admission last cycle's, which only grows)
   function automatic logic ready_to_send(int source, int slot, hid_t hid, logic in_progress,
-                                         logic [2:0][3:0] ct_ok);
+                                         logic ct_ok);
     logic ok;
     ok = 1'b1;
     if (source != LOCAL_SOURCE) begin
       if (in_progress) begin
-        ok = ct_allowed && ct_ok[source][slot] &&
+        ok = ct_allowed && ct_ok &&
             !(retried_r[source][slot] && (retried_hid_r[source][slot] == hid));
       end
       for (int g = 0; g < GUARD_ENTRIES; g++) begin
@@ -115,15 +135,13 @@ module kus_xbar_req
     end
   end
 
-  // Register the requests of every ingress port to every egress port, and judge every head for
-  // the admission stage in parallel, so that an admission only selects the bits of its path.
-  // The arbiters see every head that may leave, whatever the room at its port, so that a port
-  // whose room another ingress port keeps taking still gets its turn.
+  // Register the requests of every ingress port to every egress port. The arbiters see every
+  // head that may leave, whatever the room at its port, so that a port whose room another
+  // ingress port keeps taking still gets its turn.
   always_comb begin
     want_nxt = '0;
     paid_nxt = '0;
     cand_nxt = '0;
-    adm_ok   = '0;
     for (int p = 0; p < NUM_DESTS; p++) begin
       for (int i = 0; i < NUM_DESTS; i++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
@@ -142,17 +160,40 @@ module kus_xbar_req
           if (s != LOCAL_SOURCE) begin
             arriving[p][i][c] = arrived_last[p][i][c] && rx_same[s][k];
           end
-          want_nxt[p][i][c] = head_ok && i_src_up[s] &&
-              ready_to_send(s, k, i_head[s][k][p][c].hid, arriving[p][i][c], in_progress_ok_nxt);
+          want_nxt[p][i][c] = head_ok && i_src_up[s] && ready_to_send(
+            s,
+            k,
+            i_head[s][k][p][c].hid,
+            arriving[p][i][c],
+            rule_now(
+              s, k, i_head[s][k][p][c].data_cr)
+          );
           paid_nxt[p][i][c] = want_nxt[p][i][c] && credit;
           cand_nxt[p][i][c] = want_nxt[p][i][c] && room;
-          // The admission judges a TLP that was arriving last cycle by last cycle's start rule,
-          // whether it is still arriving or has just ended, so that no slot input of this cycle
-          // reaches it. Its source takes a TLP whose end came in this cycle or the last as fully
-          // arrived.
-          adm_ok[p][i][c] = head_ok && room &&
-              ready_to_send(s, k, i_head[s][k][p][c].hid, arrived_last[p][i][c], in_progress_ok_r);
         end
+      end
+    end
+  end
+
+  // Judge the heads of each burst's path for the admission: valid, credits and FIFO space
+  // against the registered remainders, the start rule and the bad TLP guard. The path is
+  // selected first, so each source compares three heads. A TLP that was arriving last cycle is
+  // judged by last cycle's start rule, whether it is still arriving or has just ended, so that
+  // no slot input of this cycle reaches the admission. Its source takes a TLP whose end came in
+  // the cycle of its push or the cycle before as fully arrived.
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      for (int c = 0; c < NUM_CLS; c++) begin
+        int   p;
+        int   k;
+        logic room;
+        p = int'(i_path_port[s]);
+        k = int'(i_path_slot[s]);
+        room = credit_for(p, cls_e'(c), i_path_head[s][c].data_cr) &&
+            (i_fifo_avail[p] >= 7'(i_path_head[s][c].segs));
+        o_path_arriving[s][c] = arrived_on(s, k, i_path_head[s][c].hid);
+        o_path_ok[s][c] = i_path_valid[s][c] && i_port_ok[p] && room &&
+            ready_to_send(s, k, i_path_head[s][c].hid, o_path_arriving[s][c], rule_last(s, slot_t'(k)));
       end
     end
   end
@@ -177,7 +218,7 @@ module kus_xbar_req
       .i_retry      (i_retry),
       .i_retry_slot (i_retry_slot),
       .i_retry_hid  (i_retry_hid),
-      .o_ct_ok_nxt  (in_progress_ok_nxt),
+      .o_size_ok    (size_ok),
       .o_ct_ok      (in_progress_ok_r),
       .o_retried    (retried_r),
       .o_retried_hid(retried_hid_r),
@@ -202,8 +243,6 @@ module kus_xbar_req
     end
   end
 
-  assign o_adm_ok   = adm_ok;
-  assign o_arriving = arrived_last;
 
   // Assertions
   for (genvar s = 0; s < 3; s++) begin : g_arrival_checks

@@ -72,9 +72,17 @@ module kus_xbar_sched
   // Quanta are twice the weights at an x16 port, so they need one bit more
   localparam int QUANTUM_W = 9;
   localparam int SPENT_W = QUANTUM_W + 1;
+  localparam int OPEN_W = $clog2(XFER_OPEN_MAX + 1);
 
   typedef logic [IN_W-1:0] in_idx_t;
   typedef logic [QUANTUM_W-1:0] quantum_t;
+
+  // Position of an egress port among the ports of its sink
+  function automatic logic [1:0] bslot_of_port(port_t port);
+    if ((port == '0) || (port == port_t'(LOCAL_PORT))) return 2'd0;
+    if (port <= port_t'(4)) return 2'(port - port_t'(1));
+    return 2'(port - port_t'(5));
+  endfunction
 
   function automatic int port_at(int stack, int slot);
     if (stack == 0) return 0;
@@ -84,90 +92,108 @@ module kus_xbar_sched
 
   // Queue view of the admission: the head, or the next entry of the queue that the start
   // register pops in this cycle
-  voq_head_valid_t [NUM_SOURCES-1:0]                                        view_valid;
-  voq_heads_t      [NUM_SOURCES-1:0]                                        view;
-  logic            [NUM_SOURCES-1:0]                                        start_r;
-  slot_t           [NUM_SOURCES-1:0]                                        start_slot_r;
-  port_t           [NUM_SOURCES-1:0]                                        start_dest_r;
-  cls_e            [NUM_SOURCES-1:0]                                        start_cls_r;
+  voq_head_valid_t [NUM_SOURCES-1:0]                               view_valid;
+  voq_heads_t      [NUM_SOURCES-1:0]                               view;
+  logic            [NUM_SOURCES-1:0]                               start_r;
+  slot_t           [NUM_SOURCES-1:0]                               start_slot_r;
+  port_t           [NUM_SOURCES-1:0]                               start_dest_r;
+  cls_e            [NUM_SOURCES-1:0]                               start_cls_r;
 
   // Reservation stage: the admission of the cycle before, applied to the counts and the deficit
-  logic            [NUM_SOURCES-1:0]                                        take_r;
-  logic            [NUM_SOURCES-1:0][                     7:0]              take_cr_r;
-  segs_t           [NUM_SOURCES-1:0]                                        take_segs_r;
-  logic            [  NUM_DESTS-1:0]                                        drr_spending;
-  quantum_t        [  NUM_DESTS-1:0][           NUM_DESTS-1:0]              drr_refund;
-  logic            [NUM_SOURCES-1:0]                                        refund_r;
-  port_t           [NUM_SOURCES-1:0]                                        refund_port_r;
-  slot_t           [NUM_SOURCES-1:0]                                        refund_slot_r;
-  segs_t           [NUM_SOURCES-1:0]                                        refund_segs_r;
-  logic            [  NUM_DESTS-1:0]                                        drr_next_valid;
-  in_idx_t         [  NUM_DESTS-1:0]                                        drr_next_owner;
-  logic            [  NUM_DESTS-1:0]                                        offer_valid;
-  in_idx_t         [  NUM_DESTS-1:0]                                        offer_owner;
+  logic            [NUM_SOURCES-1:0]                               take_r;
+  logic            [NUM_SOURCES-1:0][            7:0]              take_cr;
+  segs_t           [NUM_SOURCES-1:0]                               take_segs;
+  logic            [  NUM_DESTS-1:0]                               drr_spending;
+  quantum_t        [  NUM_DESTS-1:0][  NUM_DESTS-1:0]              drr_refund;
+  logic            [NUM_SOURCES-1:0]                               refund_r;
+  port_t           [NUM_SOURCES-1:0]                               refund_port_r;
+  slot_t           [NUM_SOURCES-1:0]                               refund_slot_r;
+  segs_t           [NUM_SOURCES-1:0]                               refund_segs_r;
+  logic            [  NUM_DESTS-1:0][  NUM_DESTS-1:0]              drr_next;
+  logic            [  NUM_DESTS-1:0]                               offer_next;
+  logic            [  NUM_DESTS-1:0]                               offer_hit;
+  logic            [  NUM_DESTS-1:0][NUM_SOURCES-1:0]              offer_src;
+  slot_t           [  NUM_DESTS-1:0]                               offer_slot;
+  logic            [  NUM_DESTS-1:0][  NUM_DESTS-1:0]              avail;
 
   // Requests, registered: wanted, with credits, with credits and FIFO space
-  logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] want_r;
-  logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] paid_r;
-  logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] cand_r;
-  logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0]              drr_req;
-  logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] adm_ok;
-  logic            [  NUM_DESTS-1:0][           NUM_DESTS-1:0][NUM_CLS-1:0] arrived;
+  logic            [  NUM_DESTS-1:0][  NUM_DESTS-1:0][NUM_CLS-1:0] want_r;
+  logic            [  NUM_DESTS-1:0][  NUM_DESTS-1:0][NUM_CLS-1:0] paid_r;
+  logic            [  NUM_DESTS-1:0][  NUM_DESTS-1:0][NUM_CLS-1:0] cand_r;
+  logic            [  NUM_DESTS-1:0][  NUM_DESTS-1:0]              drr_req;
 
   // Arbiters
-  logic            [  NUM_DESTS-1:0]                                        drr_valid;
-  in_idx_t         [  NUM_DESTS-1:0]                                        drr_owner;
-  logic            [  NUM_DESTS-1:0][             NUM_CLS-1:0]              drr_accept;
-  logic            [  NUM_DESTS-1:0]                                        drr_end;
-  quantum_t        [  NUM_DESTS-1:0][             NUM_CLS-1:0]              drr_cost;
-  logic            [  NUM_DESTS-1:0]                                        wide_r;
-  quantum_t        [  NUM_DESTS-1:0][           NUM_DESTS-1:0]              quantum;
-  logic            [  NUM_SINKS-1:0][                     3:0]              sink_req;
-  logic            [  NUM_SINKS-1:0][                     3:0]              sink_grant;
-  logic            [  NUM_SINKS-1:0][                     1:0]              sink_grant_idx;
-  logic            [  NUM_SINKS-1:0]                                        sink_advance;
-  logic            [NUM_SOURCES-1:0][           NUM_SINKS-1:0]              src_req;
-  logic            [NUM_SOURCES-1:0][           NUM_SINKS-1:0]              src_grant;
-  logic            [NUM_SOURCES-1:0][                     1:0]              src_grant_idx;
-  logic            [NUM_SOURCES-1:0]                                        src_advance;
-  logic            [  NUM_DESTS-1:0]                                        owner_stuck;
-  logic            [  NUM_DESTS-1:0]                                        others_ready;
-  logic            [  NUM_DESTS-1:0][                     2:0]              stuck_r;
+  logic            [  NUM_DESTS-1:0]                               drr_valid;
+  in_idx_t         [  NUM_DESTS-1:0]                               drr_owner;
+  logic            [  NUM_DESTS-1:0][  NUM_DESTS-1:0]              drr_owner_hot;
+  logic            [  NUM_DESTS-1:0]                               drr_accept;
+  logic            [  NUM_DESTS-1:0]                               drr_end;
+  logic            [  NUM_DESTS-1:0]                               drr_end_r;
+  logic            [  NUM_DESTS-1:0]                               drr_turn_ends;
+  quantum_t        [  NUM_DESTS-1:0]                               drr_cost;
+  quantum_t        [  NUM_DESTS-1:0][  NUM_DESTS-1:0]              quantum_r;
+  logic            [  NUM_SINKS-1:0][            3:0]              sink_req;
+  logic            [  NUM_SINKS-1:0][            3:0]              sink_grant;
+  logic            [  NUM_SINKS-1:0][            1:0]              sink_grant_idx;
+  logic            [  NUM_SINKS-1:0]                               sink_advance;
+  logic            [NUM_SOURCES-1:0][  NUM_SINKS-1:0]              src_req;
+  logic            [NUM_SOURCES-1:0][  NUM_SINKS-1:0]              src_grant;
+  logic            [NUM_SOURCES-1:0][            1:0]              src_grant_idx;
+  logic            [NUM_SOURCES-1:0]                               src_advance;
+  logic            [  NUM_DESTS-1:0]                               owner_stuck;
+  logic            [  NUM_DESTS-1:0]                               others_ready;
+  logic            [  NUM_DESTS-1:0][            2:0]              stuck_r;
 
   // Bursts: a source bound to one sink, ingress slot and egress port while it admits
-  logic            [  NUM_SINKS-1:0]                                        sink_bound_r;
-  logic            [  NUM_SINKS-1:0]                                        sink_handover;
-  logic            [NUM_SOURCES-1:0]                                        bound_r;
-  logic            [NUM_SOURCES-1:0][                     1:0]              bsink_r;
-  slot_t           [NUM_SOURCES-1:0]                                        bslot_r;
-  port_t           [NUM_SOURCES-1:0]                                        bport_r;
-  logic            [NUM_SOURCES-1:0][                     1:0]              cls_ptr_r;
-  logic            [NUM_SOURCES-1:0]                                        bind_now;
-  logic            [NUM_SOURCES-1:0][                     1:0]              bind_sink;
-  port_t           [NUM_SOURCES-1:0]                                        bind_port;
-  logic            [NUM_SOURCES-1:0]                                        burst_end;
-  logic            [NUM_SOURCES-1:0]                                        burst_quit;
-  logic            [NUM_SOURCES-1:0]                                        path_paid;
-  logic            [NUM_SOURCES-1:0]                                        owner_now;
-  logic            [NUM_SOURCES-1:0][                     2:0]              wait_r;
-  logic            [NUM_SOURCES-1:0][                     5:0]              ahead_r;
-  logic            [NUM_SOURCES-1:0][             SPENT_W-1:0]              spent_r;
-  logic            [NUM_SOURCES-1:0]                                        spent;
-  logic            [NUM_SOURCES-1:0][             SPENT_W-1:0]              spent_sum;
-  logic            [NUM_SOURCES-1:0][                     5:0]              ahead_sum;
-  logic            [NUM_SOURCES-1:0]                                        other_work_r;
-  logic            [NUM_SOURCES-1:0]                                        ahead_ok;
+  logic            [  NUM_SINKS-1:0]                               sink_bound_r;
+  logic            [  NUM_SINKS-1:0]                               sink_handover;
+  logic            [NUM_SOURCES-1:0]                               bound_r;
+  logic            [NUM_SOURCES-1:0][            1:0]              bsink_r;
+  slot_t           [NUM_SOURCES-1:0]                               bslot_r;
+  port_t           [NUM_SOURCES-1:0]                               bport_r;
+  logic            [NUM_SOURCES-1:0][            1:0]              cls_ptr_r;
+  logic            [NUM_SOURCES-1:0]                               bind_now;
+  logic            [NUM_SOURCES-1:0][            1:0]              bind_sink;
+  port_t           [NUM_SOURCES-1:0]                               bind_port;
+  slot_t           [NUM_SOURCES-1:0]                               bind_slot;
+  port_t           [  NUM_SINKS-1:0]                               sink_port;
+  slot_t           [  NUM_SINKS-1:0]                               sink_slot;
+  logic            [NUM_SOURCES-1:0]                               burst_end;
+  logic            [NUM_SOURCES-1:0]                               burst_quit;
+  logic            [NUM_SOURCES-1:0]                               contested;
+  logic            [  NUM_SINKS-1:0][            3:0]              sink_wanted;
+  logic            [NUM_SOURCES-1:0]                               path_paid;
+  logic            [NUM_SOURCES-1:0]                               owner_now;
+  logic            [NUM_SOURCES-1:0][            2:0]              wait_r;
+  logic            [NUM_SOURCES-1:0][            5:0]              ahead_r;
+  logic            [NUM_SOURCES-1:0][    SPENT_W-1:0]              spent_r;
+  logic            [NUM_SOURCES-1:0]                               spent;
+  logic            [NUM_SOURCES-1:0][    SPENT_W-1:0]              spent_sum;
+  logic            [NUM_SOURCES-1:0][            5:0]              ahead_sum;
+  logic            [NUM_SOURCES-1:0]                               other_work_r;
+  logic            [NUM_SOURCES-1:0]                               ahead_ok;
+  logic            [NUM_SOURCES-1:0][     OPEN_W-1:0]              open_r;
+  logic            [NUM_SOURCES-1:0]                               open_ok;
 
   // Admission
-  logic            [NUM_SOURCES-1:0]                                        admit;
-  cls_e            [NUM_SOURCES-1:0]                                        admit_cls;
-  voq_head_t       [NUM_SOURCES-1:0]                                        admit_head;
-  logic            [NUM_SOURCES-1:0]                                        admit_ct;
-  voq_head_t       [NUM_SOURCES-1:0][             NUM_CLS-1:0]              path_head;
-  logic            [NUM_SOURCES-1:0][             NUM_CLS-1:0]              path_ok;
+  logic            [NUM_SOURCES-1:0]                               admit;
+  cls_e            [NUM_SOURCES-1:0]                               admit_cls;
+  logic            [NUM_SOURCES-1:0]                               admit_go;
+  logic            [NUM_SOURCES-1:0][    NUM_CLS-1:0]              admit_sel;
+  logic            [NUM_SOURCES-1:0][    NUM_CLS-1:0]              path_valid;
+  voq_head_t       [NUM_SOURCES-1:0][    NUM_CLS-1:0]              path_head;
+  logic            [NUM_SOURCES-1:0][    NUM_CLS-1:0]              path_ok;
+  logic            [NUM_SOURCES-1:0][    NUM_CLS-1:0]              path_arriving;
+  // Push register: the admission's class select and the three heads of its path
+  logic            [NUM_SOURCES-1:0][    NUM_CLS-1:0]              push_sel_r;
+  voq_head_t       [NUM_SOURCES-1:0][    NUM_CLS-1:0]              push_head_r;
+  logic            [NUM_SOURCES-1:0][    NUM_CLS-1:0]              push_arriving_r;
+  voq_head_t       [NUM_SOURCES-1:0]                               push_head;
+  logic            [NUM_SOURCES-1:0]                               push_r;
+  xb_adm_t         [NUM_SOURCES-1:0]                               push_adm_r;
 
   // Sink order queues
-  logic            [  NUM_SINKS-1:0]                                        turn_room;
+  logic            [  NUM_SINKS-1:0]                               turn_room;
 
   // Show the next entry of the queue whose head the start register pops in this cycle, so that
   // one queue can be admitted in consecutive cycles. Both selects come from registers.
@@ -190,38 +216,43 @@ module kus_xbar_sched
     end
   end
 
-  // Requests of every ingress port to every egress port, and the admission's view of each head
+  // Requests of every ingress port to every egress port, and the admission's judgement of the
+  // heads of each burst's path
   kus_xbar_req #(
       .KUS_EN_CUT_THROUGH(KUS_EN_CUT_THROUGH),
       .GUARD_ENTRIES     (GUARD_ENTRIES)
   ) u_req (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_src_up    (i_src_up),
-      .i_port_ok   (i_port_ok),
-      .i_head_valid(view_valid),
-      .i_head      (view),
-      .i_rx_busy   (i_rx_busy),
-      .i_rx_hid    (i_rx_hid),
-      .i_rx_cells  (i_rx_cells),
-      .i_rx_end    (i_rx_end),
-      .i_rx_end_bad(i_rx_end_bad),
-      .i_bif_mode  (i_bif_mode),
-      .i_pl_speed  (i_pl_speed),
-      .i_pl_width  (i_pl_width),
-      .i_ct_enable (i_ct_enable),
-      .i_ct_margin (i_ct_margin),
-      .i_hdr_ok    (i_hdr_ok),
-      .i_data_avail(i_data_avail),
-      .i_fifo_avail(i_fifo_avail),
-      .i_retry     (i_src_retry),
-      .i_retry_slot(i_src_retry_slot),
-      .i_retry_hid (i_src_retry_hid),
-      .o_want      (want_r),
-      .o_paid      (paid_r),
-      .o_cand      (cand_r),
-      .o_adm_ok    (adm_ok),
-      .o_arriving  (arrived)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_src_up       (i_src_up),
+      .i_port_ok      (i_port_ok),
+      .i_head_valid   (view_valid),
+      .i_head         (view),
+      .i_rx_busy      (i_rx_busy),
+      .i_rx_hid       (i_rx_hid),
+      .i_rx_cells     (i_rx_cells),
+      .i_rx_end       (i_rx_end),
+      .i_rx_end_bad   (i_rx_end_bad),
+      .i_bif_mode     (i_bif_mode),
+      .i_pl_speed     (i_pl_speed),
+      .i_pl_width     (i_pl_width),
+      .i_ct_enable    (i_ct_enable),
+      .i_ct_margin    (i_ct_margin),
+      .i_hdr_ok       (i_hdr_ok),
+      .i_data_avail   (i_data_avail),
+      .i_fifo_avail   (i_fifo_avail),
+      .i_retry        (i_src_retry),
+      .i_retry_slot   (i_src_retry_slot),
+      .i_retry_hid    (i_src_retry_hid),
+      .o_want         (want_r),
+      .o_paid         (paid_r),
+      .o_cand         (cand_r),
+      .i_path_slot    (bslot_r),
+      .i_path_port    (bport_r),
+      .i_path_valid   (path_valid),
+      .i_path_head    (path_head),
+      .o_path_ok      (path_ok),
+      .o_path_arriving(path_arriving)
   );
 
   // Deficit round robin among ingress ports, one arbiter per egress port. A bound burst keeps
@@ -269,57 +300,88 @@ module kus_xbar_sched
     end
   end
 
-  // Mark the x16 ports, whose quanta are twice the weights
+  // Register the quanta of every arbiter, twice the weights at an x16 port
   // A change of source costs an x16 sink about a beat while the next source finishes its burst
   // toward another stack, so its bursts are made twice as long. The ports of a split stack keep
   // the weights, because longer bursts there cost the other ports of the stack more than the
-  // changes of source they save.
+  // changes of source they save. Each arbiter has its own copy, so that the weights fan out
+  // only to the registers.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wide_r <= '0;
+      quantum_r <= '0;
     end else begin
-      wide_r    <= '0;
-      wide_r[0] <= 1'b1;
-      for (int e = 1; e < LOCAL_SOURCE; e++) begin
-        wide_r[port_at(e, 0)] <= (i_bif_mode[e] == BIF_X16);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < NUM_DESTS; p++) begin
-      for (int i = 0; i < NUM_DESTS; i++) begin
-        quantum[p][i] = wide_r[p] ? {i_weight[i], 1'b0} : {1'b0, i_weight[i]};
+      for (int p = 0; p < NUM_DESTS; p++) begin
+        logic wide;
+        wide = (p == 0);
+        for (int e = 1; e < LOCAL_SOURCE; e++) begin
+          if (p == port_at(e, 0)) wide = (i_bif_mode[e] == BIF_X16);
+        end
+        for (int i = 0; i < NUM_DESTS; i++) begin
+          quantum_r[p][i] <= wide ? {i_weight[i], 1'b0} : {1'b0, i_weight[i]};
+        end
       end
     end
   end
 
   for (genvar p = 0; p < NUM_DESTS; p++) begin : g_drr
-    kus_drr_arb #(
-        .N          (NUM_DESTS),
-        .NUM_CLASSES(NUM_CLS),
-        .QUANTUM_W  (QUANTUM_W),
-        .MAX_COST   (MAX_FRAME_SEGS)
+    kus_xbar_drr #(
+        .N        (NUM_DESTS),
+        .QUANTUM_W(QUANTUM_W),
+        .MAX_COST (MAX_FRAME_SEGS)
     ) u_drr (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_req        (drr_req[p]),
-        .i_weight     (quantum[p]),
-        .i_cost       (drr_cost[p]),
+        .i_quantum    (quantum_r[p]),
         .i_accept     (drr_accept[p]),
-        .i_burst_end  (drr_end[p]),
+        .i_cost       (drr_cost[p]),
+        .i_end        (drr_end_r[p]),
         .i_refund     (drr_refund[p]),
+        .o_owner_valid(drr_valid[p]),
+        .o_owner      (drr_owner_hot[p]),
+        .o_owner_idx  (drr_owner[p]),
         .o_spending   (drr_spending[p]),
-        .o_next_valid (drr_next_valid[p]),
-        .o_next_idx   (drr_next_owner[p]),
-        .o_grant_valid(drr_valid[p]),
-        .o_grant_idx  (drr_owner[p])
+        .o_turn_ends  (drr_turn_ends[p]),
+        .o_next       (drr_next[p])
     );
+  end
+
+  // Find the ingress ports whose source could bind a burst now, and the source and slot of each
+  // port's offer: the next owner when the turn ends in this cycle, else the owner. Both sides are
+  // judged from registers, and the end of the turn, which the charge decides late, only selects.
+  always_comb begin
+    for (int p = 0; p < NUM_DESTS; p++) begin
+      logic  [NUM_SOURCES-1:0] next_src;
+      logic  [NUM_SOURCES-1:0] owner_src;
+      slot_t                   next_slot;
+      slot_t                   owner_slot;
+      next_src   = '0;
+      owner_src  = '0;
+      next_slot  = '0;
+      owner_slot = '0;
+      for (int i = 0; i < NUM_DESTS; i++) begin
+        avail[p][i] = (|cand_r[p][i]) && !bound_r[xb_source_of(i)] && i_src_room[xb_source_of(i)] &&
+            !i_src_hold[xb_source_of(i)];
+        if (drr_next[p][i]) begin
+          next_src[xb_source_of(i)] = 1'b1;
+          next_slot = next_slot | slot_t'(xb_slot_of(i));
+        end
+        if (drr_owner_hot[p][i]) begin
+          owner_src[xb_source_of(i)] = 1'b1;
+          owner_slot = owner_slot | slot_t'(xb_slot_of(i));
+        end
+      end
+      offer_next[p] = !drr_valid[p] || drr_turn_ends[p];
+      offer_hit[p] = offer_next[p] ? ((drr_next[p] & avail[p]) != '0) :
+          ((drr_owner_hot[p] & avail[p]) != '0);
+      offer_src[p] = offer_next[p] ? next_src : owner_src;
+      offer_slot[p] = offer_next[p] ? next_slot : owner_slot;
+    end
   end
 
   // A sink that admits no burst, or whose burst ends this cycle because its port's arbiter moved
   // on, and that has room in its order queue offers one of its ports to the source of that
-  // port's owner. The handover binds the next burst in the cycle the previous one pushes its
+  // port's next owner. The handover binds the next burst in the cycle the previous one pushes its
   // marker, so that the sink loses one admission cycle between bursts.
   always_comb begin
     sink_handover = '0;
@@ -330,27 +392,13 @@ module kus_xbar_sched
     end
   end
 
-  // Offer a port whose owner's turn ends with the charge in progress to the arbiter's next owner,
-  // so that the next burst binds in the cycle the previous one ends
-  always_comb begin
-    for (int p = 0; p < NUM_DESTS; p++) begin
-      offer_valid[p] = drr_spending[p] ? drr_next_valid[p] : drr_valid[p];
-      offer_owner[p] = drr_spending[p] ? drr_next_owner[p] : drr_owner[p];
-    end
-  end
-
   always_comb begin
     sink_req = '0;
     for (int e = 0; e < NUM_SINKS; e++) begin
       for (int k = 0; k < 4; k++) begin
-        int p;
-        int i;
-        p = port_at(e, k);
-        i = int'(offer_owner[p]);
         if (((e != 0) && (e != LOCAL_SINK)) || (k == 0)) begin
-          sink_req[e][k] = (!sink_bound_r[e] || sink_handover[e]) &&
-              turn_room[e] && offer_valid[p] && !bound_r[xb_source_of(i)] &&
-              i_src_room[xb_source_of(i)] && !i_src_hold[xb_source_of(i)] && (|cand_r[p][i]);
+          sink_req[e][k] = (!sink_bound_r[e] || sink_handover[e]) && turn_room[e] &&
+              offer_hit[port_at(e, k)];
         end
       end
     end
@@ -373,8 +421,12 @@ module kus_xbar_sched
   always_comb begin
     src_req = '0;
     for (int e = 0; e < NUM_SINKS; e++) begin
-      if (|sink_grant[e]) begin
-        src_req[xb_source_of(int'(offer_owner[port_at(e, int'(sink_grant_idx[e]))]))][e] = 1'b1;
+      for (int k = 0; k < 4; k++) begin
+        if (sink_grant[e][k]) begin
+          for (int s = 0; s < NUM_SOURCES; s++) begin
+            if (offer_src[port_at(e, k)][s]) src_req[s][e] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -392,21 +444,36 @@ module kus_xbar_sched
     );
   end
 
+  // Find the port and the ingress slot that each sink grants
+  always_comb begin
+    for (int e = 0; e < NUM_SINKS; e++) begin
+      sink_port[e] = port_t'(port_at(e, int'(sink_grant_idx[e])));
+      sink_slot[e] = '0;
+      for (int k = 0; k < 4; k++) begin
+        if ((((e != 0) && (e != LOCAL_SINK)) || (k == 0)) && sink_grant[e][k]) begin
+          sink_slot[e] = sink_slot[e] | offer_slot[port_at(e, k)];
+        end
+      end
+    end
+  end
+
   always_comb begin
     bind_now     = '0;
     bind_sink    = '0;
     bind_port    = '0;
+    bind_slot    = '0;
     sink_advance = '0;
     src_advance  = '0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      int e;
-      e = int'(src_grant_idx[s]);
-      if ((|src_grant[s]) && !bound_r[s]) begin
-        bind_now[s]     = 1'b1;
-        bind_sink[s]    = 2'(e);
-        bind_port[s]    = port_t'(port_at(e, int'(sink_grant_idx[e])));
-        sink_advance[e] = 1'b1;
-        src_advance[s]  = 1'b1;
+      for (int e = 0; e < NUM_SINKS; e++) begin
+        if (src_grant[s][e] && !bound_r[s]) begin
+          bind_now[s]     = 1'b1;
+          bind_sink[s]    = src_grant_idx[s];
+          bind_port[s]    = sink_port[e];
+          bind_slot[s]    = sink_slot[e];
+          sink_advance[e] = 1'b1;
+          src_advance[s]  = 1'b1;
+        end
       end
     end
   end
@@ -414,40 +481,76 @@ module kus_xbar_sched
   // Tell each bound source whether it still owns its port
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      owner_now[s] = drr_valid[bport_r[s]] && !drr_spending[bport_r[s]] &&
-          (int'(drr_owner[bport_r[s]]) == port_at(s, int'(bslot_r[s])));
+      owner_now[s] = !drr_spending[bport_r[s]] &&
+          drr_owner_hot[bport_r[s]][port_at(s, int'(bslot_r[s]))];
+    end
+  end
+
+  // Select the heads of each burst's path, the next entry for the queue that the start register
+  // pops in this cycle. Every select comes from a register.
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      for (int c = 0; c < NUM_CLS; c++) begin
+        if (start_r[s] && (start_slot_r[s] == bslot_r[s]) && (start_dest_r[s] == bport_r[s]) &&
+            (start_cls_r[s] == cls_e'(c))) begin
+          path_valid[s][c] = i_next_valid[s][bslot_r[s]][bport_r[s]][c];
+          path_head[s][c]  = i_next[s][bslot_r[s]][bport_r[s]][c];
+        end else begin
+          path_valid[s][c] = i_head_valid[s][bslot_r[s]][bport_r[s]][c];
+          path_head[s][c]  = i_head[s][bslot_r[s]][bport_r[s]][c];
+        end
+      end
+    end
+  end
+
+  // Find the bursts whose sink or source has other work waiting: another ingress port that
+  // requests a port of the sink, or heads of the source for another port. A burst whose path
+  // runs empty ends at once only then, and otherwise waits for its next head like a blocked
+  // burst, so that a path fed at the rate of its sink keeps its burst.
+  always_comb begin
+    for (int e = 0; e < NUM_SINKS; e++) begin
+      sink_wanted[e] = '0;
+      for (int k = 0; k < 4; k++) begin
+        if (((e != 0) && (e != LOCAL_SINK)) || (k == 0)) begin
+          sink_wanted[e][k] = |drr_req[port_at(e, k)];
+        end
+      end
+    end
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      logic [3:0] others;
+      others = sink_wanted[bsink_r[s]];
+      others[bslot_of_port(bport_r[s])] = 1'b0;
+      contested[s] = other_work_r[s] || (others != '0) ||
+          ((drr_req[bport_r[s]] & ~drr_owner_hot[bport_r[s]]) != '0);
     end
   end
 
   // Admit one TLP per bound source, the first class of its path from the rotating pointer
   always_comb begin
-    admit      = '0;
-    admit_cls  = '{default: CLS_P};
-    admit_head = '0;
-    admit_ct   = '0;
-    burst_end  = '0;
+    admit     = '0;
+    admit_cls = '{default: CLS_P};
+    admit_sel = '0;
+    burst_end = '0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
       int   p;
       int   k;
       int   i;
-      logic owner;
       logic found;
       p = int'(bport_r[s]);
       k = int'(bslot_r[s]);
       i = port_at(s, k);
-      owner = owner_now[s];
       path_paid[s] = |paid_r[p][i];
       // The quantum ends the burst only when the source has TLPs for another port waiting
       // Count the reservation in progress with the burst's segments
-      spent_sum[s] = spent_r[s] + (take_r[s] ? SPENT_W'(take_segs_r[s]) : '0);
-      ahead_sum[s] = ahead_r[s] + (take_r[s] ? 6'(take_segs_r[s]) : '0);
-      spent[s] = (spent_sum[s] >= SPENT_W'(quantum[p][i])) && other_work_r[s];
+      spent_sum[s] = spent_r[s] + (take_r[s] ? SPENT_W'(take_segs[s]) : '0);
+      ahead_sum[s] = ahead_r[s] + (take_r[s] ? 6'(take_segs[s]) : '0);
+      spent[s] = (spent_sum[s] >= SPENT_W'(quantum_r[p][i])) && other_work_r[s];
       ahead_ok[s] = (o_turn_valid[bsink_r[s]] && (o_turn_src[bsink_r[s]] == 2'(s))) ||
           (ahead_sum[s] < 6'(AHEAD_SEGS));
-      for (int c = 0; c < NUM_CLS; c++) begin
-        path_head[s][c] = view[s][k][p][c];
-        path_ok[s][c]   = adm_ok[p][i][c];
-      end
+      // An end in this cycle reaches the queues before the start of this admission
+      open_ok[s] = (open_r[s] < OPEN_W'(XFER_OPEN_MAX)) || (i_end_valid[s] && i_end[s].report);
+      admit_go[s] = bound_r[s] && owner_now[s] && i_src_up[s] && i_src_room[s] &&
+          !i_src_hold[s] && open_ok[s] && ahead_ok[s] && !spent[s];
       found = 1'b0;
       for (int n = 0; n < NUM_CLS; n++) begin
         int c;
@@ -455,20 +558,18 @@ module kus_xbar_sched
         if (c >= NUM_CLS) begin
           c = c - NUM_CLS;
         end
-        if (bound_r[s] && owner && i_src_up[s] && i_src_room[s] && !i_src_hold[s] &&
-            ahead_ok[s] && !spent[s] && path_ok[s][c] && !found) begin
+        if (path_ok[s][c] && !found) begin
           found = 1'b1;
-          admit[s] = 1'b1;
+          admit_sel[s][c] = admit_go[s];
           admit_cls[s] = cls_e'(c);
-          admit_head[s] = path_head[s][c];
-          admit_ct[s] = arrived[p][i][c];
         end
       end
-      // End the burst when the arbiter moved on, the path has no head, or its heads have not
-      // been able to go for a few cycles (FIFO space, credits, a TLP ending on the slot) while
-      // the pipeline has room for the marker
-      burst_quit[s] = !owner || !i_src_up[s] || i_src_hold[s] || spent[s] ||
-          !(|view_valid[s][k][p]);
+      admit[s] = admit_go[s] && found;
+      // End the burst when the arbiter moved on, the path has no head while other work waits,
+      // or its heads have not been able to go for a few cycles (FIFO space, credits, a TLP
+      // ending on the slot, an empty path) while the pipeline has room for the marker
+      burst_quit[s] = !owner_now[s] || !i_src_up[s] || i_src_hold[s] || spent[s] ||
+          (!(|path_valid[s]) && contested[s]);
       // Every term of burst_quit or of an empty path_ok stops the admission, so the burst end
       // needs no term of the admission itself
       burst_end[s] = bound_r[s] && (i_src_room[s] || spent[s]) &&
@@ -487,20 +588,27 @@ module kus_xbar_sched
   end
 
   // Reserve credits, FIFO space and deficit in the cycle after the admission, from the
-  // reservation registers. The admission sees the counts less the reservation in progress.
+  // reservation registers. The admission sees the counts less the reservation in progress. One
+  // source at most takes a port, so the takes of the sources are merged with an OR.
   always_comb begin
     o_take      = '0;
     o_take_cr   = '0;
     o_take_segs = '0;
     drr_accept  = '0;
     drr_cost    = '0;
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (take_r[s]) begin
-        o_take[start_dest_r[s]][start_cls_r[s]]      = 1'b1;
-        o_take_cr[start_dest_r[s]][start_cls_r[s]]   = take_cr_r[s];
-        o_take_segs[start_dest_r[s]][start_cls_r[s]] = take_segs_r[s];
-        drr_accept[start_dest_r[s]][start_cls_r[s]]  = 1'b1;
-        drr_cost[start_dest_r[s]][start_cls_r[s]]    = quantum_t'(take_segs_r[s]);
+    for (int p = 0; p < NUM_DESTS; p++) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if (take_r[s] && (start_dest_r[s] == port_t'(p))) begin
+          drr_accept[p] = 1'b1;
+          drr_cost[p]   = drr_cost[p] | quantum_t'(take_segs[s]);
+          for (int c = 0; c < NUM_CLS; c++) begin
+            if (start_cls_r[s] == cls_e'(c)) begin
+              o_take[p][c]      = 1'b1;
+              o_take_cr[p][c]   = o_take_cr[p][c] | take_cr[s];
+              o_take_segs[p][c] = o_take_segs[p][c] | take_segs[s];
+            end
+          end
+        end
       end
     end
   end
@@ -548,22 +656,85 @@ module kus_xbar_sched
     end
   end
 
-  // Push the admitted TLP, or the marker that ends the burst, into the source
+  // Register the ends of the turns, which come late in the cycle from the bursts. A turn that
+  // ends anyway in this cycle drops its end, so that the end never meets the next owner.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drr_end_r <= '0;
+    end else begin
+      drr_end_r <= drr_end & ~drr_turn_ends;
+    end
+  end
+
+  // Register the admitted TLP, or the marker that ends the burst, for the source. The push
+  // register holds the three heads of the path and the one-hot select of the admitted class, so
+  // that the class pick does not reach the wide head fields. A marker selects no head and
+  // carries zeros.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_r          <= '0;
+      push_adm_r      <= '0;
+      push_sel_r      <= '0;
+      push_head_r     <= '0;
+      push_arriving_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        push_r[s]            <= admit[s] || burst_end[s];
+        push_adm_r[s]        <= '0;
+        push_adm_r[s].marker <= !admit[s];
+        push_adm_r[s].sink   <= bsink_r[s];
+        push_adm_r[s].port   <= bport_r[s];
+        push_adm_r[s].slot   <= bslot_r[s];
+        push_adm_r[s].cls    <= admit_cls[s];
+        push_sel_r[s]        <= admit_sel[s];
+        push_head_r[s]       <= path_head[s];
+        push_arriving_r[s]   <= path_arriving[s];
+      end
+    end
+  end
+
+  // Take the admitted head from the push register, two gates behind it
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      o_push[s]                = admit[s] || burst_end[s];
-      o_push_adm[s]            = '0;
-      o_push_adm[s].marker     = !admit[s];
-      o_push_adm[s].sink       = bsink_r[s];
-      o_push_adm[s].port       = bport_r[s];
-      o_push_adm[s].slot       = bslot_r[s];
-      o_push_adm[s].cls        = admit_cls[s];
-      o_push_adm[s].hid        = admit_head[s].hid;
-      o_push_adm[s].segs       = admit_head[s].segs;
-      o_push_adm[s].data_cr    = admit_head[s].data_cr;
-      o_push_adm[s].disp       = admit_head[s].disp;
-      o_push_adm[s].t0_convert = admit_head[s].t0_convert;
-      o_push_adm[s].ct         = admit_ct[s];
+      push_head[s]     = '0;
+      o_push_adm[s]    = push_adm_r[s];
+      o_push_adm[s].ct = 1'b0;
+      for (int c = 0; c < NUM_CLS; c++) begin
+        if (push_sel_r[s][c]) begin
+          push_head[s]     = push_head[s] | push_head_r[s][c];
+          o_push_adm[s].ct = o_push_adm[s].ct | push_arriving_r[s][c];
+        end
+      end
+      o_push_adm[s].hid        = push_head[s].hid;
+      o_push_adm[s].segs       = push_head[s].segs;
+      o_push_adm[s].data_cr    = push_head[s].data_cr;
+      o_push_adm[s].disp       = push_head[s].disp;
+      o_push_adm[s].t0_convert = push_head[s].t0_convert;
+    end
+  end
+
+  assign o_push = push_r;
+
+  // Count the transfers open toward the queues of each source, from the admission on, because
+  // the source counts a TLP only once the push register reaches it. A retry ends every open
+  // transfer, and a source in reset has none.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        logic opened;
+        logic closed;
+        opened = admit[s] && !i_src_retry_now[s];
+        closed = i_end_valid[s] && i_end[s].report;
+        if (!i_src_up[s] || (closed && (i_end[s].result == XFER_RETRY))) begin
+          open_r[s] <= '0;
+        end else if (opened) begin
+          open_r[s] <= open_r[s] + OPEN_W'(1) - OPEN_W'(closed);
+        end else begin
+          open_r[s] <= open_r[s] - OPEN_W'(closed);
+        end
+      end
     end
   end
 
@@ -577,8 +748,6 @@ module kus_xbar_sched
       start_dest_r <= '0;
       start_cls_r  <= '{default: CLS_P};
       take_r       <= '0;
-      take_cr_r    <= '0;
-      take_segs_r  <= '0;
     end else begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         start_r[s]      <= admit[s] && !i_src_retry_now[s];
@@ -586,9 +755,16 @@ module kus_xbar_sched
         start_dest_r[s] <= bport_r[s];
         start_cls_r[s]  <= admit_cls[s];
         take_r[s]       <= admit[s];
-        take_cr_r[s]    <= admit_head[s].data_cr;
-        take_segs_r[s]  <= admit_head[s].segs;
       end
+    end
+  end
+
+  // Take the reservation's credits and segments from the push register, which holds the same
+  // admission
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      take_cr[s]   = push_head[s].data_cr;
+      take_segs[s] = push_head[s].segs;
     end
   end
 
@@ -618,11 +794,12 @@ module kus_xbar_sched
       other_work_r <= '0;
       stuck_r      <= '0;
     end else begin
-      // Count the cycles in which each port's owner could not go while another could
+      // Count the cycles in which each port's owner could not go while another could, and start
+      // again when the count ends the turn and when the turn ends
       for (int p = 0; p < NUM_DESTS; p++) begin
-        if (!owner_stuck[p] || drr_end[p]) begin
+        if (!owner_stuck[p] || (stuck_r[p] == WAIT_MAX) || drr_turn_ends[p]) begin
           stuck_r[p] <= '0;
-        end else if (stuck_r[p] != WAIT_MAX) begin
+        end else begin
           stuck_r[p] <= stuck_r[p] + 1'b1;
         end
       end
@@ -638,7 +815,7 @@ module kus_xbar_sched
           bound_r[s]                 <= 1'b1;
           bsink_r[s]                 <= bind_sink[s];
           bport_r[s]                 <= bind_port[s];
-          bslot_r[s]                 <= slot_t'(xb_slot_of(int'(offer_owner[bind_port[s]])));
+          bslot_r[s]                 <= bind_slot[s];
           sink_bound_r[bind_sink[s]] <= 1'b1;
         end
         if (admit[s]) begin
@@ -656,13 +833,13 @@ module kus_xbar_sched
         if (bind_now[s]) begin
           spent_r[s] <= '0;
         end else if (take_r[s] && (spent_r[s] < SPENT_W'(512))) begin
-          spent_r[s] <= spent_r[s] + SPENT_W'(take_segs_r[s]);
+          spent_r[s] <= spent_r[s] + SPENT_W'(take_segs[s]);
         end
         // Count the segments a burst admits before its sink's turn comes
         if (bind_now[s]) begin
           ahead_r[s] <= '0;
         end else if (take_r[s] && (ahead_r[s] < 6'(AHEAD_SEGS))) begin
-          ahead_r[s] <= ahead_r[s] + 6'(take_segs_r[s]);
+          ahead_r[s] <= ahead_r[s] + 6'(take_segs[s]);
         end
         // Count the cycles in which a bound burst could admit nothing
         if (!bound_r[s] || admit[s] || !i_src_room[s] || !ahead_ok[s]) begin
@@ -721,6 +898,16 @@ module kus_xbar_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         admit[s] |-> (bound_r[s] && sink_bound_r[bsink_r[s]] && i_src_room[s]));
 
+    a_open_within_queue_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r[s] <= OPEN_W'(XFER_OPEN_MAX));
+
+    // A burst is bound on its port's next owner, so its first admission finds its turn
+    a_bind_on_next_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        bind_now[s] |=> drr_owner_hot[bport_r[s]][port_at(
+        s, int'(bslot_r[s])
+    )]);
+
   end
 
   // A charge that ends a turn is never met by a release of it, so the look-ahead pick holds
@@ -730,7 +917,7 @@ module kus_xbar_sched
   end
 
   a_local_never_cut_through :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !admit_ct[LOCAL_SOURCE]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_push_adm[LOCAL_SOURCE].ct);
 
   for (genvar e = 0; e < NUM_SINKS; e++) begin : g_sink_checks
     a_one_burst_per_sink :

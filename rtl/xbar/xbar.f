@@ -3,6 +3,7 @@ rtl/xbar/kus_xbar_credit.sv
 rtl/xbar/kus_xbar_guard.sv
 rtl/xbar/kus_xbar_req.sv
 rtl/xbar/kus_xbar_turn.sv
+rtl/xbar/kus_xbar_drr.sv
 rtl/xbar/kus_xbar_sched.sv
 rtl/xbar/kus_xbar_stage.sv
 rtl/xbar/kus_xbar_pack.sv
