@@ -451,11 +451,12 @@ cycles. The DW-packed receive front end came later, and its sequence filter
 and receive FIFO take 9 cycles in front of the segment pipeline when the FIFO
 is empty. Only the total is measured, by ``top_latency`` and
 ``top_min_latency``, and it equals the sum. The crossbar's 8 cycles are the
-request, the arbiter's owner, the burst and the admission, then the header
-read, capture, packing and assembly. Its start register toward the queues and
-its reservation stage, which adds the admission to the credit counts and the
+request, the arbiter's owner with the burst bound in the same cycle, the
+admission into the push register, then the header read from that register,
+capture, packing and assembly. Its start register toward the queues and its
+reservation stage, which adds the admission to the credit counts and the
 deficit a cycle later, are off this path, because a source reads the header
-entry in the cycle of the admission.
+entry in the cycle after the admission, from the push register.
 
 At the ASAP7 slow corner a 32-bit add takes 1.1 ns of the 1.67 ns cycle, so
 each stage holds about one add or compare and its mux. Window compares, LCRC

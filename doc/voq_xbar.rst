@@ -214,7 +214,7 @@ so the pop has the whole cycle. Paths and queues are numbered by
 The crossbar is ``kus_xbar`` with ``kus_xbar_sched`` (bursts and admissions),
 its ``kus_xbar_req`` (requests and the admission check of every head) and that
 unit's ``kus_xbar_guard`` (cut-through rule, retried TLPs and the bad TLP
-guard), ``kus_drr_arb`` (the arbiter of each egress port),
+guard), ``kus_xbar_drr`` (the arbiter of each egress port),
 ``kus_xbar_turn`` (the order of the bursts at each sink),
 ``kus_xbar_credit`` (reservations), and per source ``kus_xbar_src``
 (open TLPs, header capture and ends), ``kus_xbar_build`` (packing decision),
@@ -457,8 +457,9 @@ four sinks (three egress stacks and the local port). Each source is a
 pipeline:
 
 1. *Admission* (``kus_xbar_sched``): at most one TLP per cycle from the
-   source's current burst, with its credits and FIFO space reserved and its
-   header entry read.
+   source's current burst, registered in the scheduler's push register, with
+   its credits and FIFO space reserved a cycle later. The source writes it
+   into its table and reads its header entry from the push register.
 2. *Header* (``kus_xbar_src``): the header entry arrives two cycles later into
    the source's table of open TLPs. The TLP's payload cells are counted from
    its data credits in the cycle between, so the count is in the table when
@@ -511,26 +512,30 @@ the cycle in which a queue first shows a complete TLP at its head.
      - Requests per egress port, ingress port and class (wanted, with
        credits, with credits and FIFO space).
    * - G
-     - ``kus_drr_arb``, ``kus_xbar_sched``
-     - 2, 3
-     - The owner of each egress port's arbiter (2), then the burst bound by
-       the sink's offer and the source's accept (3).
+     - ``kus_xbar_drr``, ``kus_xbar_sched``
+     - 2
+     - The owner of each egress port's arbiter, and in the same cycle the
+       burst bound by the sink's offer and the source's accept.
    * - A
      - ``kus_xbar_sched``
+     - 3
+     - The admission of one TLP of the burst's path: the push register
+       toward the source (the three heads of the path and the admitted
+       class), the start register, and the reservation registers.
+   * - H
+     - ``kus_xbar_src``
      - 4
-     - The admission of one TLP of the burst's path: the TLP pushed into the
-       source's table, the start written into the start register, and its
-       port, class, data credits and segments written into the reservation
-       registers.
+     - The TLP written into the source's table, its header entry read in
+       cycle 3 from the push register.
    * - V
-     - ``kus_xbar_credit``, ``kus_drr_arb``
-     - 5
+     - ``kus_xbar_credit``, ``kus_xbar_drr``
+     - 4
      - The reservation, taken from the reservation registers: credits and
        FIFO space added to the counts, and the arbiter charged with the
        frame's segments.
    * - S
      - ``kus_voq``
-     - 5
+     - 4
      - The pop of the started head, taken from the crossbar's start
        register.
 
@@ -539,7 +544,8 @@ port (``port_state_r``, which ``kus_xbar`` and every ``kus_voq`` instance read
 instead of the state from ``kus_hpc``), the stack resets (``stack_up_r``), the
 data link controls with the cut-through enable (``xbar_csr_dl_r``) and the
 arbitration weights (``weight_r``). Each is one register, so the admission and the flush walk of
-a port see a change in the same cycle. The partner's credit limits and their
+a port see a change in the same cycle. The scheduler registers the quanta of every arbiter from
+``weight_r`` once more, so a weight change applies one cycle later. The partner's credit limits and their
 valid bits reach the crossbar directly, and a take in the cycle the limit
 becomes invalid is cleared with the counts.
 
@@ -556,14 +562,29 @@ for its own size. The rule itself is unchanged (see Cut-through below). The
 requests use the rule of the cycle, and the admission the rule registered in
 the cycle before for the TLP the slot showed then.
 
-Stage A reads the registered requests only to know which burst to serve. For
-the TLP it admits it compares the head's credits and segments with the
-remainders of ``kus_xbar_credit`` and with the shared controls. A
-remainder is the registered count less the reservation that stage V applies
-in the same cycle, and both come from registers, so the subtraction is done
-before the heads arrive. Stage V adds the admission of the cycle before to
-the counts and charges the arbiter with it. No arithmetic step follows the
-class selection of stage A in its own cycle.
+Stage G starts from registers alone: the requests, the arbiters' state and
+the bursts. Each arbiter shows, besides its owner, the owner that its turn
+has in the next cycle if it ends in this one, picked from the registered
+requests. A port without an owner, or whose turn ends in this cycle, is
+offered to that next owner, so the burst binds in the cycle in which the
+arbiter takes its owner. The charge of stage V, which decides late whether
+the turn ends, only selects between the two offers.
+
+Stage A reads the registered requests only to know which burst to serve. It
+selects the three heads of the burst's path with the registered burst, and
+compares their credits and segments with the remainders of
+``kus_xbar_credit`` and with the shared controls. A remainder is the
+registered count less the reservation that stage V applies in the same
+cycle, and both come from registers, so the subtraction is done before the
+heads arrive. The admission is registered: the push register holds the
+three heads of the path and a one-hot select of the admitted class, so no
+class selection follows the decision in its own cycle. Toward the source,
+each field of the admitted head is an AND-OR of two gates behind the push
+register (``push_sel_r`` and ``push_head_r`` of ``kus_xbar_sched``), and so
+are the header read address ``o_hdr_rd_hid`` and ``o_lhdr_rd_hid`` of
+``kus_xbar``. The start, slot, port, class and marker are register outputs.
+Stage V adds the admission of the cycle before to the counts and charges the
+arbiter with it.
 
 Two admissions of one source
 ''''''''''''''''''''''''''''
@@ -579,9 +600,18 @@ goes toward the same egress port and ingress slot.
   and the start register again holds at most the pop of *t* + 1, so the
   next entry is used once more. A queue is admitted in every cycle with a
   view two entries deep, and never a third.
+* *Open transfers.* The source counts an admission once the push register
+  reaches it, a cycle after the decision, so its room (``o_room``) can miss
+  the admission in the push register. The scheduler therefore counts the
+  transfers open toward the queues of each source itself, from the
+  admission to the end report, and admits while fewer than
+  ``XFER_OPEN_MAX`` are open or an end report leaves in the cycle, because
+  that end reaches the queues before the admission's start. A retry end or a
+  source in reset clears the count.
 * *Retry.* A source that decides a retry in cycle *y* holds its admissions
-  from *y* + 1. An admission made in *y* is pushed as cancelled, and its start
-  is dropped from the start register, so ``kus_voq`` never opens it. The
+  from *y* + 1. An admission made in *y* reaches the source in *y* + 1,
+  which takes it as cancelled because it holds, and its start is dropped
+  from the start register, so ``kus_voq`` never opens it. The
   retry reaches the queues later through the end queue, and it rolls back
   exactly the transfers that were started. The hold lasts until the source's
   table and end queue are empty and one cycle more, so the queues hide their
@@ -592,7 +622,8 @@ goes toward the same egress port and ingress slot.
   time its report takes to reach the queue. The guard holds two header
   entries per slot. A bad end that pushes out an entry still held blocks
   every TLP of the slot for 31 cycles instead. A TLP whose bad end comes in the
-  cycle of its admission or the cycle before is dropped by its source. Its
+  cycle of its admission or the cycle after, when the push register reaches
+  the source, is dropped by its source. Its
   start has reached ``kus_voq``, which marks the open transfer bad and frees
   it once, at its end, and the source releases its reservation and refunds
   its charge.
@@ -603,11 +634,19 @@ goes toward the same egress port and ingress slot.
   without credit, the owner's turn ends in that cycle (``o_spending``), and
   stage A admits nothing for the port. A deficit therefore goes below zero by
   less than one frame of 17 segments (``a_deficit_lower_bound`` in
-  ``kus_drr_arb``). The segments of a TLP that ends in retry or drop,
+  ``kus_xbar_drr``). The segments of a TLP that ends in retry or drop,
   including an admission cancelled by its source's retry, are refunded to
   its ingress port when its end leaves the end queue. An owner gets the whole
-  refund, and any other ingress port at most up to a deficit of zero, so a
-  refund never gives credit to a port that does not hold the turn.
+  refund up to its quantum, and any other ingress port at most up to a
+  deficit of zero, so a refund never gives credit to a port that does not
+  hold the turn. The arbiter adds a refund in the cycle after it arrives,
+  together with that cycle's charge.
+* *End of a turn.* A burst that ends decides late in the cycle whether its
+  port's turn ends with it. The scheduler registers that end
+  (``drr_end_r``), and the arbiter applies it in the next cycle, which is
+  also the cycle in which the released port is offered to the next owner.
+  An end is dropped when the turn ends in its own cycle anyway, so that it
+  never meets the next owner.
 
 Two admissions toward one sink
 ''''''''''''''''''''''''''''''
@@ -678,24 +717,27 @@ The request, grant and accept round runs over registered stages:
    registered with it: whether the partner's credits less what is consumed
    and reserved cover the frame, and whether the FIFO space does as well.
 2. *Grant.* One deficit round-robin arbiter per egress port
-   (``kus_drr_arb``, quanta of ``i_weight`` in segments, doubled at an x16
+   (``kus_xbar_drr``, quanta of ``i_weight`` in segments, doubled at an x16
    port) keeps an owner among the ingress ports that request it, whatever
    the room at the port. An
    egress stack whose burst is not admitting, or whose burst ends in this
    cycle because its port's arbiter moved on, and whose order queue has room
    offers one of its ports, in round robin, to the source of that port's
-   owner, once the owner's head fits in the credits and the FIFO space.
+   owner, once the owner's head fits in the credits and the FIFO space. A
+   port without an owner, or whose turn ends in this cycle, is offered to
+   the owner that its arbiter takes for the next cycle.
 3. *Accept.* A source whose burst is not admitting takes one offer, in round
    robin among the egress stacks, and binds a burst (source, ingress slot,
    egress port) in a register. The sink records the source in its order
-   queue of bursts.
+   queue of bursts in the next cycle, and its room counts that record.
 4. *Admission.* Every cycle a bound source admits the first class of its
    path, from a rotating pointer, whose head is valid, whose credits and FIFO
    space less what is consumed and reserved cover it (checked against the
    registered counts less the reservation of the previous cycle's
-   admission), and which may leave the ingress buffer. In the next cycle the
-   reservation registers charge the arbiter with the frame's segments and
-   reserve the credits and FIFO space. The burst ends
+   admission), and which may leave the ingress buffer. The admission is
+   registered, and in the next cycle the source takes it from the push
+   register while the reservation registers charge the arbiter with the
+   frame's segments and reserve the credits and FIFO space. The burst ends
    when the arbiter moves on, when the burst has admitted its port's quantum
    in segments and its source has heads for another egress port
    waiting (a source whose port the arbiter keeps granting, being the only
@@ -726,13 +768,15 @@ admits while fewer than ``XFER_OPEN_MAX`` TLPs are open toward its queues.
 When a port's arbiter moves on from a bound burst, the next burst of the
 sink binds in the cycle the previous one pushes its marker, so a sink loses
 one admission cycle at each change of source. The grant looks ahead for the
-turn that a charge ends: in the cycle of that charge the arbiter shows the
-owner it has picked for the next cycle (``o_next_valid`` and
-``o_next_idx``), the bound burst ends, and the sink offers the port to the
-next owner's source at once.
+turn that a charge ends: in every cycle the arbiter shows the owner it takes
+for the next cycle if the turn ends (``o_next``), so in the cycle of the
+charge that ends a turn the bound burst ends and the sink offers the port to
+the next owner's source at once. The same offer binds the first burst of an
+idle port in the cycle in which its arbiter takes an owner.
 
 A TLP can be admitted in the cycle its end arrives on the slot. The source
-checks the end reports of that cycle and of the cycle before as it writes the
+checks the end reports of the cycle in which the push register reaches it and
+of the cycle before, which is the admission's cycle, as it writes the
 admission into its table: such a TLP is taken as fully arrived, with the cell
 numbers of its header entry, and one that ended bad is dropped (the queues,
 which get its bad report while it is open, free it at its end). The
@@ -740,12 +784,13 @@ admission therefore does not wait for the end reports, which arrive late in
 the cycle. A source reports a retry to the scheduler from a register, one
 cycle after the retry, while its hold already stops its admissions.
 
-The admission stage judges every head in parallel (valid, FIFO space and
-credits against the registered remainders, the cut-through rule and the
-bad-TLP guard) into one bit per egress port, ingress port
-and class, and a bound source only selects the three bits of its path with
-its registered burst, so that the admission and the start toward the queues
-fit in one cycle and the reservation follows in the next. The admission compares the heads only
+The admission stage selects the three heads of each bound source's path with
+its registered burst and judges them (valid, FIFO space and credits against
+the registered remainders, the cut-through rule and the bad-TLP guard), so
+that the admission and its registers fit in one cycle and the reservation
+follows in the next. A request judges a head whose TLP is arriving by the
+threshold of the head's own size, which the slot compares with its arrived
+cell count in the cycle. The admission compares the heads only
 with registered views of the slots: a head whose TLP its slot showed in the
 cycle before is judged by that cycle's start rule, whether the TLP is still
 arriving or has just ended. A TLP that ended without meeting the rule is
