@@ -741,9 +741,13 @@ The request, grant and accept round runs over registered stages:
    when the arbiter moves on, when the burst has admitted its port's quantum
    in segments and its source has heads for another egress port
    waiting (a source whose port the arbiter keeps granting, being the only
-   requester, must still serve its other sinks), when the path has no head,
-   or when its heads have been blocked for seven cycles (FIFO space,
-   credits, the cut-through rule) while the source's pipeline has room.
+   requester, must still serve its other sinks), when the path has no head
+   while another ingress port requests a port of its sink or its source has
+   heads for another port, or when its heads have been blocked or its path
+   empty for seven cycles (FIFO space, credits, the cut-through rule) while
+   the source's pipeline has room. A path that its queue feeds at about the
+   sink's rate therefore keeps its burst, and its next TLP is admitted as
+   its head arrives instead of after a new request, grant and bind.
    A marker then goes down the source's pipeline behind the burst's last
    TLP.
 

@@ -47,6 +47,7 @@ module kus_xbar_drr #(
   deficit_t [N-1:0] kept;
   deficit_t [N-1:0] refilled;
   logic     [N-1:0] positive;
+  logic     [N-1:0] waiting_positive;
   deficit_t         owner_deficit;
   deficit_t         owner_quantum;
   sum_t             owner_refill;
@@ -94,14 +95,6 @@ module kus_xbar_drr #(
     return one;
   endfunction
 
-  // Limit a refunded deficit: the owner of the next cycle keeps at most its quantum and every
-  // other requester at most a deficit of zero, so that a refund never makes a requester that
-  // waits for its turn richer
-  function automatic deficit_t limit(sum_t sum, logic owner, sum_t quantum);
-    if (owner) return (sum > quantum) ? deficit_t'(quantum) : deficit_t'(sum);
-    return (sum > sum_t'(0)) ? deficit_t'(0) : deficit_t'(sum);
-  endfunction
-
   // Sum every deficit with its refund and its refill ahead of the charge. A requester that does
   // not own the turn has a deficit between zero and less than one charge below it, so its refill
   // is positive when its quantum exceeds that debt, a compare of a few bits.
@@ -109,11 +102,20 @@ module kus_xbar_drr #(
     logic [DEBT_W-1:0] debt;
     assign debt = DEBT_W'(-deficit_r[i]);
     assign with_refund[i] = sum_t'(deficit_r[i]) + sum_t'({1'b0, i_refund[i]});
-    assign with_refill[i] = with_refund[i] + sum_t'({1'b0, i_quantum[i]});
-    assign positive[i] = (owner_valid_r && owner_r[i]) ? renewed_positive :
-        ((i_quantum[i] >> DEBT_W) != '0) || (i_quantum[i][DEBT_W-1:0] > debt);
-    assign kept[i] = limit(with_refund[i], 1'b0, sum_t'({1'b0, i_quantum[i]}));
-    assign refilled[i] = limit(with_refill[i], positive[i], sum_t'({1'b0, i_quantum[i]}));
+    assign with_refill[i] = sum_t'(deficit_r[i]) + sum_t'({1'b0, i_quantum[i]}) +
+        sum_t'({1'b0, i_refund[i]});
+    assign waiting_positive[i] = ((i_quantum[i] >> DEBT_W) != '0) ||
+        (i_quantum[i][DEBT_W-1:0] > debt);
+    assign positive[i] = (owner_valid_r && owner_r[i]) ? renewed_positive : waiting_positive[i];
+    // Limit the refunded deficits: the owner of the next cycle keeps at most its quantum and
+    // every other requester at most a deficit of zero, so that a refund never makes a requester
+    // that waits for its turn richer. The refill exceeds the quantum exactly when the refunded
+    // deficit is positive, so each limit is the sign of a sum.
+    assign kept[i] = (with_refund[i] > sum_t'(0)) ? deficit_t'(0) : deficit_t'(with_refund[i]);
+    assign refilled[i] = waiting_positive[i] ?
+        ((with_refund[i] > sum_t'(0)) ? deficit_t'({1'b0, i_quantum[i]}) :
+         deficit_t'(with_refill[i])) :
+        ((with_refill[i] > sum_t'(0)) ? deficit_t'(0) : deficit_t'(with_refill[i]));
   end
 
   // Select the owner's deficit, quantum and sums

@@ -105,9 +105,8 @@ module kus_xbar_sched
   segs_t           [NUM_SOURCES-1:0]                               take_segs;
   logic            [  NUM_DESTS-1:0]                               drr_spending;
   quantum_t        [  NUM_DESTS-1:0][  NUM_DESTS-1:0]              drr_refund;
-  logic            [NUM_SOURCES-1:0]                               refund_r;
-  port_t           [NUM_SOURCES-1:0]                               refund_port_r;
-  slot_t           [NUM_SOURCES-1:0]                               refund_slot_r;
+  logic            [NUM_SOURCES-1:0][  NUM_DESTS-1:0]              refund_port_r;
+  logic            [NUM_SOURCES-1:0][STACK_SLOTS-1:0]              refund_slot_r;
   segs_t           [NUM_SOURCES-1:0]                               refund_segs_r;
   logic            [  NUM_DESTS-1:0][  NUM_DESTS-1:0]              drr_next;
   logic            [  NUM_DESTS-1:0]                               offer_next;
@@ -270,19 +269,23 @@ module kus_xbar_sched
     end
   end
 
-  // Register the refund of every TLP that ends in retry or drop, and give it to its port's arbiter
-  // in the next cycle. The end queue of a source sends one end per cycle.
+  // Register the refund of every TLP that ends in retry or drop, decoded by egress port and
+  // ingress slot, and give it to its port's arbiter in the next cycle. The end queue of a source
+  // sends one end per cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      refund_r      <= '0;
       refund_port_r <= '0;
       refund_slot_r <= '0;
       refund_segs_r <= '0;
     end else begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        refund_r[s]      <= i_end_valid[s] && (i_end[s].result != XFER_COMMIT);
-        refund_port_r[s] <= i_end[s].port;
-        refund_slot_r[s] <= i_end[s].slot;
+        for (int p = 0; p < NUM_DESTS; p++) begin
+          refund_port_r[s][p] <= i_end_valid[s] && (i_end[s].result != XFER_COMMIT) &&
+              (i_end[s].port == port_t'(p));
+        end
+        for (int k = 0; k < STACK_SLOTS; k++) begin
+          refund_slot_r[s][k] <= (i_end[s].slot == slot_t'(k));
+        end
         refund_segs_r[s] <= i_end[s].segs;
       end
     end
@@ -292,9 +295,12 @@ module kus_xbar_sched
     drr_refund = '0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
       for (int k = 0; k < STACK_SLOTS; k++) begin
-        if (refund_r[s] && (refund_slot_r[s] == slot_t'(k)) &&
-            (((s != 0) && (s != LOCAL_SOURCE)) || (k == 0))) begin
-          drr_refund[refund_port_r[s]][port_at(s, k)] = quantum_t'(refund_segs_r[s]);
+        if (((s != 0) && (s != LOCAL_SOURCE)) || (k == 0)) begin
+          for (int p = 0; p < NUM_DESTS; p++) begin
+            if (refund_port_r[s][p] && refund_slot_r[s][k]) begin
+              drr_refund[p][port_at(s, k)] = quantum_t'(refund_segs_r[s]);
+            end
+          end
         end
       end
     end
@@ -760,11 +766,12 @@ module kus_xbar_sched
   end
 
   // Take the reservation's credits and segments from the push register, which holds the same
-  // admission
+  // admission, selected by the start register's class so that the charge does not wait for the
+  // wide select of the heads
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      take_cr[s]   = push_head[s].data_cr;
-      take_segs[s] = push_head[s].segs;
+      take_cr[s]   = take_r[s] ? push_head_r[s][start_cls_r[s]].data_cr : '0;
+      take_segs[s] = take_r[s] ? push_head_r[s][start_cls_r[s]].segs : '0;
     end
   end
 
