@@ -723,7 +723,9 @@ module kus_xbar_sched
 
   // Count the transfers open toward the queues of each source, from the admission on, because
   // the source counts a TLP only once the push register reaches it. A retry ends every open
-  // transfer, and a source in reset has none.
+  // transfer, and a source in reset has none. An admission that its source's retry cancels is
+  // counted as well, which only holds admissions back until the retry's end clears the count,
+  // and keeps the late retry out of the count.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r <= '0;
@@ -731,7 +733,7 @@ module kus_xbar_sched
       for (int s = 0; s < NUM_SOURCES; s++) begin
         logic opened;
         logic closed;
-        opened = admit[s] && !i_src_retry_now[s];
+        opened = admit[s];
         closed = i_end_valid[s] && i_end[s].report;
         if (!i_src_up[s] || (closed && (i_end[s].result == XFER_RETRY))) begin
           open_r[s] <= '0;
