@@ -87,6 +87,7 @@ module kus_voq
   logic                                       rolling;
   logic                                       pushf;
   qidx_t                                      pushf_q;
+  logic        [  NUM_QUEUES-1:0]             pushf_sel;
   node_t                                      pushf_node;
   voq_node_t                                  pushf_info;
   logic        [   NUM_PATHS-1:0]             open_posted_valid;
@@ -121,6 +122,9 @@ module kus_voq
   voq_qevent_t                                queue_event;
   qidx_t                                      start_q;
   logic        [  NUM_QUEUES-1:0]             start_sel;
+  logic        [   NUM_PATHS-1:0]             start_psel;
+  logic        [   NUM_PATHS-1:0]             start_posted;
+  voq_seq_t                                   start_seq;
   node_t                                      start_node;
   logic                                       start;
   logic                                       started_r;
@@ -130,9 +134,10 @@ module kus_voq
   logic                                       walk_move;
   logic                                       walk_go;
   qidx_t                                      walk_q;
+  logic        [  NUM_QUEUES-1:0]             walk_qsel;
   node_t                                      walk_node;
-  qidx_t                                      walk_app_q;
-  path_t                                      walk_app_path;
+  logic        [  NUM_QUEUES-1:0]             walk_app_qsel;
+  logic        [   NUM_PATHS-1:0]             walk_app_psel;
   voq_node_t                                  walk_info;
 
   // Decision stage
@@ -156,19 +161,20 @@ module kus_voq
   node_t                                      bc_spare_node;
   logic                                       bc_start;
   port_t                                      bc_dest;
+  logic        [   NUM_DESTS-1:0]             bc_dest_sel;
   logic        [BCAST_GROUPS-1:0]             grp_bad;
   logic                                       spare_take;
 
-  // Append
+  // Append, and the posted entry that the ID table counts
   logic                                       app_valid;
   node_t                                      app_node;
   voq_node_t                                  app_info;
-  logic                                       app_posted;
-  logic        [            15:0]             app_id;
   logic        [  NUM_QUEUES-1:0]             app_qsel;
-  logic        [   NUM_PATHS-1:0]             app_psel;
-  voq_seq_t                                   app_seq;
-  logic                                       app_untracked;
+  logic                                       track;
+  logic        [   NUM_PATHS-1:0]             track_psel;
+  logic        [            15:0]             track_id;
+  voq_seq_t    [   NUM_PATHS-1:0]             path_seq;
+  logic        [   NUM_PATHS-1:0]             path_untracked;
 
   // Releases: A from the crossbar end and the rollback, B from the walk and the unlink
   logic                                       rel_a_valid;
@@ -196,6 +202,7 @@ module kus_voq
   logic                                       fix_prep;
   logic                                       fix_valid;
   qidx_t                                      fix_q_r;
+  logic        [  NUM_QUEUES-1:0]             fix_sel;
   voq_node_t                                  fix_info;
   node_t                                      fix_node;
   logic                                       fix_is_head;
@@ -214,6 +221,25 @@ module kus_voq
   // Crossbar start, from the start register of the crossbar. It pops the current head.
   assign start_q = qidx_t'(voq_queue_of(NUM_SLOTS, i_xfer_slot, i_xfer_dest, i_xfer_cls));
   assign start   = i_xfer_start;
+
+  // Decode the started path one-hot from the slot and port, for the node RAM address, which
+  // takes the class in its last multiplexer
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      start_psel[p] = start && ((NUM_SLOTS == 1) || (i_xfer_slot == slot_t'(p / NUM_DESTS))) &&
+          (i_xfer_dest == port_t'(p % NUM_DESTS));
+    end
+  end
+
+  // Take the path and stamp of a posted start for the oldest open posted entries, through the
+  // path select and the posted queues alone
+  always_comb begin
+    start_seq = '0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      start_posted[p] = start_psel[p] && (i_xfer_cls == CLS_P);
+      start_seq = start_seq | (q_info[p*NUM_CLS+int'(CLS_P)].seq & {VOQ_SEQ_W{start_psel[p]}});
+    end
+  end
 
   // Decode the started queue one-hot from the slot, port and class, and take its head node
   always_comb begin
@@ -248,10 +274,11 @@ module kus_voq
       .o_go         (walk_go),
       .o_move       (walk_move),
       .o_q          (walk_q),
+      .o_qsel       (walk_qsel),
       .o_node       (walk_node),
       .o_info       (walk_info),
-      .o_app_q      (walk_app_q),
-      .o_app_path   (walk_app_path)
+      .o_app_qsel   (walk_app_qsel),
+      .o_app_psel   (walk_app_psel)
   );
 
   // Decision stage and append
@@ -277,14 +304,15 @@ module kus_voq
       .i_walk_move     (walk_move),
       .i_walk_info     (walk_info),
       .i_walk_node     (walk_node),
-      .i_walk_app_q    (walk_app_q),
-      .i_walk_app_path (walk_app_path),
+      .i_walk_app_qsel (walk_app_qsel),
+      .i_walk_app_psel (walk_app_psel),
       .i_bc_active     (bc_active),
       .i_bc_first      (bc_first),
       .i_bc_none       (bc_none),
       .i_bc_room       (bc_room),
       .i_bc_last       (bc_last_copy),
       .i_bc_dest       (bc_dest),
+      .i_bc_dest_sel   (bc_dest_sel),
       .i_bc_group      (bc_group),
       .i_bc_spare_node (bc_spare_node),
       .o_bc_start      (bc_start),
@@ -297,15 +325,15 @@ module kus_voq
       .o_free          (dec_free),
       .o_append        (dec_append),
       .o_done          (dec_done),
-      .i_app_seq       (app_seq),
-      .i_app_untracked (app_untracked),
+      .i_path_seq      (path_seq),
+      .i_untracked     (path_untracked),
       .o_app_valid     (app_valid),
       .o_app_qsel      (app_qsel),
-      .o_app_psel      (app_psel),
       .o_app_node      (app_node),
       .o_app_info      (app_info),
-      .o_app_posted    (app_posted),
-      .o_app_id        (app_id)
+      .o_track         (track),
+      .o_track_psel    (track_psel),
+      .o_track_id      (track_id)
   );
 
   // Releases of nodes that leave for good
@@ -332,6 +360,7 @@ module kus_voq
       .o_room         (bc_room),
       .o_last         (bc_last_copy),
       .o_dest         (bc_dest),
+      .o_dest_sel     (bc_dest_sel),
       .o_group        (bc_group),
       .o_spare_node   (bc_spare_node),
       .i_rel_a_valid  (rel_a_valid),
@@ -371,7 +400,13 @@ module kus_voq
       .i_dec_done     (dec_done),
       .i_bc_busy      (bc_active || bc_start),
       .i_arrived      (arrived_r),
+      .i_arrive       (dec_done || bc_start),
+      .i_arrive_hid   (dec_hid),
       .i_queued       (queued_r),
+      .i_started      (started_r),
+      .i_started_node (started_node_r),
+      .i_pushf        (pushf && !pushf_info.bcast),
+      .i_pushf_hid    (pushf_info.hid),
       .i_open_hit     (open_bad_hit),
       .i_open_empty   (open_empty),
       .i_group_hit    (bad_group_hit),
@@ -388,6 +423,7 @@ module kus_voq
       .o_prep         (fix_prep),
       .o_fix          (fix_valid),
       .o_fix_q        (fix_q_r),
+      .o_fix_sel      (fix_sel),
       .o_fix_is_head  (fix_is_head),
       .o_lock         (lock_r)
   );
@@ -397,18 +433,24 @@ module kus_voq
 
   // Pops, push in front, unlink and append of this cycle
   always_comb begin
-    queue_event                           = '0;
-    queue_event.pop_a                     = start;
-    queue_event.pop_a_q                   = voq_qidx_t'(start_q);
+    queue_event = '0;
+    queue_event.pop_a = start;
+    queue_event.pop_a_q = voq_qidx_t'(start_q);
     queue_event.pop_a_sel[NUM_QUEUES-1:0] = start_sel;
-    queue_event.pop_b                     = walk_go || (fix_valid && fix_is_head);
-    queue_event.pop_b_q                   = fix_valid ? voq_qidx_t'(fix_q_r) : voq_qidx_t'(walk_q);
-    queue_event.pushf                     = pushf;
-    queue_event.pushf_q                   = voq_qidx_t'(pushf_q);
-    queue_event.fix                       = fix_valid && !fix_is_head;
-    queue_event.fix_q                     = voq_qidx_t'(fix_q_r);
-    queue_event.app                       = app_valid;
-    queue_event.app_sel[NUM_QUEUES-1:0]   = app_qsel;
+    queue_event.pop_a_psel[NUM_PATHS-1:0] = start_psel;
+    queue_event.pop_a_cls = i_xfer_cls;
+    queue_event.pop_b = walk_go || (fix_valid && fix_is_head);
+    queue_event.pop_b_q = fix_valid ? voq_qidx_t'(fix_q_r) : voq_qidx_t'(walk_q);
+    queue_event.pop_b_sel[NUM_QUEUES-1:0] = (walk_qsel & {NUM_QUEUES{walk_go}}) |
+        (fix_sel & {NUM_QUEUES{fix_valid && fix_is_head}});
+    queue_event.pushf = pushf;
+    queue_event.pushf_q = voq_qidx_t'(pushf_q);
+    queue_event.pushf_sel[NUM_QUEUES-1:0] = pushf_sel;
+    queue_event.fix = fix_valid && !fix_is_head;
+    queue_event.fix_q = voq_qidx_t'(fix_q_r);
+    queue_event.fix_sel[NUM_QUEUES-1:0] = fix_sel & {NUM_QUEUES{fix_valid && !fix_is_head}};
+    queue_event.app = app_valid;
+    queue_event.app_sel[NUM_QUEUES-1:0] = app_qsel;
   end
 
   // Queue registers
@@ -454,7 +496,6 @@ module kus_voq
 
   // Open transfers
   kus_voq_open #(
-      .NUM_SLOTS (NUM_SLOTS),
       .NUM_QUEUES(NUM_QUEUES),
       .NUM_PATHS (NUM_PATHS),
       .NODES     (NODES)
@@ -463,6 +504,8 @@ module kus_voq
       .i_rst_n       (i_rst_n),
       .i_start       (start),
       .i_start_q     (start_q),
+      .i_start_posted(start_posted),
+      .i_start_seq   (start_seq),
       .i_start_node  (start_node),
       .i_start_info  (start_info),
       .i_end         (i_xfer_end),
@@ -477,6 +520,7 @@ module kus_voq
       .o_rolling     (rolling),
       .o_pushf       (pushf),
       .o_pushf_q     (pushf_q),
+      .o_pushf_sel   (pushf_sel),
       .o_pushf_node  (pushf_node),
       .o_pushf_info  (pushf_info),
       .o_empty       (open_empty),
@@ -503,11 +547,12 @@ module kus_voq
       .i_open_posted_seq  (open_posted_seq),
       .i_event            (queue_event),
       .i_pushf_seq        (pushf_info.seq),
-      .i_app_sel          (app_psel),
-      .i_app_posted       (app_posted),
-      .i_app_id           (app_id),
-      .o_app_seq          (app_seq),
-      .o_app_untracked    (app_untracked),
+      .i_app_seq          (app_info.seq),
+      .i_track            (track),
+      .i_track_sel        (track_psel),
+      .i_track_id         (track_id),
+      .o_path_seq         (path_seq),
+      .o_untracked        (path_untracked),
       .i_rel_valid        (rel_valid_r),
       .i_rel_path         (rel_path_r),
       .i_rel_id           (rel_id_r),

@@ -28,7 +28,15 @@ module kus_voq_bad
     input  logic                        i_bc_busy,
     // header entries seen by the queues, and those in a queue
     input  logic      [HDR_ENTRIES-1:0] i_arrived,
+    input  logic                        i_arrive,
+    input  hid_t                        i_arrive_hid,
     input  logic      [HDR_ENTRIES-1:0] i_queued,
+    // changes to the queued set that can meet an evaluation: a started node leaving it and an
+    // entry put back by a rollback
+    input  logic                        i_started,
+    input  logic      [     NODE_W-1:0] i_started_node,
+    input  logic                        i_pushf,
+    input  hid_t                        i_pushf_hid,
     // where the reported entry is: open, a broadcast copy, or queued
     input  logic                        i_open_hit,
     input  logic                        i_open_empty,
@@ -50,6 +58,7 @@ module kus_voq_bad
     output logic                        o_prep,
     output logic                        o_fix,
     output logic      [        Q_W-1:0] o_fix_q,
+    output logic      [ NUM_QUEUES-1:0] o_fix_sel,
     output logic                        o_fix_is_head,
     output logic                        o_lock
 );
@@ -68,21 +77,26 @@ module kus_voq_bad
     BAD_FIX
   } bad_state_e;
 
-  bad_state_e               state_r;
-  logic                     report_valid_r;
-  hid_t                     report_hid_r;
-  logic                     lock_r;
-  logic       [    Q_W-1:0] fix_q_r;
-  logic                     fix_is_head_r;
-  logic                     in_stage;
-  logic                     push;
-  logic                     more;
-  logic                     empty;
-  logic                     full;
-  logic       [COUNT_W-1:0] count;
-  logic                     pop;
-  logic                     unlink_read;
-  logic                     queued;
+  bad_state_e                  state_r;
+  logic                        report_valid_r;
+  logic                        report_arrived_r;
+  hid_t                        report_hid_r;
+  logic                        lock_r;
+  logic       [       Q_W-1:0] fix_q_r;
+  logic       [NUM_QUEUES-1:0] fix_sel_r;
+  logic                        fix_is_head_r;
+  logic                        in_stage;
+  logic                        push;
+  logic                        more;
+  logic                        empty;
+  logic                        full;
+  logic       [   COUNT_W-1:0] count;
+  logic                        pop;
+  logic                        unlink_read;
+  logic                        queued;
+  logic                        queued_look_r;
+  logic                        queued_set_r;
+  logic                        queued_clear_r;
 
   // A header number is sized for the full build, and a reduced build reads its low bits only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -94,13 +108,20 @@ module kus_voq_bad
   // Register the reports of the ingress before any lookup. A report for the entry freed in the
   // same cycle is dropped here, because the freed number can be decided again before the
   // registered report is looked up, and would then be taken as bad.
+  // The arrival of the reported entry is looked up with the report, together with an arrival in
+  // the same cycle, so that the lookup does not precede the decision that holds the report. A
+  // free in that cycle drops the report instead.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      report_valid_r <= 1'b0;
-      report_hid_r   <= '0;
+      report_valid_r   <= 1'b0;
+      report_hid_r     <= '0;
+      report_arrived_r <= 1'b0;
     end else begin
       report_valid_r <= i_bad_valid && !(i_free_valid && (i_free_hid == i_bad_hid));
-      report_hid_r   <= i_bad_hid;
+      report_hid_r <= i_bad_hid;
+      report_arrived_r <= i_arrived[entry_of(
+          i_bad_hid
+      )] || (i_arrive && (i_arrive_hid == i_bad_hid));
     end
   end
 
@@ -110,9 +131,7 @@ module kus_voq_bad
   assign in_stage = i_dec_valid && (i_dec_hid == report_hid_r);
   assign o_to_pending = report_valid_r &&
       ((in_stage && !i_dec_done && !(i_dec_bcast && i_bc_busy)) ||
-       (!in_stage && !i_arrived[entry_of(
-      report_hid_r
-  )]));
+       (!in_stage && !report_arrived_r));
   assign push = report_valid_r && !o_to_pending;
 
   // Keep the heads masked while further reports wait
@@ -138,7 +157,23 @@ module kus_voq_bad
   // transfer is open, which the hidden heads bring about.
   // Hold the evaluation while a rollback runs. An open entry pushed back in front in the cycle
   // of its evaluation would be marked as open and then be queued again, and never unlinked.
-  assign queued = i_queued[entry_of(o_hid)];
+  // Look up the reported entry in the queued set a cycle ahead, with the changes of that cycle.
+  // An evaluation follows a settling cycle or another evaluation with the same entry, and the
+  // lock holds the decisions, the walk and the unlink meanwhile, so only a start admitted before
+  // the lock and a rollback can change the set.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_look_r  <= 1'b0;
+      queued_set_r   <= 1'b0;
+      queued_clear_r <= 1'b0;
+    end else begin
+      queued_look_r  <= i_queued[entry_of(o_hid)];
+      queued_set_r   <= i_pushf && (i_pushf_hid == o_hid);
+      queued_clear_r <= i_started && (i_started_node == NODE_W'(o_hid));
+    end
+  end
+
+  assign queued = queued_set_r || (queued_look_r && !queued_clear_r);
   assign o_eval = (state_r == BAD_EVAL) && !i_rollback;
   assign unlink_read = o_eval && !i_open_hit && !i_group_hit && queued && i_open_empty &&
       i_free_room;
@@ -149,6 +184,7 @@ module kus_voq_bad
   assign o_prep = (state_r == BAD_PREP);
   assign o_fix = (state_r == BAD_FIX);
   assign o_fix_q = fix_q_r;
+  assign o_fix_sel = fix_sel_r;
   assign o_fix_is_head = fix_is_head_r;
   // Hide the heads as soon as a report waits, a cycle ahead of the state register, so that the
   // input register of the reports adds no cycle in which a reported head can start
@@ -160,9 +196,14 @@ module kus_voq_bad
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fix_q_r       <= '0;
+      fix_sel_r     <= '0;
       fix_is_head_r <= 1'b0;
     end else if (state_r == BAD_LOAD) begin
       fix_q_r <= Q_W'(voq_queue_of(NUM_SLOTS, i_info_b.slot, i_info_b.dest, i_info_b.cls));
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        fix_sel_r[q] <= ((NUM_SLOTS == 1) || (i_info_b.slot == slot_t'(q / (NUM_DESTS * NUM_CLS)))) &&
+            (i_info_b.dest == port_t'((q / NUM_CLS) % NUM_DESTS)) && (i_info_b.cls == cls_e'(q % NUM_CLS));
+      end
     end else if (state_r == BAD_PREP) begin
       fix_is_head_r <= (i_head[fix_q_r] == NODE_W'(o_hid));
     end
@@ -220,6 +261,18 @@ module kus_voq_bad
 
   a_count_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) empty == (count == '0));
+
+  a_arrival_looked_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      report_valid_r |-> (report_arrived_r == i_arrived[entry_of(
+      report_hid_r
+  )]));
+
+  a_queued_looked_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == BAD_EVAL) |-> (queued == i_queued[entry_of(
+      o_hid
+  )]));
 
   a_unlink_only_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unlink_read |-> (queued && i_open_empty));

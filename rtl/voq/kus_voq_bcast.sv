@@ -22,6 +22,7 @@ module kus_voq_bcast
     output logic                      o_room,
     output logic                      o_last,
     output port_t                     o_dest,
+    output logic      [NUM_DESTS-1:0] o_dest_sel,
     output logic                      o_group,
     output logic      [   NODE_W-1:0] o_spare_node,
     // nodes that leave for good: A from the crossbar end and the rollback, B from the walk and
@@ -104,6 +105,16 @@ module kus_voq_bcast
       if (mask_r[i]) begin
         o_dest = copy_port(i);
       end
+    end
+  end
+
+  // Port of the next copy, one-hot from the lowest copy still to go
+  always_comb begin
+    logic [BC_COPIES-1:0] lowest;
+    lowest     = mask_r & (~mask_r + 1'b1);
+    o_dest_sel = '0;
+    for (int i = 0; i < BC_COPIES; i++) begin
+      o_dest_sel[copy_port(i)] = lowest[i];
     end
   end
 

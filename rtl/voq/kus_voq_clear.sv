@@ -7,8 +7,7 @@ module kus_voq_clear
 #(
     parameter int NUM_PATHS = 40,
     parameter int NUM_QUEUES = 120,
-    parameter int CNT_W = 11,
-    localparam int Q_W = $clog2(NUM_QUEUES)
+    parameter int CNT_W = 11
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -82,16 +81,58 @@ module kus_voq_clear
 
   // Follow the head out of the queue on a pop, count a transfer put back in front when the head
   // behind it is clear, and take an unlinked entry, which sits somewhere behind the head, off
-  // both counts. A queue meets at most one of these in a cycle.
-  function automatic cnt_t follow(cnt_t count, logic pop, logic push, logic fix);
-    if (pop && (count != '0)) return count - 1'b1;
-    if (push && (count != '0)) return count + 1'b1;
-    if (fix && (count > cnt_t'(1))) return count - 1'b1;
+  // both counts. A queue meets at most one of these in a cycle. Each count is stepped from a base
+  // chosen by registered state. The sums are formed on every register in arrays of their own,
+  // ahead of the choice of the base, so that no adder follows a compare or a late event.
+  logic [NUM_ORDERED-1:0] take;
+  cnt_t                   clear_base    [NUM_ORDERED];
+  cnt_t                   clear_less    [NUM_ORDERED];
+  cnt_t                   clear_more    [NUM_ORDERED];
+  cnt_t                   mark_base     [NUM_ORDERED];
+  cnt_t                   mark_less     [NUM_ORDERED];
+  cnt_t                   mark_more     [NUM_ORDERED];
+  cnt_t                   sum_clear_less[NUM_ORDERED];
+  cnt_t                   sum_clear_more[NUM_ORDERED];
+  cnt_t                   sum_mark_less [NUM_ORDERED];
+  cnt_t                   sum_mark_more [NUM_ORDERED];
+  cnt_t                   sum_count_less[NUM_ORDERED];
+  cnt_t                   sum_count_more[NUM_ORDERED];
+
+  always_comb begin
+    for (int i = 0; i < NUM_ORDERED; i++) begin
+      sum_clear_less[i] = clear_r[i] - 1'b1;
+      sum_clear_more[i] = clear_r[i] + 1'b1;
+      sum_mark_less[i]  = mark_r[i] - 1'b1;
+      sum_mark_more[i]  = mark_r[i] + 1'b1;
+      sum_count_less[i] = i_count[queue_of(i)] - 1'b1;
+      sum_count_more[i] = i_count[queue_of(i)] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_ORDERED; i++) begin
+      take[i] = !mark_clear[i] && (mark_r[i] == '0) && (i_count[queue_of(i)] > clear_r[i]);
+      clear_base[i] = mark_clear[i] ? mark_r[i] : clear_r[i];
+      clear_less[i] = mark_clear[i] ? sum_mark_less[i] : sum_clear_less[i];
+      clear_more[i] = mark_clear[i] ? sum_mark_more[i] : sum_clear_more[i];
+      mark_base[i] = take[i] ? i_count[queue_of(i)] : mark_r[i];
+      mark_less[i] = take[i] ? sum_count_less[i] : sum_mark_less[i];
+      mark_more[i] = take[i] ? sum_count_more[i] : sum_mark_more[i];
+    end
+  end
+
+  function automatic cnt_t follow(cnt_t count, cnt_t less, cnt_t more, logic pop, logic push,
+                                  logic fix);
+    logic some;
+    logic many;
+    some = (count != '0);
+    many = (count > cnt_t'(1));
+    if ((pop && some) || (fix && many)) return less;
+    if (push && some) return more;
     return count;
   endfunction
 
-  // Take a mark at the tail, or turn a cleared mark into the prefix. The events are applied to
-  // every candidate count at once, so that the choice of the count comes last.
+  // Take a mark at the tail, or turn a cleared mark into the prefix
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_ORDERED; i++) begin
@@ -102,35 +143,26 @@ module kus_voq_clear
       end
     end else begin
       for (int i = 0; i < NUM_ORDERED; i++) begin
-        logic           pop;
-        logic           push;
-        logic           fix;
-        logic           take;
-        logic [Q_W-1:0] q;
-        q = Q_W'(queue_of(i));
-        pop = i_event.pop_a_sel[queue_of(i)] || (i_event.pop_b && (Q_W'(i_event.pop_b_q) == q));
-        push = i_event.pushf && (Q_W'(i_event.pushf_q) == q);
-        fix = i_event.fix && (Q_W'(i_event.fix_q) == q);
-        take = !mark_clear[i] && (mark_r[i] == '0) && (i_count[q] > clear_r[i]);
+        logic pop;
+        logic push;
+        logic fix;
+        pop  = i_event.pop_a_sel[queue_of(i)] || i_event.pop_b_sel[queue_of(i)];
+        push = i_event.pushf_sel[queue_of(i)];
+        fix  = i_event.fix_sel[queue_of(i)];
 
+        clear_r[i] <= follow(clear_base[i], clear_less[i], clear_more[i], pop, push, fix);
         if (mark_clear[i]) begin
-          clear_r[i] <= follow(mark_r[i], pop, push, fix);
-          mark_r[i]  <= '0;
+          mark_r[i] <= '0;
         end else begin
-          clear_r[i] <= follow(clear_r[i], pop, push, fix);
-          mark_r[i] <= take ? follow(
-              i_count[q], pop, push, fix
-          ) : follow(
-              mark_r[i], pop, push, fix
-          );
+          mark_r[i] <= follow(mark_base[i], mark_less[i], mark_more[i], pop, push, fix);
         end
-        if (take) begin
+        if (take[i]) begin
           mark_seq_r[i] <= tail_seq_r[i];
         end
 
         if (i_event.app && i_event.app_sel[queue_of(i)]) begin
           tail_seq_r[i] <= i_app_seq;
-        end else if (push && (i_count[q] == '0)) begin
+        end else if (push && (i_count[queue_of(i)] == '0)) begin
           tail_seq_r[i] <= i_pushf_seq;
         end
       end

@@ -30,12 +30,14 @@ module kus_voq_elig
     // queue events, and the stamp of an entry pushed back in front
     input  voq_qevent_t                                  i_event,
     input  voq_seq_t                                     i_pushf_seq,
-    // append: the stamp and the ID table lookup of the appended entry
-    input  logic            [ NUM_PATHS-1:0]             i_app_sel,
-    input  logic                                         i_app_posted,
-    input  logic            [          15:0]             i_app_id,
-    output voq_seq_t                                     o_app_seq,
-    output logic                                         o_app_untracked,
+    // append: the stamp of the appended entry, the posted entry that the ID table counts, and
+    // the posted numbers and ID table lookup of every path
+    input  voq_seq_t                                     i_app_seq,
+    input  logic                                         i_track,
+    input  logic            [ NUM_PATHS-1:0]             i_track_sel,
+    input  logic            [          15:0]             i_track_id,
+    output voq_seq_t        [ NUM_PATHS-1:0]             o_path_seq,
+    output logic            [ NUM_PATHS-1:0]             o_untracked,
     // posted entries leaving, from the crossbar end and from the walk or unlink
     input  logic            [           1:0]             i_rel_valid,
     input  logic            [           1:0][PATH_W-1:0] i_rel_path,
@@ -132,6 +134,8 @@ module kus_voq_elig
     end
   end
 
+  assign o_path_seq = path_seq;
+
   // Register the eligibility of each head and of each second entry
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,7 +163,7 @@ module kus_voq_elig
       .i_rst_n       (i_rst_n),
       .i_event       (i_event),
       .i_pushf_seq   (i_pushf_seq),
-      .i_app_seq     (o_app_seq),
+      .i_app_seq     (i_app_seq),
       .i_count       (i_count),
       .i_oldest_valid(oldest_valid),
       .i_oldest_known(oldest_known),
@@ -200,13 +204,11 @@ module kus_voq_elig
   ) u_order (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_app_valid    (i_event.app),
-      .i_app_sel      (i_app_sel),
-      .i_app_posted   (i_app_posted),
-      .i_app_id       (i_app_id),
-      .o_app_seq      (o_app_seq),
+      .i_track        (i_track),
+      .i_track_sel    (i_track_sel),
+      .i_track_id     (i_track_id),
       .o_path_seq     (path_seq),
-      .o_app_untracked(o_app_untracked),
+      .o_untracked    (o_untracked),
       .i_rel_valid    (i_rel_valid),
       .i_rel_path     (i_rel_path),
       .i_rel_id       (i_rel_id),

@@ -5,7 +5,7 @@ module kus_voq_node_ram #(
     parameter  int WIDTH          = 67,
     // Nodes per bank, the depth of the platform's register file macro
     parameter  int BANK_NODES     = 128,
-    // Arrays of up to this many bits stay one register array, as in the RAM wrapper
+    // A RAM of one bank and up to this many bits stays one register array, as in the RAM wrapper
     parameter  int ARRAY_MAX_BITS = 4096,
     localparam int NODE_W         = $clog2(NODES)
 ) (
@@ -19,7 +19,9 @@ module kus_voq_node_ram #(
     output logic [ WIDTH-1:0] o_rd_data
 );
 
-  localparam bit SPLIT = (NODES * WIDTH > ARRAY_MAX_BITS) && (NODES > BANK_NODES);
+  // A RAM deeper than one bank is built from macro banks whatever its width, so that the narrow
+  // pointer RAMs of a reduced build are read through macros as in the full build
+  localparam bit SPLIT = NODES > BANK_NODES;
   localparam int BANKS = SPLIT ? (NODES + BANK_NODES - 1) / BANK_NODES : 1;
   localparam int WORD_W = SPLIT ? $clog2(BANK_NODES) : NODE_W;
   localparam int BANK_W = SPLIT ? $clog2(BANKS) : 1;

@@ -5,44 +5,46 @@ module kus_voq_open
   import kus_xbar_pkg::*;
   import kus_voq_pkg::*;
 #(
-    parameter int NUM_SLOTS = 4,
     parameter int NUM_QUEUES = 120,
     parameter int NUM_PATHS = 40,
     parameter int NODES = 752,
     localparam int NODE_W = $clog2(NODES),
-    localparam int Q_W = $clog2(NUM_QUEUES),
-    localparam int PATH_W = $clog2(NUM_PATHS)
+    localparam int Q_W = $clog2(NUM_QUEUES)
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // a start adds the youngest transfer
-    input  logic                      i_start,
-    input  logic      [      Q_W-1:0] i_start_q,
-    input  logic      [   NODE_W-1:0] i_start_node,
-    input  voq_node_t                 i_start_info,
+    input  logic                       i_start,
+    input  logic      [       Q_W-1:0] i_start_q,
+    // path of a posted start, one-hot, and the stamp of that entry
+    input  logic      [ NUM_PATHS-1:0] i_start_posted,
+    input  voq_seq_t                   i_start_seq,
+    input  logic      [    NODE_W-1:0] i_start_node,
+    input  voq_node_t                  i_start_info,
     // an end takes the oldest
-    input  logic                      i_end,
-    input  xfer_end_e                 i_result,
+    input  logic                       i_end,
+    input  xfer_end_e                  i_result,
     // a bad report marks every open transfer of its header entry
-    input  logic                      i_bad,
-    input  hid_t                      i_bad_hid,
-    output logic                      o_bad_hit,
+    input  logic                       i_bad,
+    input  hid_t                       i_bad_hid,
+    output logic                       o_bad_hit,
     // the oldest leaves for good (commit, drop, or a bad one rolled back)
-    output logic                      o_rel_valid,
-    output logic      [   NODE_W-1:0] o_rel_node,
-    output voq_node_t                 o_rel_info,
+    output logic                       o_rel_valid,
+    output logic      [    NODE_W-1:0] o_rel_node,
+    output voq_node_t                  o_rel_info,
     // rollback: the youngest goes back in front of its queue, one per cycle
-    output logic                      o_rollback,
-    output logic                      o_rolling,
-    output logic                      o_pushf,
-    output logic      [      Q_W-1:0] o_pushf_q,
-    output logic      [   NODE_W-1:0] o_pushf_node,
-    output voq_node_t                 o_pushf_info,
+    output logic                       o_rollback,
+    output logic                       o_rolling,
+    output logic                       o_pushf,
+    output logic      [       Q_W-1:0] o_pushf_q,
+    output logic      [NUM_QUEUES-1:0] o_pushf_sel,
+    output logic      [    NODE_W-1:0] o_pushf_node,
+    output voq_node_t                  o_pushf_info,
     // state for ordering and flush
-    output logic                      o_empty,
-    output logic      [NUM_PATHS-1:0] o_posted_valid,
-    output voq_seq_t  [NUM_PATHS-1:0] o_posted_seq,
-    output logic      [NUM_DESTS-1:0] o_dest_busy
+    output logic                       o_empty,
+    output logic      [ NUM_PATHS-1:0] o_posted_valid,
+    output voq_seq_t  [ NUM_PATHS-1:0] o_posted_seq,
+    output logic      [ NUM_DESTS-1:0] o_dest_busy
 );
 
   localparam int N = XFER_OPEN_MAX;
@@ -51,27 +53,35 @@ module kus_voq_open
 
   typedef logic [IX_W-1:0] ix_t;
 
-  logic      [NODE_W-1:0] node_r      [N];
-  logic      [   Q_W-1:0] q_r         [N];
-  voq_node_t              info_r      [N];
-  logic      [     N-1:0] bad_r;
-  ix_t                    rd_r;
-  ix_t                    wr_r;
-  logic      [ CNT_W-1:0] cnt_r;
-  logic                   rb_r;
-  logic                   rb_wait_r;
-  ix_t                    youngest;
-  ix_t                    oldest;
-  logic                   end_release;
-  logic                   rb_step;
-  logic      [     N-1:0] hit;
+  logic      [    NODE_W-1:0] node_r           [N];
+  logic      [       Q_W-1:0] q_r              [N];
+  voq_node_t                  info_r           [N];
+  logic      [         N-1:0] bad_r;
+  logic      [         N-1:0] live_r;
+  logic      [         N-1:0] live_nxt;
+  ix_t                        rd_nxt;
+  logic      [ NUM_PATHS-1:0] posted_valid_nxt;
+  voq_seq_t  [ NUM_PATHS-1:0] posted_seq_nxt;
+  // Path of each open posted entry, one-hot, and zero for the other classes
+  logic      [ NUM_PATHS-1:0] posted_path_r    [N];
+  ix_t                        rd_r;
+  ix_t                        wr_r;
+  logic      [     CNT_W-1:0] cnt_r;
+  logic                       rb_r;
+  logic                       rb_wait_r;
+  ix_t                        youngest;
+  ix_t                        oldest;
+  logic                       end_release;
+  logic                       rb_step;
+  logic      [         N-1:0] hit;
 
   // Entry that the next step of a rollback puts back or releases, taken a cycle ahead
-  ix_t                    rb_ix;
-  logic      [NODE_W-1:0] rb_node_r;
-  logic      [   Q_W-1:0] rb_q_r;
-  voq_node_t              rb_info_r;
-  logic                   rb_bad_r;
+  ix_t                        rb_ix;
+  logic      [    NODE_W-1:0] rb_node_r;
+  logic      [       Q_W-1:0] rb_q_r;
+  logic      [NUM_QUEUES-1:0] rb_qsel_r;
+  voq_node_t                  rb_info_r;
+  logic                       rb_bad_r;
 
   assign oldest      = rd_r;
   assign youngest    = wr_r - 1'b1;
@@ -88,11 +98,15 @@ module kus_voq_open
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rb_q_r   <= '0;
-      rb_bad_r <= 1'b0;
+      rb_q_r    <= '0;
+      rb_qsel_r <= '0;
+      rb_bad_r  <= 1'b0;
     end else if (rb_r) begin
       rb_q_r   <= q_r[rb_ix];
       rb_bad_r <= bad_r[rb_ix];
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        rb_qsel_r[q] <= (q_r[rb_ix] == Q_W'(q));
+      end
     end
   end
 
@@ -104,25 +118,18 @@ module kus_voq_open
     end
   end
 
+  // Release the oldest at a commit or drop, or the entry of a rollback step that was reported
+  // bad, and push the others back in front. No end falls in a rollback, so the rollback step
+  // does not wait for the crossbar's end.
   always_comb begin
-    o_rel_valid  = 1'b0;
-    o_rel_node   = node_r[oldest];
-    o_rel_info   = info_r[oldest];
-    o_pushf      = 1'b0;
+    o_rel_valid  = end_release || (rb_step && rb_bad_r);
+    o_rel_node   = rb_r ? rb_node_r : node_r[oldest];
+    o_rel_info   = rb_r ? rb_info_r : info_r[oldest];
+    o_pushf      = rb_step && !rb_bad_r;
     o_pushf_q    = rb_q_r;
     o_pushf_node = rb_node_r;
     o_pushf_info = rb_info_r;
-    if (end_release) begin
-      o_rel_valid = 1'b1;
-    end else if (rb_step) begin
-      if (rb_bad_r) begin
-        o_rel_valid = 1'b1;
-        o_rel_node  = rb_node_r;
-        o_rel_info  = rb_info_r;
-      end else begin
-        o_pushf = 1'b1;
-      end
-    end
+    o_pushf_sel  = rb_qsel_r & {NUM_QUEUES{o_pushf}};
   end
 
   assign o_rollback = rb_r || (i_end && (i_result == XFER_RETRY));
@@ -130,9 +137,7 @@ module kus_voq_open
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      ix_t off;
-      off    = ix_t'(i) - rd_r;
-      hit[i] = i_bad && (info_r[i].hid == i_bad_hid) && (CNT_W'(off) < cnt_r);
+      hit[i] = i_bad && (info_r[i].hid == i_bad_hid) && live_r[i];
     end
   end
 
@@ -146,6 +151,7 @@ module kus_voq_open
       rb_r      <= 1'b0;
       rb_wait_r <= 1'b0;
       bad_r     <= '0;
+      live_r    <= '0;
     end else begin
       logic [CNT_W-1:0] c;
       c = cnt_r;
@@ -168,46 +174,71 @@ module kus_voq_open
         end
       end
       if (i_start) begin
-        node_r[wr_r] <= i_start_node;
-        q_r[wr_r]    <= i_start_q;
-        info_r[wr_r] <= i_start_info;
-        bad_r[wr_r]  <= 1'b0;
-        wr_r         <= wr_r + 1'b1;
+        posted_path_r[wr_r] <= i_start_posted;
+        node_r[wr_r]        <= i_start_node;
+        q_r[wr_r]           <= i_start_q;
+        info_r[wr_r]        <= i_start_info;
+        bad_r[wr_r]         <= 1'b0;
+        wr_r                <= wr_r + 1'b1;
         c = c + 1'b1;
       end
-      cnt_r <= c;
+      cnt_r  <= c;
+      live_r <= live_nxt;
+      if (i_start) live_r[wr_r] <= 1'b1;
     end
   end
 
-  // The oldest open posted entry of each path, and the ports with open transfers. Every entry
-  // finds its own path, and the oldest on a path is the first at or after the read pointer, else
-  // the first from entry 0, so that the read pointer does not select the entries first.
+  // Ports with open transfers
   always_comb begin
-    logic [N-1:0] live;
-    logic [N-1:0] upper;
     o_dest_busy = '0;
     for (int i = 0; i < N; i++) begin
-      ix_t off;
-      off      = ix_t'(i) - rd_r;
-      live[i]  = (CNT_W'(off) < cnt_r);
-      upper[i] = (ix_t'(i) >= rd_r);
-      if (live[i]) o_dest_busy[info_r[i].dest] = 1'b1;
+      if (live_r[i]) o_dest_busy[info_r[i].dest] = 1'b1;
+    end
+  end
+
+  // Live entries as they will be after this cycle's end and rollback step, before its start
+  always_comb begin
+    live_nxt = live_r;
+    if (end_release) live_nxt[rd_r] = 1'b0;
+    if (rb_step) live_nxt[youngest] = 1'b0;
+    rd_nxt = end_release ? rd_r + 1'b1 : rd_r;
+  end
+
+  // Find the oldest open posted entry of each path for the next cycle and register it, so that
+  // the ordering checks start from a register. Every entry finds its own path, and the oldest on
+  // a path is the first at or after the read pointer, else the first from entry 0. A posted entry
+  // started now is the youngest, so it is the oldest only on a path without another one.
+  always_comb begin
+    logic [N-1:0] upper;
+    for (int i = 0; i < N; i++) begin
+      upper[i] = (ix_t'(i) >= rd_nxt);
     end
     for (int p = 0; p < NUM_PATHS; p++) begin
-      logic [N-1:0] on_path;
-      logic [N-1:0] later;
-      logic [N-1:0] first;
+      logic     [N-1:0] on_path;
+      logic     [N-1:0] later;
+      logic     [N-1:0] first;
+      voq_seq_t         seq;
       for (int i = 0; i < N; i++) begin
-        on_path[i] = live[i] && (info_r[i].cls == CLS_P) &&
-            (PATH_W'(voq_path_of(NUM_SLOTS, info_r[i].slot, info_r[i].dest)) == PATH_W'(p));
+        on_path[i] = live_nxt[i] && posted_path_r[i][p];
       end
       later = on_path & upper;
       first = (later != '0) ? (later & (~later + 1'b1)) : (on_path & (~on_path + 1'b1));
-      o_posted_valid[p] = (on_path != '0);
-      o_posted_seq[p] = '0;
+      seq   = '0;
       for (int i = 0; i < N; i++) begin
-        o_posted_seq[p] = o_posted_seq[p] | (info_r[i].seq & {VOQ_SEQ_W{first[i]}});
+        seq = seq | (info_r[i].seq & {VOQ_SEQ_W{first[i]}});
       end
+      posted_valid_nxt[p] = (on_path != '0) || i_start_posted[p];
+      posted_seq_nxt[p]   = (on_path != '0) ? seq : i_start_seq;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_posted_valid <= '0;
+      o_posted_seq   <= '0;
+    end else begin
+      o_posted_valid <= posted_valid_nxt;
+      o_posted_seq   <= posted_seq_nxt;
     end
   end
 
@@ -225,6 +256,13 @@ module kus_voq_open
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rb_step |-> ((rb_q_r == q_r[youngest]) && (rb_node_r == node_r[youngest]) &&
       (rb_bad_r == bad_r[youngest])));
+
+  // The live entries are exactly those from the read pointer on, as many as the count
+  for (genvar i = 0; i < N; i++) begin : g_live_checks
+    a_live_in_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        live_r[i] == (CNT_W'(ix_t'(ix_t'(i) - rd_r)) < cnt_r));
+  end
 
   a_no_start_in_rollback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -10,14 +10,12 @@ module kus_voq_order
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
-    // append
-    input  logic                                 i_app_valid,
-    input  logic     [NUM_PATHS-1:0]             i_app_sel,
-    input  logic                                 i_app_posted,
-    input  logic     [         15:0]             i_app_id,
-    output voq_seq_t                             o_app_seq,
+    // posted entry appended, its path one-hot and its ID, and the lookup of that ID on every path
+    input  logic                                 i_track,
+    input  logic     [NUM_PATHS-1:0]             i_track_sel,
+    input  logic     [         15:0]             i_track_id,
     output voq_seq_t [NUM_PATHS-1:0]             o_path_seq,
-    output logic                                 o_app_untracked,
+    output logic     [NUM_PATHS-1:0]             o_untracked,
     // posted entries leaving, from the crossbar end and from the walk or unlink
     input  logic     [          1:0]             i_rel_valid,
     input  logic     [          1:0][PATH_W-1:0] i_rel_path,
@@ -59,15 +57,14 @@ module kus_voq_order
   logic     [NUM_PATHS-1:0][IDO_ENTRIES-1:0]            app_alloc;
   logic     [NUM_PATHS-1:0]                             app_hit;
   logic     [NUM_PATHS-1:0]                             app_full;
-  logic                                                 app_track;
 
-  // Look up the appended ID on every path at once, so that the late path of the append only
-  // selects among the results and does not pass the table's multiplexers
+  // Look up the appended ID on every path at once, from the registered ID. The late append only
+  // picks the path's result and the step of each count.
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
       app_alloc[p] = '0;
       for (int e = 0; e < IDO_ENTRIES; e++) begin
-        app_match[p][e] = ido_valid_r[p][e] && (ido_id_r[p][e] == i_app_id);
+        app_match[p][e] = ido_valid_r[p][e] && (ido_id_r[p][e] == i_track_id);
       end
       for (int e = IDO_ENTRIES - 1; e >= 0; e--) begin
         if (!ido_valid_r[p][e]) begin
@@ -75,43 +72,73 @@ module kus_voq_order
           app_alloc[p][e] = 1'b1;
         end
       end
-      app_hit[p]  = |app_match[p];
-      app_full[p] = &ido_valid_r[p];
+      app_hit[p]    = |app_match[p];
+      app_full[p]   = &ido_valid_r[p];
+      o_untracked[p] = !app_hit[p] && app_full[p];
+      o_path_seq[p] = seq_r[p];
     end
   end
 
-  assign app_track       = i_app_valid && i_app_posted;
-  assign o_app_untracked = |(i_app_sel & ~app_hit & app_full);
+  // Step a count by one increment and up to two decrements. The sums and their zero checks are
+  // formed from the register in a step of their own, so that synthesis does not share one adder
+  // behind the late strobes, and the strobes only pick a result.
+  typedef struct packed {
+    logic [CNT_W-1:0] less2;
+    logic [CNT_W-1:0] less;
+    logic [CNT_W-1:0] same;
+    logic [CNT_W-1:0] more;
+    logic             some_less2;
+    logic             some_less;
+    logic             some_same;
+    logic             some_more;
+  } steps_t;
+
+  function automatic steps_t steps_of(logic [CNT_W-1:0] count);
+    steps_t steps;
+    steps.less2      = count - CNT_W'(2);
+    steps.less       = count - 1'b1;
+    steps.same       = count;
+    steps.more       = count + 1'b1;
+    steps.some_less2 = (count != CNT_W'(2));
+    steps.some_less  = (count != CNT_W'(1));
+    steps.some_same  = (count != '0);
+    steps.some_more  = (count != '1);
+    return steps;
+  endfunction
+
+  function automatic logic [CNT_W:0] count_step(steps_t steps, logic inc, logic dec_a, logic dec_b);
+    logic [CNT_W:0] same;
+    logic [CNT_W:0] up;
+    case ({
+      dec_a, dec_b
+    })
+      2'b10, 2'b01: begin
+        same = {steps.some_less, steps.less};
+        up   = {steps.some_same, steps.same};
+      end
+      2'b11: begin
+        same = {steps.some_less2, steps.less2};
+        up   = {steps.some_less, steps.less};
+      end
+      default: begin
+        same = {steps.some_same, steps.same};
+        up   = {steps.some_more, steps.more};
+      end
+    endcase
+    return inc ? up : same;
+  endfunction
+
+  steps_t ovf_steps[NUM_PATHS];
+  steps_t ido_steps[NUM_PATHS] [IDO_ENTRIES];
 
   always_comb begin
-    o_app_seq = '0;
     for (int p = 0; p < NUM_PATHS; p++) begin
-      o_path_seq[p] = seq_r[p];
-      o_app_seq     = o_app_seq | (seq_r[p] & {VOQ_SEQ_W{i_app_sel[p]}});
+      ovf_steps[p] = steps_of(ovf_cnt_r[p]);
+      for (int e = 0; e < IDO_ENTRIES; e++) begin
+        ido_steps[p][e] = steps_of(ido_cnt_r[p][e]);
+      end
     end
   end
-
-  // Step a count by one increment and up to two decrements. Every result is formed from the
-  // register, and the late release strobes only pick one, so that they do not pass an adder.
-  function automatic logic [CNT_W:0] count_step(logic [CNT_W-1:0] count, logic inc, logic dec_a,
-                                                logic dec_b);
-    logic [CNT_W-1:0] up;
-    logic [CNT_W-1:0] down;
-    logic [CNT_W-1:0] down2;
-    logic [CNT_W-1:0] next;
-    up = count + 1'b1;
-    down = count - 1'b1;
-    down2 = count - CNT_W'(2);
-    case ({
-      inc, dec_a, dec_b
-    })
-      3'b100: next = up;
-      3'b010, 3'b001, 3'b111: next = down;
-      3'b011: next = down2;
-      default: next = count;
-    endcase
-    return {next != '0, next};
-  endfunction
 
   // Update the sequence numbers, the ID table and the overflow counts
   always_ff @(posedge i_clk) begin
@@ -127,15 +154,15 @@ module kus_voq_order
       for (int p = 0; p < NUM_PATHS; p++) begin
         logic             app_here;
         logic [CNT_W-1:0] ovf;
-        app_here = app_track && i_app_sel[p];
+        app_here = i_track && i_track_sel[p];
         if (app_here) begin
           seq_r[p] <= seq_r[p] + 1'b1;
         end
 
         // Count posted entries that found no table entry
         ovf = CNT_W'(count_step(
-          ovf_cnt_r[p],
-          app_here && !app_hit[p] && app_full[p],
+          ovf_steps[p],
+          app_here && o_untracked[p],
           i_rel_valid[0] && i_rel_untracked[0] && (i_rel_path[0] == PATH_W'(p)),
           i_rel_valid[1] && i_rel_untracked[1] && (i_rel_path[1] == PATH_W'(p))
         ));
@@ -148,13 +175,13 @@ module kus_voq_order
           logic [    1:0] dec;
           inc = app_here && (app_match[p][e] || (!app_hit[p] && app_alloc[p][e]));
           if (inc && !app_hit[p]) begin
-            ido_id_r[p][e] <= i_app_id;
+            ido_id_r[p][e] <= i_track_id;
           end
           for (int r = 0; r < 2; r++) begin
             dec[r] = i_rel_valid[r] && !i_rel_untracked[r] && (i_rel_path[r] == PATH_W'(p)) &&
                 ido_valid_r[p][e] && (ido_id_r[p][e] == i_rel_id[r]);
           end
-          step = count_step(ido_cnt_r[p][e], inc, dec[0], dec[1]);
+          step = count_step(ido_steps[p][e], inc, dec[0], dec[1]);
           ido_cnt_r[p][e]   <= step[CNT_W-1:0];
           ido_valid_r[p][e] <= step[CNT_W];
         end
@@ -208,8 +235,8 @@ module kus_voq_order
   end
 
   // Assertions
-  a_app_sel_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_app_valid |-> $onehot(i_app_sel));
+  a_track_sel_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_track |-> $onehot(i_track_sel));
 
   logic [1:0] rel_found;
 

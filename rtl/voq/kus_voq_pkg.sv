@@ -29,19 +29,25 @@ package kus_voq_pkg;
 
   // Events of one cycle on the queue registers: a pop of the head from each read port, a push
   // in front for a rollback, the unlink of an entry behind the head, and an append at the tail.
-  // The crossbar's pop and the append also name their queue one-hot, decoded from registered
-  // fields, so that the queue registers and the ordering take them without a queue number's
-  // adder and multiplexer.
+  // Every event also names its queue one-hot, decoded from registered fields or from the
+  // crossbar's start register, so that the queue registers and the ordering take them without
+  // a queue number's adder and compare. The one-hot selects are zero without their event. The
+  // crossbar's pop also names its path one-hot and its class apart, for the node RAM address.
   typedef struct packed {
     logic                      pop_a;
     voq_qidx_t                 pop_a_q;
     logic [VOQ_QUEUES_MAX-1:0] pop_a_sel;
+    logic [VOQ_PATHS_MAX-1:0]  pop_a_psel;
+    cls_e                      pop_a_cls;
     logic                      pop_b;
     voq_qidx_t                 pop_b_q;
+    logic [VOQ_QUEUES_MAX-1:0] pop_b_sel;
     logic                      pushf;
     voq_qidx_t                 pushf_q;
+    logic [VOQ_QUEUES_MAX-1:0] pushf_sel;
     logic                      fix;
     voq_qidx_t                 fix_q;
+    logic [VOQ_QUEUES_MAX-1:0] fix_sel;
     logic                      app;
     logic [VOQ_QUEUES_MAX-1:0] app_sel;
   } voq_qevent_t;

@@ -8,6 +8,7 @@ module kus_voq_queues
     parameter int NUM_QUEUES = 120,
     parameter int NODES = 752,
     localparam int NODE_W = $clog2(NODES),
+    localparam int NUM_PATHS = NUM_QUEUES / NUM_CLS,
     localparam int CNT_W = NODE_W + 1,
     localparam int Q_W = $clog2(NUM_QUEUES)
 ) (
@@ -85,14 +86,14 @@ module kus_voq_queues
   logic                       pop_a;
   logic      [NUM_QUEUES-1:0] pop_a_sel;
   qidx_t                      pop_a_q;
-  logic                       rda_ready;
-  logic                       rda_known;
-  logic                       rda_land_b;
-  node_t                      rda_fourth;
+  logic      [ NUM_PATHS-1:0] pop_a_psel;
+  cls_e                       pop_a_cls;
   logic                       pop_b;
   qidx_t                      pop_b_q;
+  logic      [NUM_QUEUES-1:0] pop_b_sel;
   logic                       pushf;
   qidx_t                      pushf_q;
+  logic      [NUM_QUEUES-1:0] pushf_sel;
   logic                       fix;
   qidx_t                      fix_q;
   logic                       app;
@@ -111,10 +112,15 @@ module kus_voq_queues
 
   // Loads in flight, one per read port, landing the cycle after the read
   logic                       lda_r;
-  qidx_t                      lda_q_r;
+  logic      [NUM_QUEUES-1:0] lda_sel_r;
   logic                       ldb_r;
-  qidx_t                      ldb_q_r;
+  logic      [NUM_QUEUES-1:0] ldb_sel_r;
   logic      [NUM_QUEUES-1:0] land;
+  logic      [NUM_QUEUES-1:0] land_b;
+  logic      [NUM_QUEUES-1:0] deep;
+  node_t                      u_known      [NUM_QUEUES];
+  cnt_t                       cnt_less     [NUM_QUEUES];
+  cnt_t                       cnt_more     [NUM_QUEUES];
 
   cnt_t                       cnt_n        [NUM_QUEUES];
   node_t                      h_n          [NUM_QUEUES];
@@ -132,21 +138,31 @@ module kus_voq_queues
   logic      [NUM_QUEUES-1:0] popped_n;
   logic      [NUM_QUEUES-1:0] changed_n;
 
-  assign pop_a     = i_event.pop_a;
-  assign pop_a_sel = i_event.pop_a_sel[NUM_QUEUES-1:0];
-  assign pop_a_q   = qidx_t'(i_event.pop_a_q);
-  assign pop_b     = i_event.pop_b;
-  assign pop_b_q   = qidx_t'(i_event.pop_b_q);
-  assign pushf     = i_event.pushf;
-  assign pushf_q   = qidx_t'(i_event.pushf_q);
-  assign fix       = i_event.fix;
-  assign fix_q     = qidx_t'(i_event.fix_q);
-  assign app       = i_event.app;
+  assign pop_a      = i_event.pop_a;
+  assign pop_a_sel  = i_event.pop_a_sel[NUM_QUEUES-1:0];
+  assign pop_a_q    = qidx_t'(i_event.pop_a_q);
+  assign pop_a_psel = i_event.pop_a_psel[NUM_PATHS-1:0];
+  assign pop_a_cls  = i_event.pop_a_cls;
+  assign pop_b      = i_event.pop_b;
+  assign pop_b_q    = qidx_t'(i_event.pop_b_q);
+  assign pop_b_sel  = i_event.pop_b_sel[NUM_QUEUES-1:0];
+  assign pushf      = i_event.pushf;
+  assign pushf_q    = qidx_t'(i_event.pushf_q);
+  assign pushf_sel  = i_event.pushf_sel[NUM_QUEUES-1:0];
+  assign fix        = i_event.fix;
+  assign fix_q      = qidx_t'(i_event.fix_q);
+  assign app        = i_event.app;
 
-  // Queues whose third entry lands from a read now
+  // Queues whose third entry lands from a read now, the port it lands from, the queues that
+  // hold a fourth entry, and the fourth nodes held in registers
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      land[q] = (lda_r && (lda_q_r == qidx_t'(q))) || (ldb_r && (ldb_q_r == qidx_t'(q)));
+      land_b[q]  = ldb_r && ldb_sel_r[q];
+      land[q]    = (lda_r && lda_sel_r[q]) || land_b[q];
+      deep[q]    = (cnt_r[q] >= cnt_t'(4));
+      cnt_less[q] = cnt_r[q] - 1'b1;
+      cnt_more[q] = cnt_r[q] + 1'b1;
+      u_known[q] = u_r[q] & {NODE_W{uld_r[q]}};
     end
   end
 
@@ -154,15 +170,17 @@ module kus_voq_queues
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic node_t fourth_now(int q);
     if (uld_r[q]) return u_r[q];
-    if (ldb_r && (ldb_q_r == qidx_t'(q))) return i_next_b;
+    if (land_b[q]) return i_next_b;
     return i_next_a;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Next state of every queue: landing loads, a pop or a push in front, an unlink, an append. At
   // most one of a pop, a push in front and an unlink meets a queue in a cycle, and an append only
-  // a pop. The count compares are made on the registered count and selected by the events, so that
-  // no compare waits for the count's own increment or decrement.
+  // a pop. The state without a pop is formed from the early events, and the pop, which can come
+  // from the crossbar's start, selects it against the popped state at the end. The count compares
+  // are made on the registered count and selected by the events, so that no compare waits for the
+  // count's own increment or decrement.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       voq_node_t land_info;
@@ -180,24 +198,10 @@ module kus_voq_queues
       logic      mid1;
       logic      mid2;
       logic      mid3;
-      h_n[q] = h_r[q];
-      s_n[q] = s_r[q];
-      t_n[q] = t_r[q];
-      u_n[q] = u_r[q];
-      tail_n[q] = tail_r[q];
-      hinfo_n[q] = hinfo_r[q];
-      sinfo_n[q] = sinfo_r[q];
-      tinfo_n[q] = tinfo_r[q];
-      hld_n[q] = hld_r[q];
-      sld_n[q] = sld_r[q];
-      tld_n[q] = tld_r[q];
-      uld_n[q] = uld_r[q];
-      popped_n[q] = 1'b0;
-      changed_n[q] = 1'b0;
-      land_info = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_info_b : i_info_a;
-      land_next = (ldb_r && (ldb_q_r == qidx_t'(q))) ? i_next_b : i_next_a;
-      pop_here = pop_a_sel[q] || (pop_b && (pop_b_q == qidx_t'(q)));
-      push_here = pushf && (pushf_q == qidx_t'(q));
+      land_info = land_b[q] ? i_info_b : i_info_a;
+      land_next = land_b[q] ? i_next_b : i_next_a;
+      pop_here = pop_a_sel[q] || pop_b_sel[q];
+      push_here = pushf_sel[q];
       fix_here = fix && fix_sel_r[q];
       app_here = app && i_event.app_sel[q];
 
@@ -224,20 +228,22 @@ module kus_voq_queues
         mid3 = was3;
       end
 
-      // Pop: the second and third entries move up from their registers, or the third from the
-      // read landing now, and the fourth is read for its information and successor
-      if (pop_here) begin
-        h_n[q]      = s_r[q];
-        hinfo_n[q]  = sinfo_r[q];
-        hld_n[q]    = sld_r[q];
-        s_n[q]      = t_r[q];
-        sinfo_n[q]  = tld_r[q] ? tinfo_r[q] : land_info;
-        sld_n[q]    = tld_r[q] || land[q];
-        t_n[q]      = fourth_now(q);
-        tld_n[q]    = 1'b0;
-        uld_n[q]    = 1'b0;
-        popped_n[q] = 1'b1;
-      end else if (land[q]) begin
+      // Without a pop: a read landing now fills the third entry and the fourth node
+      h_n[q] = h_r[q];
+      s_n[q] = s_r[q];
+      t_n[q] = t_r[q];
+      u_n[q] = u_r[q];
+      tail_n[q] = tail_r[q];
+      hinfo_n[q] = hinfo_r[q];
+      sinfo_n[q] = sinfo_r[q];
+      tinfo_n[q] = tinfo_r[q];
+      hld_n[q] = hld_r[q];
+      sld_n[q] = sld_r[q];
+      tld_n[q] = tld_r[q];
+      uld_n[q] = uld_r[q];
+      popped_n[q] = 1'b0;
+      changed_n[q] = 1'b0;
+      if (land[q]) begin
         tinfo_n[q] = land_info;
         tld_n[q]   = 1'b1;
         if (!uld_r[q]) begin
@@ -286,6 +292,23 @@ module kus_voq_queues
         end
       end
 
+      // Pop: the second and third entries move up from their registers, or the third from the
+      // read landing now, and the fourth is read for its information and successor. A read that
+      // lands in the cycle of a pop still writes the third entry's information and the fourth
+      // node, which the pop marks not loaded, so that these registers do not wait for the pop.
+      if (pop_here) begin
+        h_n[q]      = s_r[q];
+        hinfo_n[q]  = sinfo_r[q];
+        hld_n[q]    = sld_r[q];
+        s_n[q]      = t_r[q];
+        sinfo_n[q]  = tld_r[q] ? tinfo_r[q] : land_info;
+        sld_n[q]    = tld_r[q] || land[q];
+        t_n[q]      = fourth_now(q);
+        tld_n[q]    = 1'b0;
+        uld_n[q]    = 1'b0;
+        popped_n[q] = 1'b1;
+      end
+
       // Append at the tail
       if (app_here) begin
         if (mid0) begin
@@ -322,11 +345,11 @@ module kus_voq_queues
         uld_n[q] = 1'b0;
       end
 
-      // Count: one up or down, or unchanged, from increments prepared on the register
+      // Count: one up or down, or unchanged, with both sums formed from the register
       if ((pop_here || fix_here) && !app_here) begin
-        cnt_n[q] = cnt_r[q] - 1'b1;
+        cnt_n[q] = cnt_less[q];
       end else if ((push_here || app_here) && !(pop_here || fix_here)) begin
-        cnt_n[q] = cnt_r[q] + 1'b1;
+        cnt_n[q] = cnt_more[q];
       end else begin
         cnt_n[q] = cnt_r[q];
       end
@@ -334,28 +357,52 @@ module kus_voq_queues
   end
 
   // Node RAM reads. A pop reads the entry that becomes the new third, and the unlink of the
-  // second or third entry reads the fourth. Each port serves one queue per cycle, so the address
-  // is taken from the queue named by the event and not from the loop over the queues, whose chain
-  // of overrides was too deep for the clock. Port A takes the crossbar's queue one-hot, and a
-  // fourth node that lands now passes only the last multiplexer.
+  // second or third entry reads the fourth. Each port serves one queue per cycle and takes it
+  // one-hot from its event. The flags and fourth nodes are prepared per queue from registers, and
+  // a fourth node that lands now is gated in beside the held one instead of behind a multiplexer.
+  // Port A selects among the paths of each class first and takes the crossbar's class last,
+  // because the class select arrives early and the path select carries the one-hot's fanout.
   always_comb begin
-    rda_ready  = 1'b0;
-    rda_known  = 1'b0;
-    rda_fourth = '0;
-    rda_land_b = 1'b0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      rda_land_b = rda_land_b || (pop_a_sel[q] && ldb_r && (ldb_q_r == qidx_t'(q)));
-      rda_ready  = rda_ready || (pop_a_sel[q] && (cnt_r[q] >= cnt_t'(4)));
-      rda_known  = rda_known || (pop_a_sel[q] && uld_r[q]);
-      rda_fourth = rda_fourth | (u_r[q] & {NODE_W{pop_a_sel[q]}});
+    logic  [NUM_CLS-1:0] cls_ready;
+    node_t               cls_fourth [NUM_CLS];
+    logic  [NUM_CLS-1:0] cls_take_a;
+    logic  [NUM_CLS-1:0] cls_take_b;
+    o_rda_en   = 1'b0;
+    o_rda_addr = '0;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      cls_ready[c]  = 1'b0;
+      cls_fourth[c] = '0;
+      cls_take_a[c] = 1'b0;
+      cls_take_b[c] = 1'b0;
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        cls_ready[c] = cls_ready[c] || (pop_a_psel[p] && deep[p*NUM_CLS+c]);
+        cls_fourth[c] = cls_fourth[c] | (u_known[p*NUM_CLS+c] & {NODE_W{pop_a_psel[p]}});
+        cls_take_a[c] = cls_take_a[c] ||
+            (pop_a_psel[p] && !uld_r[p*NUM_CLS+c] && !land_b[p*NUM_CLS+c]);
+        cls_take_b[c] = cls_take_b[c] || (pop_a_psel[p] && !uld_r[p*NUM_CLS+c] && land_b[p*NUM_CLS+c]);
+      end
+      if (pop_a_cls == cls_e'(c)) begin
+        o_rda_en = cls_ready[c];
+        o_rda_addr = cls_fourth[c] | (i_next_a & {NODE_W{cls_take_a[c]}}) |
+            (i_next_b & {NODE_W{cls_take_b[c]}});
+      end
     end
   end
 
   always_comb begin
-    o_rda_en   = pop_a && rda_ready;
-    o_rda_addr = rda_known ? rda_fourth : (rda_land_b ? i_next_b : i_next_a);
-    o_rdb_en   = pop_b && (cnt_r[pop_b_q] >= cnt_t'(4));
-    o_rdb_addr = fourth_now(int'(pop_b_q));
+    logic take_a;
+    logic take_b;
+    o_rdb_en   = 1'b0;
+    o_rdb_addr = '0;
+    take_a     = 1'b0;
+    take_b     = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      o_rdb_en   = o_rdb_en || (pop_b_sel[q] && deep[q]);
+      o_rdb_addr = o_rdb_addr | (u_known[q] & {NODE_W{pop_b_sel[q]}});
+      take_a     = take_a || (pop_b_sel[q] && !uld_r[q] && !land_b[q]);
+      take_b     = take_b || (pop_b_sel[q] && !uld_r[q] && land_b[q]);
+    end
+    o_rdb_addr = o_rdb_addr | (i_next_a & {NODE_W{take_a}}) | (i_next_b & {NODE_W{take_b}});
     if (fix && (fix_second_r || fix_third_r)) begin
       o_rdb_en   = fix_read_r;
       o_rdb_addr = fix_u_r;
@@ -431,9 +478,9 @@ module kus_voq_queues
       popped_r  <= '0;
       changed_r <= '0;
       lda_r     <= 1'b0;
-      lda_q_r   <= '0;
+      lda_sel_r <= '0;
       ldb_r     <= 1'b0;
-      ldb_q_r   <= '0;
+      ldb_sel_r <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         cnt_r[q]  <= cnt_n[q];
@@ -450,9 +497,9 @@ module kus_voq_queues
       popped_r  <= popped_n;
       changed_r <= changed_n;
       lda_r     <= o_rda_en;
-      lda_q_r   <= pop_a_q;
+      lda_sel_r <= pop_a_sel;
       ldb_r     <= o_rdb_en;
-      ldb_q_r   <= pop_b ? pop_b_q : fix_q;
+      ldb_sel_r <= pop_b ? pop_b_sel : fix_sel_r;
     end
   end
 
@@ -510,6 +557,23 @@ module kus_voq_queues
   a_pop_a_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pop_a_sel == (pop_a ? (NUM_QUEUES'(1) << pop_a_q) : '0));
+
+  a_pop_a_path_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop_a |-> (pop_a_psel == (NUM_PATHS'(1) << (pop_a_q / NUM_CLS))) &&
+      (pop_a_q % NUM_CLS == qidx_t'(pop_a_cls)));
+
+  a_pop_b_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop_b_sel == (pop_b ? (NUM_QUEUES'(1) << pop_b_q) : '0));
+
+  a_pushf_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pushf_sel == (pushf ? (NUM_QUEUES'(1) << pushf_q) : '0));
+
+  a_fix_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fix |-> (fix_sel_r == (NUM_QUEUES'(1) << fix_q)));
 
   a_one_pop_per_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,7 +11,6 @@ module kus_voq_walk
     parameter int CNT_W = 11,
     parameter int NODE_W = 10,
     localparam int NUM_PATHS = NUM_QUEUES / NUM_CLS,
-    localparam int PATH_W = $clog2(NUM_PATHS),
     localparam int Q_W = $clog2(NUM_QUEUES)
 ) (
     input  logic                       i_clk,
@@ -33,14 +32,14 @@ module kus_voq_walk
     output logic                       o_go,
     output logic                       o_move,
     output logic      [       Q_W-1:0] o_q,
+    output logic      [NUM_QUEUES-1:0] o_qsel,
     output logic      [    NODE_W-1:0] o_node,
     output voq_node_t                  o_info,
-    output logic      [       Q_W-1:0] o_app_q,
-    output logic      [    PATH_W-1:0] o_app_path
+    output logic      [NUM_QUEUES-1:0] o_app_qsel,
+    output logic      [ NUM_PATHS-1:0] o_app_psel
 );
 
   typedef logic [Q_W-1:0] qidx_t;
-  typedef logic [PATH_W-1:0] path_t;
 
   logic      [NUM_QUEUES-1:0] walkable;
   logic                       found;
@@ -88,22 +87,33 @@ module kus_voq_walk
   // Register the picked head, and pop it in the next cycle. The head cannot change in between:
   // a walkable queue is not presented, the queue popped by the walk is not picked again, and no
   // pick is taken while a rollback or a bad report can push or unlink.
+  // The popped queue and the queue and path of a moved request are kept one-hot, so that the
+  // pop and the append select without a compare
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r    <= 1'b0;
       o_q        <= '0;
+      o_qsel     <= '0;
       o_move     <= 1'b0;
       o_node     <= '0;
-      o_app_q    <= '0;
-      o_app_path <= '0;
+      o_app_qsel <= '0;
+      o_app_psel <= '0;
     end else begin
       valid_r <= pick_valid_r && walkable[pick_q_r] && !i_hold;
       o_q <= pick_q_r;
       o_move     <= !LOCAL && !(pick_info.bcast && i_group_bad[pick_info.group]) &&
           (pick_info.cls == CLS_NP);
       o_node <= i_head[pick_q_r];
-      o_app_q <= qidx_t'(voq_queue_of(NUM_SLOTS, pick_info.slot, port_t'(LOCAL_PORT), CLS_NP));
-      o_app_path <= path_t'(voq_path_of(NUM_SLOTS, pick_info.slot, port_t'(LOCAL_PORT)));
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        o_qsel[q] <= (pick_q_r == qidx_t'(q));
+        o_app_qsel[q] <= (voq_queue_of(
+            NUM_SLOTS, pick_info.slot, port_t'(LOCAL_PORT), CLS_NP
+        ) == voq_qidx_t'(q));
+      end
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        o_app_psel[p] <=
+            (voq_path_of(NUM_SLOTS, pick_info.slot, port_t'(LOCAL_PORT)) == voq_path_t'(p));
+      end
     end
   end
 
