@@ -428,7 +428,13 @@ module kus_voq
       .o_lock         (lock_r)
   );
 
-  assign fix_info = info_b_data;
+  // Hold the unlinked entry's information from the preparation cycle, so that its release in the
+  // unlink cycle starts from a register and not from the RAM output
+  always_ff @(posedge i_clk) begin
+    if (fix_prep) begin
+      fix_info <= info_b_data;
+    end
+  end
   assign fix_node = node_t'(bad_hid);
 
   // Pops, push in front, unlink and append of this cycle
@@ -744,6 +750,9 @@ module kus_voq
   a_unlink_data_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (bad_loading_entry || fix_prep) |-> (!rdb_en && !prev_rd_en && open_empty && !start));
+
+  a_fix_info_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fix_valid |-> (fix_info == info_b_data));
 
   a_free_b_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_b_push |-> free_room_b);

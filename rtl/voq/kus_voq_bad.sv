@@ -95,6 +95,8 @@ module kus_voq_bad
   logic                        unlink_read;
   logic                        queued;
   logic                        queued_look_r;
+  hid_t                        head_hid;
+  hid_t                        hid_r;
   logic                        queued_set_r;
   logic                        queued_clear_r;
 
@@ -148,7 +150,7 @@ module kus_voq_bad
       .i_data (report_hid_r),
       .o_full (full),
       .i_pop  (pop),
-      .o_data (o_hid),
+      .o_data (head_hid),
       .o_empty(empty),
       .o_count(count)
   );
@@ -157,6 +159,19 @@ module kus_voq_bad
   // transfer is open, which the hidden heads bring about.
   // Hold the evaluation while a rollback runs. An open entry pushed back in front in the cycle
   // of its evaluation would be marked as open and then be queued again, and never unlinked.
+  // Copy the report at the head of the FIFO into a register. The head stands still from the
+  // settling cycle to the report's last cycle, so the evaluation and the unlink read the copy and
+  // not the FIFO's read multiplexer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hid_r <= '0;
+    end else begin
+      hid_r <= head_hid;
+    end
+  end
+
+  assign o_hid = hid_r;
+
   // Look up the reported entry in the queued set a cycle ahead, with the changes of that cycle.
   // An evaluation follows a settling cycle or another evaluation with the same entry, and the
   // lock holds the decisions, the walk and the unlink meanwhile, so only a start admitted before
@@ -167,9 +182,9 @@ module kus_voq_bad
       queued_set_r   <= 1'b0;
       queued_clear_r <= 1'b0;
     end else begin
-      queued_look_r  <= i_queued[entry_of(o_hid)];
-      queued_set_r   <= i_pushf && (i_pushf_hid == o_hid);
-      queued_clear_r <= i_started && (i_started_node == NODE_W'(o_hid));
+      queued_look_r  <= i_queued[entry_of(head_hid)];
+      queued_set_r   <= i_pushf && (i_pushf_hid == head_hid);
+      queued_clear_r <= i_started && (i_started_node == NODE_W'(head_hid));
     end
   end
 
@@ -267,6 +282,10 @@ module kus_voq_bad
       report_valid_r |-> (report_arrived_r == i_arrived[entry_of(
       report_hid_r
   )]));
+
+  a_head_copied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((state_r != BAD_IDLE) && (state_r != BAD_SETTLE)) |-> (hid_r == head_hid));
 
   a_queued_looked_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

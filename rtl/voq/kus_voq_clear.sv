@@ -75,15 +75,15 @@ module kus_voq_clear
 
   always_comb begin
     for (int i = 0; i < NUM_ORDERED; i++) begin
-      mark_clear[i] = mark_clear_r[i] && (mark_r[i] != '0);
+      mark_clear[i] = mark_clear_r[i] && (|mark_r[i]);
     end
   end
 
   // Follow the head out of the queue on a pop, count a transfer put back in front when the head
   // behind it is clear, and take an unlinked entry, which sits somewhere behind the head, off
   // both counts. A queue meets at most one of these in a cycle. Each count is stepped from a base
-  // chosen by registered state. The sums are formed on every register in arrays of their own,
-  // ahead of the choice of the base, so that no adder follows a compare or a late event.
+  // chosen by registered state. The steps are formed on every register ahead of the choice of
+  // the base, so that no carry chain follows a compare or a late event.
   logic [NUM_ORDERED-1:0] take;
   cnt_t                   clear_base    [NUM_ORDERED];
   cnt_t                   clear_less    [NUM_ORDERED];
@@ -91,6 +91,10 @@ module kus_voq_clear
   cnt_t                   mark_base     [NUM_ORDERED];
   cnt_t                   mark_less     [NUM_ORDERED];
   cnt_t                   mark_more     [NUM_ORDERED];
+  logic [NUM_ORDERED-1:0] clear_some;
+  logic [NUM_ORDERED-1:0] clear_many;
+  logic [NUM_ORDERED-1:0] mark_some;
+  logic [NUM_ORDERED-1:0] mark_many;
   cnt_t                   sum_clear_less[NUM_ORDERED];
   cnt_t                   sum_clear_more[NUM_ORDERED];
   cnt_t                   sum_mark_less [NUM_ORDERED];
@@ -100,12 +104,12 @@ module kus_voq_clear
 
   always_comb begin
     for (int i = 0; i < NUM_ORDERED; i++) begin
-      sum_clear_less[i] = clear_r[i] - 1'b1;
-      sum_clear_more[i] = clear_r[i] + 1'b1;
-      sum_mark_less[i]  = mark_r[i] - 1'b1;
-      sum_mark_more[i]  = mark_r[i] + 1'b1;
-      sum_count_less[i] = i_count[queue_of(i)] - 1'b1;
-      sum_count_more[i] = i_count[queue_of(i)] + 1'b1;
+      sum_clear_less[i] = cnt_t'(voq_decrement(voq_step_t'(clear_r[i])));
+      sum_clear_more[i] = cnt_t'(voq_increment(voq_step_t'(clear_r[i])));
+      sum_mark_less[i]  = cnt_t'(voq_decrement(voq_step_t'(mark_r[i])));
+      sum_mark_more[i]  = cnt_t'(voq_increment(voq_step_t'(mark_r[i])));
+      sum_count_less[i] = cnt_t'(voq_decrement(voq_step_t'(i_count[queue_of(i)])));
+      sum_count_more[i] = cnt_t'(voq_increment(voq_step_t'(i_count[queue_of(i)])));
     end
   end
 
@@ -113,6 +117,10 @@ module kus_voq_clear
     for (int i = 0; i < NUM_ORDERED; i++) begin
       take[i] = !mark_clear[i] && (mark_r[i] == '0) && (i_count[queue_of(i)] > clear_r[i]);
       clear_base[i] = mark_clear[i] ? mark_r[i] : clear_r[i];
+      clear_some[i] = mark_clear[i] ? (|mark_r[i]) : (|clear_r[i]);
+      clear_many[i] = mark_clear[i] ? (|mark_r[i][CNT_W-1:1]) : (|clear_r[i][CNT_W-1:1]);
+      mark_some[i] = take[i] ? (|i_count[queue_of(i)]) : (|mark_r[i]);
+      mark_many[i] = take[i] ? (|i_count[queue_of(i)][CNT_W-1:1]) : (|mark_r[i][CNT_W-1:1]);
       clear_less[i] = mark_clear[i] ? sum_mark_less[i] : sum_clear_less[i];
       clear_more[i] = mark_clear[i] ? sum_mark_more[i] : sum_clear_more[i];
       mark_base[i] = take[i] ? i_count[queue_of(i)] : mark_r[i];
@@ -121,18 +129,19 @@ module kus_voq_clear
     end
   end
 
-  function automatic cnt_t follow(cnt_t count, cnt_t less, cnt_t more, logic pop, logic push,
-                                  logic fix);
-    logic some;
-    logic many;
-    some = (count != '0);
-    many = (count > cnt_t'(1));
-    if ((pop && some) || (fix && many)) return less;
-    if (push && some) return more;
-    return count;
+  // Step a count without a pop, and let the pop, which can come from the crossbar's start, pick
+  // between that and the popped count last
+  function automatic cnt_t follow(cnt_t count, cnt_t less, cnt_t more, logic some, logic many,
+                                  logic pop, logic push, logic fix);
+    cnt_t kept;
+    cnt_t popped;
+    kept   = (fix && many) ? less : ((push && some) ? more : count);
+    popped = some ? less : count;
+    return pop ? popped : kept;
   endfunction
 
-  // Take a mark at the tail, or turn a cleared mark into the prefix
+  // Take a mark at the tail, or turn a cleared mark into the prefix. The crossbar's pop is taken
+  // from its path select and class, whose nets are lighter than the queue select's.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_ORDERED; i++) begin
@@ -146,15 +155,26 @@ module kus_voq_clear
         logic pop;
         logic push;
         logic fix;
-        pop  = i_event.pop_a_sel[queue_of(i)] || i_event.pop_b_sel[queue_of(i)];
+        pop  = (i_event.pop_a_psel[i/2] && (i_event.pop_a_cls == ((i % 2 == 0) ? CLS_NP : CLS_CPL))) ||
+            i_event.pop_b_sel[queue_of(i)];
         push = i_event.pushf_sel[queue_of(i)];
-        fix  = i_event.fix_sel[queue_of(i)];
+        fix = i_event.fix_sel[queue_of(i)];
 
-        clear_r[i] <= follow(clear_base[i], clear_less[i], clear_more[i], pop, push, fix);
+        clear_r[i] <= follow(
+            clear_base[i],
+            clear_less[i],
+            clear_more[i],
+            clear_some[i],
+            clear_many[i],
+            pop,
+            push,
+            fix
+        );
         if (mark_clear[i]) begin
           mark_r[i] <= '0;
         end else begin
-          mark_r[i] <= follow(mark_base[i], mark_less[i], mark_more[i], pop, push, fix);
+          mark_r[i] <= follow(mark_base[i], mark_less[i], mark_more[i], mark_some[i], mark_many[i],
+                              pop, push, fix);
         end
         if (take[i]) begin
           mark_seq_r[i] <= tail_seq_r[i];

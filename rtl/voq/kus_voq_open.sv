@@ -59,7 +59,14 @@ module kus_voq_open
   logic      [         N-1:0] bad_r;
   logic      [         N-1:0] live_r;
   logic      [         N-1:0] live_nxt;
+  logic      [         N-1:0] live_keep;
+  logic      [         N-1:0] live_end;
   ix_t                        rd_nxt;
+  ix_t                        wr_nxt;
+  logic      [         N-1:0] rd_sel_r;
+  logic      [         N-1:0] young_sel_r;
+  logic      [         N-1:0] upper_keep_r;
+  logic      [         N-1:0] upper_end_r;
   logic      [ NUM_PATHS-1:0] posted_valid_nxt;
   voq_seq_t  [ NUM_PATHS-1:0] posted_seq_nxt;
   // Path of each open posted entry, one-hot, and zero for the other classes
@@ -196,39 +203,81 @@ module kus_voq_open
     end
   end
 
-  // Live entries as they will be after this cycle's end and rollback step, before its start
-  always_comb begin
-    live_nxt = live_r;
-    if (end_release) live_nxt[rd_r] = 1'b0;
-    if (rb_step) live_nxt[youngest] = 1'b0;
-    rd_nxt = end_release ? rd_r + 1'b1 : rd_r;
-  end
-
-  // Find the oldest open posted entry of each path for the next cycle and register it, so that
-  // the ordering checks start from a register. Every entry finds its own path, and the oldest on
-  // a path is the first at or after the read pointer, else the first from entry 0. A posted entry
-  // started now is the youngest, so it is the oldest only on a path without another one.
-  always_comb begin
+  // Entries at or after a read pointer
+  function automatic logic [N-1:0] upper_of(ix_t rd);
     logic [N-1:0] upper;
     for (int i = 0; i < N; i++) begin
-      upper[i] = (ix_t'(i) >= rd_nxt);
+      upper[i] = (ix_t'(i) >= rd);
     end
+    return upper;
+  endfunction
+
+  // Keep the read pointer, the entries at or after it and after the next one, and the youngest
+  // entry as masks in registers, so that the search for the oldest posted entries does not
+  // decode the pointers
+  always_comb begin
+    rd_nxt = end_release ? rd_r + 1'b1 : rd_r;
+    wr_nxt = i_start ? wr_r + 1'b1 : (rb_step ? youngest : wr_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_sel_r     <= N'(1);
+      young_sel_r  <= N'(1) << (N - 1);
+      upper_keep_r <= '1;
+      upper_end_r  <= upper_of(ix_t'(1));
+    end else begin
+      rd_sel_r     <= N'(1) << rd_nxt;
+      young_sel_r  <= N'(1) << (wr_nxt - 1'b1);
+      upper_keep_r <= upper_of(rd_nxt);
+      upper_end_r  <= upper_of(rd_nxt + 1'b1);
+    end
+  end
+
+  // Live entries as they will be after this cycle's rollback step, with and without an end, and
+  // before its start
+  always_comb begin
+    live_keep = live_r & ~(young_sel_r &{N{rb_step}});
+    live_end  = live_keep & ~rd_sel_r;
+    live_nxt  = end_release ? live_end : live_keep;
+  end
+
+  // Find the oldest open posted entry of a path among the live entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [VOQ_SEQ_W:0] oldest_posted(int p, logic [N-1:0] live,
+                                                       logic [N-1:0] upper);
+    logic     [N-1:0] on_path;
+    logic     [N-1:0] later;
+    logic     [N-1:0] first;
+    voq_seq_t         seq;
+    for (int i = 0; i < N; i++) begin
+      on_path[i] = live[i] && posted_path_r[i][p];
+    end
+    later = on_path & upper;
+    first = (later != '0) ? (later & (~later + 1'b1)) : (on_path & (~on_path + 1'b1));
+    seq   = '0;
+    for (int i = 0; i < N; i++) begin
+      seq = seq | (info_r[i].seq & {VOQ_SEQ_W{first[i]}});
+    end
+    return {on_path != '0, seq};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Find the oldest open posted entry of each path for the next cycle and register it, so that
+  // the ordering checks start from a register. The oldest on a path is the first at or after the
+  // read pointer, else the first from entry 0. It is found with and without this cycle's end,
+  // and the end picks one. A posted entry started now is the youngest, so it is the oldest only
+  // on a path without another one.
+  always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
-      logic     [N-1:0] on_path;
-      logic     [N-1:0] later;
-      logic     [N-1:0] first;
-      voq_seq_t         seq;
-      for (int i = 0; i < N; i++) begin
-        on_path[i] = live_nxt[i] && posted_path_r[i][p];
-      end
-      later = on_path & upper;
-      first = (later != '0) ? (later & (~later + 1'b1)) : (on_path & (~on_path + 1'b1));
-      seq   = '0;
-      for (int i = 0; i < N; i++) begin
-        seq = seq | (info_r[i].seq & {VOQ_SEQ_W{first[i]}});
-      end
-      posted_valid_nxt[p] = (on_path != '0) || i_start_posted[p];
-      posted_seq_nxt[p]   = (on_path != '0) ? seq : i_start_seq;
+      logic [VOQ_SEQ_W:0] keep;
+      logic [VOQ_SEQ_W:0] left;
+      logic [VOQ_SEQ_W:0] found;
+      keep = oldest_posted(p, live_keep, upper_keep_r);
+      left = oldest_posted(p, live_end, upper_end_r);
+      found = end_release ? left : keep;
+      posted_valid_nxt[p] = found[VOQ_SEQ_W] || i_start_posted[p];
+      posted_seq_nxt[p] = found[VOQ_SEQ_W] ? found[VOQ_SEQ_W-1:0] : i_start_seq;
     end
   end
 
@@ -259,10 +308,21 @@ module kus_voq_open
 
   // The live entries are exactly those from the read pointer on, as many as the count
   for (genvar i = 0; i < N; i++) begin : g_live_checks
+    ix_t offset;
+    assign offset = ix_t'(i) - rd_r;
+
     a_live_in_window :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        live_r[i] == (CNT_W'(ix_t'(ix_t'(i) - rd_r)) < cnt_r));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r[i] == (CNT_W'(offset) < cnt_r));
   end
+
+  a_pointer_masks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rd_sel_r == (N'(1) << rd_r)) && (young_sel_r == (N'(1) << youngest)) &&
+      (upper_keep_r == upper_of(
+      rd_r
+  )) && (upper_end_r == upper_of(
+      rd_r + 1'b1
+  )));
 
   a_no_start_in_rollback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,6 +2,7 @@
 
 module kus_voq_order
   import kus_xbar_pkg::*;
+  import kus_voq_pkg::*;
 #(
     parameter int NUM_PATHS = 40,
     parameter int CNT_W = 11,
@@ -79,9 +80,8 @@ module kus_voq_order
     end
   end
 
-  // Step a count by one increment and up to two decrements. The sums and their zero checks are
-  // formed from the register in a step of their own, so that synthesis does not share one adder
-  // behind the late strobes, and the strobes only pick a result.
+  // Step a count by one increment and up to two decrements. The steps and their zero checks are
+  // formed from the register, and the late strobes only pick a result.
   typedef struct packed {
     logic [CNT_W-1:0] less2;
     logic [CNT_W-1:0] less;
@@ -95,10 +95,10 @@ module kus_voq_order
 
   function automatic steps_t steps_of(logic [CNT_W-1:0] count);
     steps_t steps;
-    steps.less2      = count - CNT_W'(2);
-    steps.less       = count - 1'b1;
+    steps.less2      = CNT_W'(voq_decrement(voq_decrement(voq_step_t'(count))));
+    steps.less       = CNT_W'(voq_decrement(voq_step_t'(count)));
     steps.same       = count;
-    steps.more       = count + 1'b1;
+    steps.more       = CNT_W'(voq_increment(voq_step_t'(count)));
     steps.some_less2 = (count != CNT_W'(2));
     steps.some_less  = (count != CNT_W'(1));
     steps.some_same  = (count != '0);

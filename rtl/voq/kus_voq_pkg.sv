@@ -52,4 +52,33 @@ package kus_voq_pkg;
     logic [VOQ_QUEUES_MAX-1:0] app_sel;
   } voq_qevent_t;
 
+  // Step a count of up to 16 bits by one, written out bit by bit. The counts of the queues are
+  // stepped ahead of the late events that pick a result, and synthesis shares two arithmetic
+  // operators that feed one multiplexer into a single adder behind that multiplexer, so the
+  // steps are kept out of its arithmetic.
+  localparam int VOQ_STEP_W = 16;
+  typedef logic [VOQ_STEP_W-1:0] voq_step_t;
+
+  function automatic voq_step_t voq_increment(voq_step_t value);
+    voq_step_t result;
+    logic      carry;
+    carry = 1'b1;
+    for (int i = 0; i < VOQ_STEP_W; i++) begin
+      result[i] = value[i] ^ carry;
+      carry     = carry && value[i];
+    end
+    return result;
+  endfunction
+
+  function automatic voq_step_t voq_decrement(voq_step_t value);
+    voq_step_t result;
+    logic      borrow;
+    borrow = 1'b1;
+    for (int i = 0; i < VOQ_STEP_W; i++) begin
+      result[i] = value[i] ^ borrow;
+      borrow    = borrow && !value[i];
+    end
+    return result;
+  endfunction
+
 endpackage

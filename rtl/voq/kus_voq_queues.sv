@@ -160,8 +160,8 @@ module kus_voq_queues
       land_b[q]  = ldb_r && ldb_sel_r[q];
       land[q]    = (lda_r && lda_sel_r[q]) || land_b[q];
       deep[q]    = (cnt_r[q] >= cnt_t'(4));
-      cnt_less[q] = cnt_r[q] - 1'b1;
-      cnt_more[q] = cnt_r[q] + 1'b1;
+      cnt_less[q] = cnt_t'(voq_decrement(voq_step_t'(cnt_r[q])));
+      cnt_more[q] = cnt_t'(voq_increment(voq_step_t'(cnt_r[q])));
       u_known[q] = u_r[q] & {NODE_W{uld_r[q]}};
     end
   end
@@ -175,184 +175,222 @@ module kus_voq_queues
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Next state of every queue: landing loads, a pop or a push in front, an unlink, an append. At
-  // most one of a pop, a push in front and an unlink meets a queue in a cycle, and an append only
-  // a pop. The state without a pop is formed from the early events, and the pop, which can come
-  // from the crossbar's start, selects it against the popped state at the end. The count compares
-  // are made on the registered count and selected by the events, so that no compare waits for the
-  // count's own increment or decrement.
+  // State of one queue
+  typedef struct packed {
+    cnt_t      cnt;
+    node_t     h;
+    node_t     s;
+    node_t     t;
+    node_t     u;
+    node_t     tail;
+    voq_node_t hinfo;
+    voq_node_t sinfo;
+    voq_node_t tinfo;
+    logic      hld;
+    logic      sld;
+    logic      tld;
+    logic      uld;
+    logic      popped;
+    logic      changed;
+  } qstate_t;
+
+  // Next state of queue q with or without a pop: landing loads, a pop or a push in front, an
+  // unlink, an append. At most one of a pop, a push in front and an unlink meets a queue in a
+  // cycle, and an append only a pop. The count compares are made on the registered count and
+  // selected by the events, so that no compare waits for the count's own step.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic qstate_t advance(int q, logic pop_here);
+    qstate_t   next;
+    voq_node_t land_info;
+    node_t     land_next;
+    logic      push_here;
+    logic      fix_here;
+    logic      app_here;
+    logic      was0;
+    logic      was1;
+    logic      was2;
+    logic      was3;
+    logic      was4;
+    logic      mid0;
+    logic      mid1;
+    logic      mid2;
+    logic      mid3;
+    land_info = land_b[q] ? i_info_b : i_info_a;
+    land_next = land_b[q] ? i_next_b : i_next_a;
+    push_here = pushf_sel[q] && !pop_here;
+    fix_here = fix && fix_sel_r[q] && !pop_here;
+    app_here = app && i_event.app_sel[q];
+
+    // Count compares before the events, then after a pop, push in front or unlink
+    was0 = (cnt_r[q] == cnt_t'(0));
+    was1 = (cnt_r[q] == cnt_t'(1));
+    was2 = (cnt_r[q] == cnt_t'(2));
+    was3 = (cnt_r[q] == cnt_t'(3));
+    was4 = (cnt_r[q] == cnt_t'(4));
+    if (pop_here || fix_here) begin
+      mid0 = was1;
+      mid1 = was2;
+      mid2 = was3;
+      mid3 = was4;
+    end else if (push_here) begin
+      mid0 = 1'b0;
+      mid1 = was0;
+      mid2 = was1;
+      mid3 = was2;
+    end else begin
+      mid0 = was0;
+      mid1 = was1;
+      mid2 = was2;
+      mid3 = was3;
+    end
+
+    // A read landing now fills the third entry and the fourth node. In the cycle of a pop it
+    // fills them too, and the pop marks them not loaded.
+    next.cnt = cnt_r[q];
+    next.h = h_r[q];
+    next.s = s_r[q];
+    next.t = t_r[q];
+    next.u = u_r[q];
+    next.tail = tail_r[q];
+    next.hinfo = hinfo_r[q];
+    next.sinfo = sinfo_r[q];
+    next.tinfo = tinfo_r[q];
+    next.hld = hld_r[q];
+    next.sld = sld_r[q];
+    next.tld = tld_r[q];
+    next.uld = uld_r[q];
+    next.popped = pop_here;
+    next.changed = 1'b0;
+    if (land[q]) begin
+      next.tinfo = land_info;
+      next.tld   = 1'b1;
+      if (!uld_r[q]) begin
+        next.u   = land_next;
+        next.uld = !(was0 || was1 || was2 || was3);
+      end
+    end
+
+    // Put an open transfer back in front. No load is in flight during a rollback.
+    if (push_here) begin
+      next.u       = t_r[q];
+      next.uld     = !(was0 || was1 || was2);
+      next.t       = s_r[q];
+      next.tinfo   = sinfo_r[q];
+      next.tld     = sld_r[q];
+      next.s       = h_r[q];
+      next.sinfo   = hinfo_r[q];
+      next.sld     = hld_r[q];
+      next.h       = i_pushf_node;
+      next.hinfo   = i_pushf_info;
+      next.hld     = 1'b1;
+      next.changed = 1'b1;
+      if (was0) next.tail = i_pushf_node;
+    end
+
+    // Unlink a bad entry behind the head. Taking out the second or third entry reads the
+    // fourth, whose information lands the next cycle as the new third.
+    if (fix_here) begin
+      if (fix_second_r) begin
+        next.s     = t_r[q];
+        next.sinfo = tinfo_r[q];
+        next.sld   = tld_r[q];
+        next.t     = u_r[q];
+        next.tld   = 1'b0;
+        next.uld   = 1'b0;
+        if (fix_tail_r) next.tail = h_r[q];
+      end else begin
+        if (fix_third_r) begin
+          next.t   = u_r[q];
+          next.tld = 1'b0;
+          next.uld = 1'b0;
+        end else if (fix_fourth_r) begin
+          next.u = i_fix_next;
+        end
+        if (fix_tail_r) next.tail = i_fix_prev;
+      end
+    end
+
+    // Pop: the second and third entries move up from their registers, or the third from the
+    // read landing now, and the fourth is read for its information and successor
+    if (pop_here) begin
+      next.h     = s_r[q];
+      next.hinfo = sinfo_r[q];
+      next.hld   = sld_r[q];
+      next.s     = t_r[q];
+      next.sinfo = tld_r[q] ? tinfo_r[q] : land_info;
+      next.sld   = tld_r[q] || land[q];
+      next.t     = fourth_now(q);
+      next.tld   = 1'b0;
+      next.uld   = 1'b0;
+    end
+
+    // Append at the tail
+    if (app_here) begin
+      if (mid0) begin
+        next.h       = i_app_node;
+        next.hinfo   = i_app_info;
+        next.hld     = 1'b1;
+        next.changed = 1'b1;
+      end else if (mid1) begin
+        next.s     = i_app_node;
+        next.sinfo = i_app_info;
+        next.sld   = 1'b1;
+      end else if (mid2) begin
+        next.t     = i_app_node;
+        next.tinfo = i_app_info;
+        next.tld   = 1'b1;
+      end else if (mid3) begin
+        next.u   = i_app_node;
+        next.uld = 1'b1;
+      end
+      next.tail = i_app_node;
+    end
+
+    // Loaded flags of entries that no longer exist
+    if (app_here ? 1'b0 : mid0) begin
+      next.hld = 1'b0;
+    end
+    if (app_here ? mid0 : (mid0 || mid1)) begin
+      next.sld = 1'b0;
+    end
+    if (app_here ? (mid0 || mid1) : (mid0 || mid1 || mid2)) begin
+      next.tld = 1'b0;
+    end
+    if (app_here ? (mid0 || mid1 || mid2) : (mid0 || mid1 || mid2 || mid3)) begin
+      next.uld = 1'b0;
+    end
+
+    // Count: one up or down, or unchanged, with both steps formed from the register
+    if ((pop_here || fix_here) && !app_here) begin
+      next.cnt = cnt_less[q];
+    end else if ((push_here || app_here) && !(pop_here || fix_here)) begin
+      next.cnt = cnt_more[q];
+    end
+    return next;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Form the state of every queue with and without a pop, and let the pop, which can come from
+  // the crossbar's start, pick one last
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      voq_node_t land_info;
-      node_t     land_next;
-      logic      pop_here;
-      logic      push_here;
-      logic      fix_here;
-      logic      app_here;
-      logic      was0;
-      logic      was1;
-      logic      was2;
-      logic      was3;
-      logic      was4;
-      logic      mid0;
-      logic      mid1;
-      logic      mid2;
-      logic      mid3;
-      land_info = land_b[q] ? i_info_b : i_info_a;
-      land_next = land_b[q] ? i_next_b : i_next_a;
-      pop_here = pop_a_sel[q] || pop_b_sel[q];
-      push_here = pushf_sel[q];
-      fix_here = fix && fix_sel_r[q];
-      app_here = app && i_event.app_sel[q];
-
-      // Count compares before the events, then after a pop, push in front or unlink
-      was0 = (cnt_r[q] == cnt_t'(0));
-      was1 = (cnt_r[q] == cnt_t'(1));
-      was2 = (cnt_r[q] == cnt_t'(2));
-      was3 = (cnt_r[q] == cnt_t'(3));
-      was4 = (cnt_r[q] == cnt_t'(4));
-      if (pop_here || fix_here) begin
-        mid0 = was1;
-        mid1 = was2;
-        mid2 = was3;
-        mid3 = was4;
-      end else if (push_here) begin
-        mid0 = 1'b0;
-        mid1 = was0;
-        mid2 = was1;
-        mid3 = was2;
-      end else begin
-        mid0 = was0;
-        mid1 = was1;
-        mid2 = was2;
-        mid3 = was3;
-      end
-
-      // Without a pop: a read landing now fills the third entry and the fourth node
-      h_n[q] = h_r[q];
-      s_n[q] = s_r[q];
-      t_n[q] = t_r[q];
-      u_n[q] = u_r[q];
-      tail_n[q] = tail_r[q];
-      hinfo_n[q] = hinfo_r[q];
-      sinfo_n[q] = sinfo_r[q];
-      tinfo_n[q] = tinfo_r[q];
-      hld_n[q] = hld_r[q];
-      sld_n[q] = sld_r[q];
-      tld_n[q] = tld_r[q];
-      uld_n[q] = uld_r[q];
-      popped_n[q] = 1'b0;
-      changed_n[q] = 1'b0;
-      if (land[q]) begin
-        tinfo_n[q] = land_info;
-        tld_n[q]   = 1'b1;
-        if (!uld_r[q]) begin
-          u_n[q]   = land_next;
-          uld_n[q] = !(was0 || was1 || was2 || was3);
-        end
-      end
-
-      // Put an open transfer back in front. No load is in flight during a rollback.
-      if (push_here) begin
-        u_n[q]       = t_r[q];
-        uld_n[q]     = !(was0 || was1 || was2);
-        t_n[q]       = s_r[q];
-        tinfo_n[q]   = sinfo_r[q];
-        tld_n[q]     = sld_r[q];
-        s_n[q]       = h_r[q];
-        sinfo_n[q]   = hinfo_r[q];
-        sld_n[q]     = hld_r[q];
-        h_n[q]       = i_pushf_node;
-        hinfo_n[q]   = i_pushf_info;
-        hld_n[q]     = 1'b1;
-        changed_n[q] = 1'b1;
-        if (was0) tail_n[q] = i_pushf_node;
-      end
-
-      // Unlink a bad entry behind the head. Taking out the second or third entry reads the
-      // fourth, whose information lands the next cycle as the new third.
-      if (fix_here) begin
-        if (fix_second_r) begin
-          s_n[q]     = t_r[q];
-          sinfo_n[q] = tinfo_r[q];
-          sld_n[q]   = tld_r[q];
-          t_n[q]     = u_r[q];
-          tld_n[q]   = 1'b0;
-          uld_n[q]   = 1'b0;
-          if (fix_tail_r) tail_n[q] = h_r[q];
-        end else begin
-          if (fix_third_r) begin
-            t_n[q]   = u_r[q];
-            tld_n[q] = 1'b0;
-            uld_n[q] = 1'b0;
-          end else if (fix_fourth_r) begin
-            u_n[q] = i_fix_next;
-          end
-          if (fix_tail_r) tail_n[q] = i_fix_prev;
-        end
-      end
-
-      // Pop: the second and third entries move up from their registers, or the third from the
-      // read landing now, and the fourth is read for its information and successor. A read that
-      // lands in the cycle of a pop still writes the third entry's information and the fourth
-      // node, which the pop marks not loaded, so that these registers do not wait for the pop.
-      if (pop_here) begin
-        h_n[q]      = s_r[q];
-        hinfo_n[q]  = sinfo_r[q];
-        hld_n[q]    = sld_r[q];
-        s_n[q]      = t_r[q];
-        sinfo_n[q]  = tld_r[q] ? tinfo_r[q] : land_info;
-        sld_n[q]    = tld_r[q] || land[q];
-        t_n[q]      = fourth_now(q);
-        tld_n[q]    = 1'b0;
-        uld_n[q]    = 1'b0;
-        popped_n[q] = 1'b1;
-      end
-
-      // Append at the tail
-      if (app_here) begin
-        if (mid0) begin
-          h_n[q]       = i_app_node;
-          hinfo_n[q]   = i_app_info;
-          hld_n[q]     = 1'b1;
-          changed_n[q] = 1'b1;
-        end else if (mid1) begin
-          s_n[q]     = i_app_node;
-          sinfo_n[q] = i_app_info;
-          sld_n[q]   = 1'b1;
-        end else if (mid2) begin
-          t_n[q]     = i_app_node;
-          tinfo_n[q] = i_app_info;
-          tld_n[q]   = 1'b1;
-        end else if (mid3) begin
-          u_n[q]   = i_app_node;
-          uld_n[q] = 1'b1;
-        end
-        tail_n[q] = i_app_node;
-      end
-
-      // Loaded flags of entries that no longer exist
-      if (app_here ? 1'b0 : mid0) begin
-        hld_n[q] = 1'b0;
-      end
-      if (app_here ? mid0 : (mid0 || mid1)) begin
-        sld_n[q] = 1'b0;
-      end
-      if (app_here ? (mid0 || mid1) : (mid0 || mid1 || mid2)) begin
-        tld_n[q] = 1'b0;
-      end
-      if (app_here ? (mid0 || mid1 || mid2) : (mid0 || mid1 || mid2 || mid3)) begin
-        uld_n[q] = 1'b0;
-      end
-
-      // Count: one up or down, or unchanged, with both sums formed from the register
-      if ((pop_here || fix_here) && !app_here) begin
-        cnt_n[q] = cnt_less[q];
-      end else if ((push_here || app_here) && !(pop_here || fix_here)) begin
-        cnt_n[q] = cnt_more[q];
-      end else begin
-        cnt_n[q] = cnt_r[q];
-      end
+      qstate_t next;
+      next         = (pop_a_sel[q] || pop_b_sel[q]) ? advance(q, 1'b1) : advance(q, 1'b0);
+      cnt_n[q]     = next.cnt;
+      h_n[q]       = next.h;
+      s_n[q]       = next.s;
+      t_n[q]       = next.t;
+      u_n[q]       = next.u;
+      tail_n[q]    = next.tail;
+      hinfo_n[q]   = next.hinfo;
+      sinfo_n[q]   = next.sinfo;
+      tinfo_n[q]   = next.tinfo;
+      hld_n[q]     = next.hld;
+      sld_n[q]     = next.sld;
+      tld_n[q]     = next.tld;
+      uld_n[q]     = next.uld;
+      popped_n[q]  = next.popped;
+      changed_n[q] = next.changed;
     end
   end
 
@@ -560,8 +598,8 @@ module kus_voq_queues
 
   a_pop_a_path_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pop_a |-> (pop_a_psel == (NUM_PATHS'(1) << (pop_a_q / NUM_CLS))) &&
-      (pop_a_q % NUM_CLS == qidx_t'(pop_a_cls)));
+      pop_a |-> (pop_a_psel == (NUM_PATHS'(1) << (int'(pop_a_q) / NUM_CLS))) &&
+      (int'(pop_a_q) % NUM_CLS == int'(pop_a_cls)));
 
   a_pop_b_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
