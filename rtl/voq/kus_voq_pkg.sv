@@ -29,21 +29,56 @@ package kus_voq_pkg;
 
   // Events of one cycle on the queue registers: a pop of the head from each read port, a push
   // in front for a rollback, the unlink of an entry behind the head, and an append at the tail.
-  // The crossbar's pop and the append also name their queue one-hot, decoded from registered
-  // fields, so that the queue registers and the ordering take them without a queue number's
-  // adder and multiplexer.
+  // Every event also names its queue one-hot, decoded from registered fields or from the
+  // crossbar's start register, so that the queue registers and the ordering take them without
+  // a queue number's adder and compare. The one-hot selects are zero without their event. The
+  // crossbar's pop also names its path one-hot and its class apart, for the node RAM address.
   typedef struct packed {
     logic                      pop_a;
     voq_qidx_t                 pop_a_q;
     logic [VOQ_QUEUES_MAX-1:0] pop_a_sel;
+    logic [VOQ_PATHS_MAX-1:0]  pop_a_psel;
+    cls_e                      pop_a_cls;
     logic                      pop_b;
     voq_qidx_t                 pop_b_q;
+    logic [VOQ_QUEUES_MAX-1:0] pop_b_sel;
     logic                      pushf;
     voq_qidx_t                 pushf_q;
+    logic [VOQ_QUEUES_MAX-1:0] pushf_sel;
     logic                      fix;
     voq_qidx_t                 fix_q;
+    logic [VOQ_QUEUES_MAX-1:0] fix_sel;
     logic                      app;
     logic [VOQ_QUEUES_MAX-1:0] app_sel;
   } voq_qevent_t;
+
+  // Step a count of up to 16 bits by one, written out bit by bit. The counts of the queues are
+  // stepped ahead of the late events that pick a result, and synthesis shares two arithmetic
+  // operators that feed one multiplexer into a single adder behind that multiplexer, so the
+  // steps are kept out of its arithmetic.
+  localparam int VOQ_STEP_W = 16;
+  typedef logic [VOQ_STEP_W-1:0] voq_step_t;
+
+  function automatic voq_step_t voq_increment(voq_step_t value);
+    voq_step_t result;
+    logic      carry;
+    carry = 1'b1;
+    for (int i = 0; i < VOQ_STEP_W; i++) begin
+      result[i] = value[i] ^ carry;
+      carry     = carry && value[i];
+    end
+    return result;
+  endfunction
+
+  function automatic voq_step_t voq_decrement(voq_step_t value);
+    voq_step_t result;
+    logic      borrow;
+    borrow = 1'b1;
+    for (int i = 0; i < VOQ_STEP_W; i++) begin
+      result[i] = value[i] ^ borrow;
+      borrow    = borrow && !value[i];
+    end
+    return result;
+  endfunction
 
 endpackage
