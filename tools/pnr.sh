@@ -110,9 +110,10 @@ run_unit() {
       if [[ -f $dir/cut/wrapper.v ]]; then
         echo "wrapper $dir/cut/wrapper.v"
         echo "blackboxes $(awk '$1 == "children" {for (i = 2; i <= NF; i++) {
-          sub(/.*:/, "", $i); print $i}}' "$dir/cut/cut.txt" | sort -u | tr '\n' ' ')"
+          sub(/.*:/, "", $i); print $i}}' "$dir/cut/cut.txt" | sort -u | paste -sd ' ')"
       else
         echo "wrapper none"
+        echo "blackboxes none"
       fi
     } >"$dir/netlists.txt"
   fi
