@@ -93,8 +93,10 @@ run_unit() {
     echo "export POST_FINAL_REPORT_TCL = $here/pnr_checks.tcl"
   } >"$dir/config.mk"
 
+  # Drop floorplan settings that the calling make exported from config.mk, because the unit's
+  # config may pick a die instead of a utilization and the flow refuses both
   local logs=$dir/logs/asap7/$unit/base
-  make -f "$flow/Makefile" DESIGN_CONFIG="$dir/config.mk" OPENROAD_EXE="$laypnr" \
+  env -u CORE_UTILIZATION -u DIE_AREA -u CORE_AREA make -f "$flow/Makefile" DESIGN_CONFIG="$dir/config.mk" OPENROAD_EXE="$laypnr" \
     WORK_HOME="$dir" FLOW_VARIANT=base NUM_CORES="$cores" "$logs/6_report.log" \
     >"$dir/flow.log" 2>&1
   local status=$?
