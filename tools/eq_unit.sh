@@ -76,8 +76,8 @@ expand_list() {
 }
 expand_list "$file_list" >"$out/in/files.f" || fail "cannot read $file_list"
 
-# Write the reference
-ref_args=(--top "$unit" --ignore-assertions --boxes-by-parameters --findings "$out/in/ref.findings" -o "$out/in/ref.v")
+# Write the reference, and a second one whose boxes file names the parameters of each black box
+ref_args=(--top "$unit" --ignore-assertions)
 for setting in ${params//,/ }; do
   ref_args+=(-G "$setting")
 done
@@ -89,19 +89,23 @@ for box in $boxes; do
   [[ $box != "$unit" ]] && ref_args+=(--blackbox "$box")
 done
 start=$SECONDS
-(cd "$out" && gatesyn ref "${ref_args[@]}" -f in/files.f) >"$out/ref.log" 2>&1 \
-  || fail "no reference, see $out/ref.log"
+(cd "$out" && gatesyn ref "${ref_args[@]}" --findings in/ref.findings -o in/ref.v -f in/files.f) \
+  >"$out/ref.log" 2>&1 || fail "no reference, see $out/ref.log"
+mkdir -p "$out/values"
+(cd "$out" && gatesyn ref "${ref_args[@]}" --boxes-by-parameters -o values/ref.v -f in/files.f) \
+  >"$out/values/ref.log" 2>&1 || fail "no reference by parameters, see $out/values/ref.log"
 echo "eq: $unit reference written in $((SECONDS - start)) s"
 
-# Copy the netlists without cells that connect to nothing, such as taps and fillers, and with
-# each black box that has parameters named as the reference names it for those values. An
-# instance whose values the reference lacks keeps them, and eqcheck refuses it.
+# Copy the netlists without cells that connect to nothing, such as taps and fillers. An instance
+# of a black box with parameters takes the name of the box in the reference: the box's own where it
+# has one set of values, which the instance must carry, and box__hash where it has several. An
+# instance with other values keeps them, and eqcheck refuses it (exit 3).
 copy_netlist() {
-  python3 - "$1" "$2" "$out/in/ref.v.boxes" <<'EOF'
+  python3 - "$1" "$2" "$out/in/ref.v.boxes" "$out/values/ref.v.boxes" <<'EOF'
 import re
 import sys
 
-source, target, boxes = sys.argv[1:4]
+source, target, boxes, values = sys.argv[1:5]
 text = open(source).read()
 empty = re.compile(r"^\s*(?!module\b|macromodule\b)(\\\S+|[A-Za-z_][\w$]*)\s+"
                    r"(\\\S+\s|[A-Za-z_][\w$\[\]]*)\s*\(\s*\)\s*;\s*$", re.M)
@@ -113,20 +117,23 @@ text = empty.sub(drop, text)
 for cell, count in sorted(dropped.items()):
     print(f"eq:   dropped {count} unconnected {cell}")
 
+names = set(re.findall(r"^module\s+([\w$]+)", open(boxes).read(), re.M))
 variants = {}
-for name, instance in re.findall(r"^// (\S+): (.*)$", open(boxes).read(), re.M):
-    variants[re.sub(r"\s+", "", instance)] = name
+for hashed, instance in re.findall(r"^// (\S+): (.*)$", open(values).read(), re.M):
+    box = instance.split("#")[0].strip()
+    variants[re.sub(r"\s+", "", instance)] = hashed if hashed in names else box
 renamed = {}
 def rename(match):
     key = re.sub(r"\s+", "", match.group(2) + match.group(3))
-    if key not in variants:
+    name = variants.get(key)
+    if name not in names:
         return match.group(0)
-    renamed[variants[key]] = renamed.get(variants[key], 0) + 1
-    return match.group(1) + variants[key] + " "
+    renamed[name] = renamed.get(name, 0) + 1
+    return match.group(1) + name + " "
 text = re.sub(r"^(\s*)([A-Za-z_][\w$]*)\s*(#\s*\((?:[^()]|\([^()]*\))*\))\s*", rename, text,
               flags=re.M)
 for name, count in sorted(renamed.items()):
-    print(f"eq:   {count} instance(s) of the box {name}")
+    print(f"eq:   {count} instance(s) of the box {name}, parameters as in the reference")
 open(target, "w").write(text)
 EOF
 }
@@ -178,6 +185,8 @@ EOF
   candidate="['in/flat.v', 'in/ref.v.boxes']"
 fi
 hint_line=''
+
+# Copy the stages of the synthesis, which guide the search
 if [[ -n $hints ]]; then
   cp -r "$hints" "$out/in/stages" || fail "cannot copy $hints"
   hint_line="hints: ['in/stages']"
