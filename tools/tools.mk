@@ -42,3 +42,7 @@ eq_unit_command = $(eq_env) bash tools/eq_unit.sh --boxes "$(4)" $(if $(5),--hin
 # Planted faults in copies of the netlist $(3) of the unit $(2), into the folder $(1), with the
 # units $(4) as black boxes and the stages folder $(5)
 eq_mutant_command = $(eq_env) EQ_BOXES="$(4)" bash tools/eq_mutant.sh --hints $(5) $(1) $(2) $(3)
+
+# Gate-level run of the top-level test $(3) with seed $(4) and watchdog $(5) on the netlist $(2),
+# into the folder $(1)
+gates_command = FLOW_HOME=$(FLOW_HOME) bash tools/gates.sh $(1) $(2) $(3) $(4) $(5)
