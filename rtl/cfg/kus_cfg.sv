@@ -134,17 +134,14 @@ module kus_cfg
 
   // Hold absent bridges, downstream bridges under bridge 0's Secondary Bus Reset, and the bridges
   // of a stack in reset, in reset
-  // The bridges take their reset only from this register, a cycle after i_rst_n, so the reset
-  // input does not pass a gate in front of their wide next-state logic. They leave reset one
-  // cycle after the rest of the block. Secondary Bus Reset, which reaches the PHYs without a
-  // register, is masked with i_rst_n for the first cycle of a reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bridge_rst_n_r <= '0;
     end else begin
       bridge_rst_n_r[0] <= 1'b1;
       for (int p = 1; p < NUM_PORTS; p++) begin
-        bridge_rst_n_r[p] <= present[p] && !bridge_sbr[0] && i_stack_rst_n[(p-1)/STACK_SLOTS+1];
+        bridge_rst_n_r[p] <= present[p] && !bridge_sbr[0] &&
+            i_stack_rst_n[(p-1)/STACK_SLOTS+1];
       end
     end
   end
@@ -186,7 +183,7 @@ module kus_cfg
         .KUS_EN_ASPM_L1(KUS_EN_ASPM_L1)
     ) u_bridge (
         .i_clk          (i_clk),
-        .i_rst_n        (bridge_rst_n_r[p]),
+        .i_rst_n        (i_rst_n && bridge_rst_n_r[p]),
         .i_rd_en        (rd_en[p]),
         .i_wr_en        (wr_en[p]),
         .i_addr         (addr),
@@ -228,7 +225,7 @@ module kus_cfg
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_slot
     assign bridge_slot_sts[p]   = i_slot_sts[p-1];
     assign o_slot_ctl[p-1]      = bridge_slot_ctl[p];
-    assign o_sec_bus_reset[p-1] = i_rst_n && (bridge_sbr[p] || bridge_sbr[0]);
+    assign o_sec_bus_reset[p-1] = bridge_sbr[p] || bridge_sbr[0];
     assign can_send[p-1]        = present[p] && i_dl_up[p] && !i_stack_busy[(p-1)/STACK_SLOTS+1];
   end
 
