@@ -59,13 +59,6 @@ from every Type 0 configuration write that it completes, and the completion
 of that write already carries the new ID. Downstream bridge *p* has the ID
 {Secondary Bus Number of bridge 0, *p* - 1, 0}.
 
-The bridges take their reset from a register, so they enter reset one cycle
-after ``i_rst_n`` falls and leave it one cycle after the rest of the block. A
-reset must therefore last at least two cycles. In the first cycle of a reset
-``o_link_ctl`` and ``o_slot_ctl`` still show the bridge registers, while
-``o_sec_bus_reset``, which reaches the PHYs without a register, is already
-low.
-
 The routing state (``o_snapshot``) is registered. It changes one cycle after
 the bridge registers change, so all fields touched by one write change in the
 same cycle. Its contents differ from the raw registers as follows:
