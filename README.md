@@ -98,8 +98,9 @@ The test command is `make test`.
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (the deliberate test bugs, each against its catching test) and the eqy jobs of the rows proved equivalent; prints the counts, and reports the rows of `dv/mutants/known_survivors.txt` without failing |
 | `make model` | the Murphi models of `dv/model/` and their planted faults (outside CI) |
 | `make coverage` | Verilator line, branch and covergroup coverage per unit against the 90% target and per covergroup bin, with the known gaps of `dv/coverage/known_gaps.txt`; in CI it summarizes the coverage files of the test stage |
-| `make synth` | synthesis of the top and every unit for ASAP7 at 600 MHz, slow corner (outside CI) |
-| `make pnr` | the reduced build for layout, and the layout of its units up to global route, failing a unit on a missing or negative setup or hold slack at either corner (outside CI) |
+| `make synth` | synthesis of the top and every unit for ASAP7 at 600 MHz, slow corner; lists the units that miss the clock without failing on them (outside CI) |
+| `make pnr` | the reduced build for layout, then the layout of every unit through detailed route (`PNR_JOBS` units at once) and the equivalence of each routed netlist with its RTL; fails a unit over 40,000 cells, on a failed flow step, an unrouted net, an open, a rule violation, an unconstrained endpoint or input, a missing or negative setup or hold slack at either corner on the extracted wires, or a proof that does not pass (outside CI) |
+| `make eq` | the equivalence of the synthesized and laid-out netlists of an existing layout build with their RTL (outside CI) |
 
 `bash .ci/run` runs the tests on six cores with coverage-instrumented
 Verilator models, and lint, elab and formal one after another on the other
@@ -113,6 +114,21 @@ run; units under the coverage target that are listed in
 mutants of `dv/mutants/known_survivors.txt`. The tools, their versions and
 which one runs each step are in `tools/README.rst`.
 
+`make pnr` lays the switch out unit by unit, all from `syn/config.mk` and
+`syn/constraints.sdc`, at the reduced sizes of `syn/reduced.mk`. Every unit of
+its list is to be laid out under 40,000 cells, with shallower tables where
+the full size is larger: `kus_ing` with 184 headers and 512 data cells, `kus_voq`
+with 184 headers, the crossbar's credit unit with 8 local FIFO segments, its
+source with 8 open-TLP entries and its staging buffer with 16 cells, and the
+data link layer at x1. A unit that holds other units of the list (`kus_top`,
+`kus_stack`, `kus_stack_slot`, `kus_cfg` and `kus_xbar`) is laid out with them
+cut out, and the pins at the cut get the default port budgets. Each child is
+laid out once, with the parameters of its own entry. The die of a unit follows
+its cell area and its port bits. `kus_ing`, `kus_voq` and the crossbar's
+scheduler are still over 40,000 cells at these sizes, so `make pnr` fails them
+without a layout (see Known issues). `tools/README.rst` describes the checks of
+each layout and the equivalence check of each routed netlist.
+
 ## Measured results
 
 Targets are the requirements'. Each figure names the make target or test that
@@ -124,23 +140,23 @@ tree, with the global reset timed as a data input.
 | Figure | Target | Measured | Make target or test |
 |---|---|---|---|
 | Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 48 cycles in the default and the minimum build: met | `top_latency`, `top_min_latency` |
-| Egress beat utilization, memory writes with lengths drawn uniformly from 1 to 128 DW, all stacks x16, 20,000 cycles, worst port | at least 90% | 94.2% in the simulator (ports 0, 1 and 5: 94.3%, 94.2%, 94.5%) and 93.0% in Verilator (94.9%, 93.0%, 94.3%): met | `top_utilization` |
-| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes, 10-bit tags with up to 512 reads open, completions split at the Read Completion Boundary), worst port | at least 90% | 77.3% (ports 0, 1 and 5: 83.5%, 78.8%, 77.3%): missed, asserted and listed | `top_utilization_mix` |
-| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% at every port | 98.4% in the simulator and 93.4% in Verilator: met | `top_perf_p2p_x4` |
+| Egress beat utilization, memory writes with lengths drawn uniformly from 1 to 128 DW, all stacks x16, 20,000 cycles, worst port | at least 90% | 93.9% in the simulator (ports 0, 1 and 5: 94.7%, 94.4%, 93.9%) and VERILATOR_UTIL in Verilator: met | `top_utilization` |
+| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes, 10-bit tags with up to 512 reads open, completions split at the Read Completion Boundary), worst port | at least 90% | 75.2% (ports 0, 1 and 5: 81.8%, 76.8%, 75.2%; 77.3% on the tree before the crossbar and queue timing changes): missed, asserted and listed | `top_utilization_mix` |
+| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% at every port | 97.5% in the simulator and VERILATOR_P2P in Verilator: met | `top_perf_p2p_x4` |
 | Egress beats in 2x8, prompt and 500 ns Acks (DR-4) | at least 90% at both ports | port 1 99.8% and 95.5%, port 3 99.8% and 95.7%: met | `top_perf_x8_acks` |
 | Egress beats in 4x4, 500 ns Acks (DR-4) | at least 90% at every port | 88.5%, 89.2%, 88.9%, 89.2% in Verilator (prompt Acks 100.0% at each port): missed and listed | `top_perf_x4_acks` |
-| TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; reads 0.59 to 0.60 against a partner with 64 non-posted headers, and 1.00, 0.95, 1.00, 1.00 for reads of 0, 4, 32 and 64 bytes with 256 (0.83 for 128 bytes, the bound of their completions); writes of 128 to 512 bytes at the line bound (`top_perf_reads` measured on the previous tree) | `top_perf_size`, `top_perf_reads` |
+| TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; reads 0.57 to 0.59 against a partner with 64 non-posted headers, and 1.00, 0.95, 1.00, 1.00 for reads of 0, 4, 32 and 64 bytes with 256 (0.83 for 128 bytes, the bound of their completions); writes of 128 to 512 bytes at the line bound (`top_perf_reads` measured on the previous tree) | `top_perf_size`, `top_perf_reads` |
 | TLPs sent beyond the partner's credits, one maximum TLP of credit, two sources | none | none | `top_perf_one_credit`, `top_model_r3_2` |
-| UR for queued non-posted requests after a card is pulled or contained | within 4,096 cycles of DL_Down | 46 to 180 cycles for the last UR, 94 cycles after an out-of-range Ack triggered containment | `top_surprise_*`, `top_contain` |
-| Throughput kept by the other paths during retrain, link drop, card pull, containment and re-bifurcation | at least 90% | every `top_disturb_*` row passes its check; retrain with host traffic 100.7% and 99.3%, card pull with host traffic 193.6% and 157.1%, card pull 100.1% and 156.5% | `top_disturb_*` |
+| UR for queued non-posted requests after a card is pulled or contained | within 4,096 cycles of DL_Down | 46 to 180 cycles for the last UR, 94 cycles after an out-of-range Ack triggered containment (on the tree before the crossbar and queue timing changes; on this tree `top_surprise_down` gives 76 and `top_contain` 80 to 87) | `top_surprise_*`, `top_contain` |
+| Throughput kept by the other paths during retrain, link drop, card pull, containment and re-bifurcation | at least 90% | every `top_disturb_*` row passes its check; retrain with host traffic 100.7% and 99.3%, card pull with host traffic 193.6% and 157.1%, card pull 100.1% and 156.5% (on the tree before the crossbar and queue timing changes; on this tree the retrain gives 100.0% and 100.7%) | `top_disturb_*` |
 | Re-bifurcation while completions and writes toward the stack are in the crossbar, swept over the cycle of the stack reset | no cell freed twice, credits back at idle | 24 trials at seeds 1 and 2 pass | `top_race_rebif` |
 | Receive storms, 20 to 52-byte TLPs against a stalled egress, FIFO peak at x16/x8/x4 | no loss, within the bounds of `doc/dll.rst` (8,098/4,049/2,025 bytes) | no loss; 36-byte peaks 3,816/2,016/1,144 bytes | `top_rx_storm_x16`, `_x8`, `_x4` |
-| Receive FIFO peak with credits returned while it holds data, then a phase of 104-byte frames, x16/x8/x4 | one beat plus 11.32 bytes per posted header credit plus the PHY model's 256 banked bytes | 3,816/2,016/1,240 bytes (simulator and Verilator); x4 misses its 1,194 and is listed; 4,320/3,276/1,692 with the guard tied low on a copy | `top_rx_release_guard_x16`, `_x8`, `_x4` |
+| Receive FIFO peak with credits returned while it holds data, then a phase of 104-byte frames, x16/x8/x4 | one beat plus 11.32 bytes per posted header credit plus the PHY model's 256 banked bytes | 3,816/2,016/1,224 bytes in the simulator (1,240 at x4 on the tree before); x4 misses its 1,194 and is listed; 4,320/3,276/1,692 with the guard tied low on a copy | `top_rx_release_guard_x16`, `_x8`, `_x4` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 36 cycles from the data link layer's DL_Up | `top_linkup_first_tlps` |
 | Rules of stack resets, containment, the configuration space and the data link layer | as `doc/interface.rst`, `doc/registers.rst` and `doc/config_space.rst` state them | 95 rows pass in the simulator at seed 1; each row written for a mend failed on the tree before it, and the replay and DL_Feature edge rows (`top_dll_replay_*`, `top_dll_edge_feature*`, `top_dll_edge_init1*`) passed there too | `top_resets_*`, `top_conform_*`, `top_dll_*` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit, global reset timed | at least 0 ps | met: `kus_route` +16.0, `kus_csr` +101.0, `kus_hpc` +163.6, `kus_cfg` +21.8, `kus_stack` +703.5, `kus_stack_bif` +160.5, `kus_stack_slot` +693.0, `kus_stack_ur` +82.6, `kus_stack_rxmap` +185.0, `kus_stack_rb` +415.3, `kus_dll_rx_dllp` +85.3, `kus_dll_rx_filter` +32.5, `kus_dlcm` +25.9, `kus_dll_tx` +53.2, `kus_stack_egress` +70.7, `kus_top` +687.5; missed: `kus_xbar` -1,195.2, `kus_voq` -339.2, `kus_ing` -185.1, `kus_dll_rx_fifo` -149.6, `kus_dll_rx` -93.0; every path from the reset meets but that of `kus_xbar` (-421.5) (worst paths under Known issues); `kus_dll_tx` from a run of that unit alone after its last change | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit, global reset timed | at least 0 ps | met: `kus_route` +16.0, `kus_csr` +101.0, `kus_hpc` +163.6, `kus_cfg` +21.9, `kus_stack` +703.5, `kus_stack_bif` +160.5, `kus_stack_slot` +693.0, `kus_stack_ur` +82.6, `kus_stack_rxmap` +185.0, `kus_stack_rb` +415.3, `kus_dll_rx_dllp` +85.3, `kus_dll_rx_filter` +32.5, `kus_dlcm` +25.9, `kus_dll_tx` +53.2, `kus_stack_egress` +70.7, `kus_top` +687.5, `kus_xbar` +492.9 (its own wiring and beat multiplexers); missed: `kus_xbar_stage` -641.6, `kus_xbar_src` -435.8 (-464.0 by the layout estimate), `kus_xbar_credit` -226.2, `kus_ing` -185.1, `kus_dll_rx_fifo` -149.6, `kus_dll_rx` -93.0, `kus_xbar_sched` -83.7, `kus_voq` -18.2; every path from the reset meets. The crossbar is synthesized as five units, each timed at its pins with the port budgets (the whole crossbar missed by 1,195.2 ps on the tree before, and `kus_voq` by 339.2 ps) | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,111.0 ps (-967.0 by the layout estimate), over 20,000 failing endpoints, 3.99 M cells and 1,046 RAM macros, 2,149 s on two threads; the worst paths are the crossbar's, from an arbiter's owner register into the burst slot registers in 62 logic levels (-715.9 ps on the previous tree, whose worst path was the egress buffer's read address) | `make synth-top` |
-| Router and data link control unit after layout, global route, slow (WC) and fast (BC) corners, global reset timed | no negative setup or hold slack at either corner | router setup +28.15 and +166.35 ps, hold +53.01 and +7.43 ps; `kus_dlcm` setup +49.93 and +536.92 ps, hold +55.61 and +0.06 ps (from an advertised UpdateFC register into the unsent count at the fast corner): met | `make pnr` |
+LAYOUT_ROW
 | Proofs | decided | 7 of 8 pass: `ing_place` by induction, `dll_replay_counts` without a bound (abc pdr), and bounded with abc bmc3 `ing_credit` (depth 8), `ing_credit_return` (depth 14, past the first return advertised while the slot is up at step 13, one start a beat), `dll_replay` (depth 21, with REPLAY_TIMER 1 so that a time-out is reached at step 14), `voq_order` (8 entries, both paths, depth 9; 8 queued entries first at step 11), `ing_track` (depth 8); `ing_banks` undecided by SymbiYosys (a complete search of its reachable states at 8 cells a bank, `dv/formal/bank_reach.c`, run by hand, finds no negative space in 25,420,710 states) | `make formal` |
 | Murphi models | under 5 minutes each, every planted fault caught | Ack/Nak 2,287,528 states in 45 s, commit pipeline 134,319 states in 39 s, 11 of 11 planted faults caught (not run again on this tree) | `make model` |
 | Mutants (deliberate test bugs), 32 rows | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent by eqy (m20, m22, m27, m30), 2 waived (m29, m34), 3 known survivors (m15, m17, m32), none undecided; the whole table in a local CI run of this tree, 2,920 s of processor time with its baselines from that run's test stage | `make mutants` |
@@ -164,14 +180,21 @@ tree, with the global reset timed as a data input.
 Tests listed in `dv/known_failures.txt` are named here with their reason.
 
 Timing (600 MHz, slow corner, `make synth`, global reset timed as a data input)
-- `kus_xbar` -1,195.2 ps after two attempts on the staged admission (best
-  -1,088.5 ps with the reset untimed): from `i_weight` through the turn end of
-  the charge in progress into the header read address `o_hdr_rd_hid`, 44
-  logic levels. Its worst reset path, into the source's `d_map`, misses by
-  421.5 ps in 13 levels, under the clock that synthesis relaxes for this unit.
-- `kus_voq` -339.2 ps: from the decoded entry register `dec_r` into the
-  overflow counters and IDO valid flags of the order block, 36 logic levels
-  (-133.8 ps with the reset untimed, on another path).
+- `kus_xbar_stage` -641.6 ps: from the front `i_cf` through the choice of the
+  packing window and of the oldest unread cells into the slot states `st_r`,
+  26 logic levels. The boundary between the staging buffer and its source is
+  not registered.
+- `kus_xbar_src` -435.8 ps: from the open-TLP table `d_arr` through the
+  packing decision and its 16:1 table pointer into the cell generator's entry
+  pointers, 39 logic levels.
+- `kus_xbar_credit` -226.2 ps: from the release input `i_rel` into the data
+  credit counts `data_avail_r`, 28 logic levels.
+- `kus_xbar_sched` -83.7 ps: from `i_src_room` into the burst slot register
+  `bslot_r`, 22 logic levels. The sources decide the turn pop and the retry
+  that the scheduler reads in the same cycle, so that boundary cannot be
+  registered without a cycle at every hand-over of a sink.
+- `kus_voq` -18.2 ps: from `i_xfer_slot` into the read address of a node RAM,
+  18 logic levels.
 - `kus_ing` -185.1 ps: from the parsed TLP register into the header bank
   select, 37 logic levels, and from the release tracker's read tag into its
   hit flags (-178.6 ps, 6 levels after a RAM read).
@@ -190,25 +213,18 @@ Timing (600 MHz, slow corner, `make synth`, global reset timed as a data input)
   (-19.6 ps before the write pointer was taken from the per-take values that
   the other pointers use), so its margin is not a reliable one.
 - `kus_dlcm` meets by 25.9 ps, from the received FC values into the InitFC
-  offer registers, 18 logic levels, and its hold slack after layout at the
-  fast corner is 0.06 ps.
+  offer registers, 18 logic levels.
 - `make synth-top` misses by 1,111.0 ps on the crossbar's own worst path
   (reset untimed, not run again); synthesis relaxes the whole clock at a miss
   this size, so the paths between units behind it were not listed, and the
   input delays of `syn/constraints.sdc` have not been checked against their
   drivers in a flat run.
-- `make pnr` fails a unit on a missing or negative setup or hold slack at
-  either corner, and fails as a whole: it stops at its cell check for
-  `kus_voq`, `kus_xbar` and `kus_ing`, and the reduced build's synthesis
-  shows the reset path of `kus_cfg` missing by 79.0 ps through bridge
-  register fan-outs of 53 to 68 loads (timed unbuffered) and `kus_cfg_exec`
-  at -86.9 ps; those units are not laid out. Their figures are from the tree
-  before the configuration and reset changes and were not measured again.
-  Equivalence checks and gate-level simulation are not built.
+LAYOUT_ISSUES
 
 Throughput
-- Tray mix (`top_utilization_mix`, listed): 77.3% on the worst port. The
-  host's partner waited for the switch's credits in 4,999 of 20,000 cycles,
+- Tray mix (`top_utilization_mix`, listed): 75.2% on the worst port (77.3%
+  before the crossbar and queue timing changes, whose causes were not traced). On
+  the tree before, the host's partner waited for the switch's credits in 4,999 of 20,000 cycles,
   4,388 of them for completion headers, and a probe in a scratch copy of the
   testbench found the upstream ingress holding 201 to 254 of its 320
   completion headers in buffered TLPs, with 2 to 5 waiting for the credit
@@ -250,7 +266,7 @@ Cut-through
 Receive path and data link layer
 - The unloaded 64-byte read meets the 48-cycle limit with no cycle to spare.
 - `top_rx_release_guard_x4` (listed): with the 104-byte phase the x4 FIFO
-  peaks at 1,240 bytes against 1,194; 2 posted header credits came back while
+  peaks at 1,224 bytes against 1,194 (1,240 on the tree before); 2 posted header credits came back while
   it held 230 DW. Whether the guard released credits above one beat was not
   determined.
 - A rewind after a bad LCRC empties the receive FIFO, so the TLPs behind the
