@@ -140,9 +140,9 @@ tree, with the global reset timed as a data input.
 | Figure | Target | Measured | Make target or test |
 |---|---|---|---|
 | Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 48 cycles in the default and the minimum build: met | `top_latency`, `top_min_latency` |
-| Egress beat utilization, memory writes with lengths drawn uniformly from 1 to 128 DW, all stacks x16, 20,000 cycles, worst port | at least 90% | 93.9% in the simulator (ports 0, 1 and 5: 94.7%, 94.4%, 93.9%) and VERILATOR_UTIL in Verilator: met | `top_utilization` |
+| Egress beat utilization, memory writes with lengths drawn uniformly from 1 to 128 DW, all stacks x16, 20,000 cycles, worst port | at least 90% | 93.9% in the simulator (ports 0, 1 and 5: 94.7%, 94.4%, 93.9%) and 92.9% in Verilator (94.4%, 92.9%, 94.8%): met | `top_utilization` |
 | Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes, 10-bit tags with up to 512 reads open, completions split at the Read Completion Boundary), worst port | at least 90% | 75.2% (ports 0, 1 and 5: 81.8%, 76.8%, 75.2%; 77.3% on the tree before the crossbar and queue timing changes): missed, asserted and listed | `top_utilization_mix` |
-| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% at every port | 97.5% in the simulator and VERILATOR_P2P in Verilator: met | `top_perf_p2p_x4` |
+| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% at every port | 97.5% in the simulator and 93.4% in Verilator: met | `top_perf_p2p_x4` |
 | Egress beats in 2x8, prompt and 500 ns Acks (DR-4) | at least 90% at both ports | port 1 99.8% and 95.5%, port 3 99.8% and 95.7%: met | `top_perf_x8_acks` |
 | Egress beats in 4x4, 500 ns Acks (DR-4) | at least 90% at every port | 88.5%, 89.2%, 88.9%, 89.2% in Verilator (prompt Acks 100.0% at each port): missed and listed | `top_perf_x4_acks` |
 | TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; reads 0.57 to 0.59 against a partner with 64 non-posted headers, and 1.00, 0.95, 1.00, 1.00 for reads of 0, 4, 32 and 64 bytes with 256 (0.83 for 128 bytes, the bound of their completions); writes of 128 to 512 bytes at the line bound (`top_perf_reads` measured on the previous tree) | `top_perf_size`, `top_perf_reads` |
@@ -156,7 +156,7 @@ tree, with the global reset timed as a data input.
 | Rules of stack resets, containment, the configuration space and the data link layer | as `doc/interface.rst`, `doc/registers.rst` and `doc/config_space.rst` state them | 95 rows pass in the simulator at seed 1; each row written for a mend failed on the tree before it, and the replay and DL_Feature edge rows (`top_dll_replay_*`, `top_dll_edge_feature*`, `top_dll_edge_init1*`) passed there too | `top_resets_*`, `top_conform_*`, `top_dll_*` |
 | Worst setup slack at 600 MHz, ASAP7 slow corner, per unit, global reset timed | at least 0 ps | met: `kus_route` +16.0, `kus_csr` +101.0, `kus_hpc` +163.6, `kus_cfg` +21.9, `kus_stack` +703.5, `kus_stack_bif` +160.5, `kus_stack_slot` +693.0, `kus_stack_ur` +82.6, `kus_stack_rxmap` +185.0, `kus_stack_rb` +415.3, `kus_dll_rx_dllp` +85.3, `kus_dll_rx_filter` +32.5, `kus_dlcm` +25.9, `kus_dll_tx` +53.2, `kus_stack_egress` +70.7, `kus_top` +687.5, `kus_xbar` +492.9 (its own wiring and beat multiplexers); missed: `kus_xbar_stage` -641.6, `kus_xbar_src` -435.8 (-464.0 by the layout estimate), `kus_xbar_credit` -226.2, `kus_ing` -185.1, `kus_dll_rx_fifo` -149.6, `kus_dll_rx` -93.0, `kus_xbar_sched` -83.7, `kus_voq` -18.2; every path from the reset meets. The crossbar is synthesized as five units, each timed at its pins with the port budgets (the whole crossbar missed by 1,195.2 ps on the tree before, and `kus_voq` by 339.2 ps) | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,111.0 ps (-967.0 by the layout estimate), over 20,000 failing endpoints, 3.99 M cells and 1,046 RAM macros, 2,149 s on two threads; the worst paths are the crossbar's, from an arbiter's owner register into the burst slot registers in 62 logic levels (-715.9 ps on the previous tree, whose worst path was the egress buffer's read address) | `make synth-top` |
-LAYOUT_ROW
+| Layout of every unit of the reduced build through detailed route, slow (WC) and fast (BC) corners on the extracted wires, global reset timed | every net routed, no rule violation, no negative setup or hold slack at either corner, each routed netlist proved equal to its RTL | 18 of 26 units pass with no unrouted net, open, rule violation or unconstrained endpoint, among them `kus_dll_rx` (WC setup +11.27 ps), `kus_route` (+16.04), `kus_dlcm` (+25.67), `kus_xbar_credit` (+2.03), `kus_cfg_exec` (+62.64) and `kus_cfg` (+73.50, of the variant with registered bridge resets that was reverted after the run); fail: `kus_stack_rxmap` WC setup -96.87, `kus_xbar` -349.17 (BC -65.41), `kus_xbar_src` -234.85, `kus_xbar_stage` -366.31 (BC -66.48), `kus_stack` -471.46 setup and -326.05 hold at WC (a run of that unit alone; its run in this build had not ended when these figures were taken), and `kus_ing`, `kus_voq` and `kus_xbar_sched` over 40,000 cells without a layout. The equivalence check of the routed netlists, run on the tree before the crossbar and queue changes, proved 13 units and failed `kus_dll_tx` (no answer in 877 s) and the three cut parents `kus_stack`, `kus_stack_slot` and `kus_top` (their wrappers could not be flattened): missed | `make pnr` |
 | Proofs | decided | 7 of 8 pass: `ing_place` by induction, `dll_replay_counts` without a bound (abc pdr), and bounded with abc bmc3 `ing_credit` (depth 8), `ing_credit_return` (depth 14, past the first return advertised while the slot is up at step 13, one start a beat), `dll_replay` (depth 21, with REPLAY_TIMER 1 so that a time-out is reached at step 14), `voq_order` (8 entries, both paths, depth 9; 8 queued entries first at step 11), `ing_track` (depth 8); `ing_banks` undecided by SymbiYosys (a complete search of its reachable states at 8 cells a bank, `dv/formal/bank_reach.c`, run by hand, finds no negative space in 25,420,710 states) | `make formal` |
 | Murphi models | under 5 minutes each, every planted fault caught | Ack/Nak 2,287,528 states in 45 s, commit pipeline 134,319 states in 39 s, 11 of 11 planted faults caught (not run again on this tree) | `make model` |
 | Mutants (deliberate test bugs), 32 rows | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent by eqy (m20, m22, m27, m30), 2 waived (m29, m34), 3 known survivors (m15, m17, m32), none undecided; the whole table in a local CI run of this tree, 2,920 s of processor time with its baselines from that run's test stage | `make mutants` |
@@ -219,7 +219,32 @@ Timing (600 MHz, slow corner, `make synth`, global reset timed as a data input)
   this size, so the paths between units behind it were not listed, and the
   input delays of `syn/constraints.sdc` have not been checked against their
   drivers in a flat run.
-LAYOUT_ISSUES
+Layout (`make pnr`, ASAP7, 600 MHz, slow and fast corners, not run again in
+full after the last change)
+- `make pnr` fails. The port delays of the constraints are taken from the
+  clock edge at `i_clk`, while the registers and macros inside a unit see it
+  only after the clock tree, so every port path of a large unit is charged
+  with the tree's latency. In `kus_stack` the tree reaches its sinks after 351
+  to 614 ps, and its layout ends at -471.46 ps setup and -326.05 ps hold at WC
+  at the write ports of the egress buffer macros, where the hold buffers of
+  one input lie on the setup path of another. `kus_stack_rxmap` misses by
+  96.87 ps from `owner` to `o_phy_tx_beat`, on a die sized for its 16,500
+  port bits. Tree settings and a repair after detailed route did not close
+  either. The constraints were not changed.
+- The crossbar is laid out as five units. `kus_xbar` (-349.17 ps on a die of
+  1,007 um for its 38,337 port bits), `kus_xbar_src` (-234.85 ps) and
+  `kus_xbar_stage` (-366.31 ps) miss, and `kus_xbar_sched` has 99,457 cells.
+- `kus_ing` (225,616 cells) and `kus_voq` (249,698 cells) are not yet split
+  into units under 40,000 cells, so they have no layout. A split of the
+  ingress buffer into five units and a rework of its failing paths were begun
+  and not finished, and neither was a rework of the receive FIFO; none of it
+  is in this tree.
+- The equivalence check cannot yet flatten the wrappers of `kus_stack`,
+  `kus_stack_slot` and `kus_top`, and found no answer for `kus_dll_tx` in
+  877 s. A child unit is laid out once, at the parameters of its own entry
+  (`kus_stack_slot` at one of its three widths, for example).
+- The gate-level run of a top-level test from unknown values (`make gates`)
+  was built beside this tree and is not part of it.
 
 Throughput
 - Tray mix (`top_utilization_mix`, listed): 75.2% on the worst port (77.3%
