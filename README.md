@@ -162,7 +162,7 @@ tree, with the global reset timed as a data input.
 | Mutants (deliberate test bugs), 32 rows | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent by eqy (m20, m22, m27, m30), 2 waived (m29, m34), 3 known survivors (m15, m17, m32), none undecided; the whole table in a local CI run of this tree, 2,920 s of processor time with its baselines from that run's test stage | `make mutants` |
 | Line and branch coverage of the RTL, test stage's Verilator rows | 90% of lines and of branches per unit | lines 98.0% (5,255 of 5,364) and branches 96.2% (2,473 of 2,572) over 174 Verilator runs of a local CI run of this tree, no exclusions; every unit at 90% but `hpc` lines 73.6% (its unreached lines are property declarations and assertions), `lib` lines 84.0% (constant functions that run at elaboration) and `route` branches 87.8% (nine untaken branches, listed in `dv/coverage/known_gaps.txt`) | `make coverage` |
 | Cover points of `dv/tb/kus_tb_cov.svh` | every bin | 318 of 326 bins (97.5%); missed: IDO and RO passes of a posted write, the DLCMSM leaving DL_Feature or DL_Init2 for DL_Inactive, the switch's non-posted data credits exhausted and refilled, a reset of stack 2 under traffic and an upstream hot reset when idle | `make coverage` |
-| CI time on 8 cores | about half an hour | 6,667 s (111 minutes) for a local `.ci/run` of this tree, 50,807 s of processor time: test stage 6,020 s (504 passed, 12 listed failures), lint 198 s, elab 8 s, formal 653 s, coverage 15 s, mutants 637 s; missed. The same run of the tree before took 2,172 s on the machine of that day; here `top_x16_basic` took 54 s alone and 99 s under the run's load, and the rows added since account for 17% of the summed run time | `.ci/run` |
+| CI time on 8 cores | about half an hour | 5,541 s for a local `.ci/run` of this tree before the two coverage gaps were listed (which failed its coverage step on them), 37,047 s of processor time, while a layout ran beside it: 504 passed and the listed failures; missed | `.ci/run` |
 
 ## Limits
 
