@@ -156,13 +156,13 @@ tree, with the global reset timed as a data input.
 | Rules of stack resets, containment, the configuration space and the data link layer | as `doc/interface.rst`, `doc/registers.rst` and `doc/config_space.rst` state them | 95 rows pass in the simulator at seed 1; each row written for a mend failed on the tree before it, and the replay and DL_Feature edge rows (`top_dll_replay_*`, `top_dll_edge_feature*`, `top_dll_edge_init1*`) passed there too | `top_resets_*`, `top_conform_*`, `top_dll_*` |
 | Worst setup slack at 600 MHz, ASAP7 slow corner, per unit, global reset timed | at least 0 ps | met: `kus_route` +16.0, `kus_csr` +101.0, `kus_hpc` +163.6, `kus_cfg` +21.9, `kus_stack` +703.5, `kus_stack_bif` +160.5, `kus_stack_slot` +693.0, `kus_stack_ur` +82.6, `kus_stack_rxmap` +185.0, `kus_stack_rb` +415.3, `kus_dll_rx_dllp` +85.3, `kus_dll_rx_filter` +32.5, `kus_dlcm` +25.9, `kus_dll_tx` +53.2, `kus_stack_egress` +70.7, `kus_top` +687.5, `kus_xbar` +492.9 (its own wiring and beat multiplexers); missed: `kus_xbar_stage` -641.6, `kus_xbar_src` -435.8 (-464.0 by the layout estimate), `kus_xbar_credit` -226.2, `kus_ing` -185.1, `kus_dll_rx_fifo` -149.6, `kus_dll_rx` -93.0, `kus_xbar_sched` -83.7, `kus_voq` -18.2; every path from the reset meets. The crossbar is synthesized as five units, each timed at its pins with the port budgets (the whole crossbar missed by 1,195.2 ps on the tree before, and `kus_voq` by 339.2 ps) | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,111.0 ps (-967.0 by the layout estimate), over 20,000 failing endpoints, 3.99 M cells and 1,046 RAM macros, 2,149 s on two threads; the worst paths are the crossbar's, from an arbiter's owner register into the burst slot registers in 62 logic levels (-715.9 ps on the previous tree, whose worst path was the egress buffer's read address) | `make synth-top` |
-| Layout of every unit of the reduced build through detailed route, slow (WC) and fast (BC) corners on the extracted wires, global reset timed | every net routed, no rule violation, no negative setup or hold slack at either corner, each routed netlist proved equal to its RTL | 18 of 26 units pass with no unrouted net, open, rule violation or unconstrained endpoint, among them `kus_dll_rx` (WC setup +11.27 ps), `kus_route` (+16.04), `kus_dlcm` (+25.67), `kus_xbar_credit` (+2.03), `kus_cfg_exec` (+62.64) and `kus_cfg` (+73.50, of the variant with registered bridge resets that was reverted after the run); fail: `kus_stack_rxmap` WC setup -96.87, `kus_xbar` -349.17 (BC -65.41), `kus_xbar_src` -234.85, `kus_xbar_stage` -366.31 (BC -66.48), `kus_stack` -471.46 setup and -326.05 hold at WC (a run of that unit alone; its run in this build had not ended when these figures were taken), and `kus_ing`, `kus_voq` and `kus_xbar_sched` over 40,000 cells without a layout. The equivalence check of the routed netlists, run on the tree before the crossbar and queue changes, proved 13 units and failed `kus_dll_tx` (no answer in 877 s) and the three cut parents `kus_stack`, `kus_stack_slot` and `kus_top` (their wrappers could not be flattened): missed | `make pnr` |
+| Layout of every unit of the reduced build through detailed route, slow (WC) and fast (BC) corners on the extracted wires, global reset timed | every net routed, no rule violation, no negative setup or hold slack at either corner, each routed netlist proved equal to its RTL | 18 of 26 units pass with no unrouted net, open, rule violation or unconstrained endpoint, among them `kus_dll_rx` (WC setup +11.27 ps), `kus_route` (+16.04), `kus_dlcm` (+25.67), `kus_xbar_credit` (+2.03), `kus_cfg_exec` (+62.64) and `kus_cfg` (WC setup +37.54, hold +67.75; BC setup +183.21, hold +7.41); fail: `kus_stack_rxmap` WC setup -96.87, `kus_xbar` -349.17 (BC -65.41), `kus_xbar_src` -234.85, `kus_xbar_stage` -366.31 (BC -66.48), `kus_stack` -471.46 setup and -326.05 hold at WC (a run of that unit alone; its run in this build had not ended when these figures were taken), and `kus_ing`, `kus_voq` and `kus_xbar_sched` over 40,000 cells without a layout. The equivalence check of the routed netlists, run on the tree before the crossbar and queue changes, proved 13 units and failed `kus_dll_tx` (no answer in 877 s) and the three cut parents `kus_stack`, `kus_stack_slot` and `kus_top` (their wrappers could not be flattened): missed | `make pnr` |
 | Proofs | decided | 7 of 8 pass: `ing_place` by induction, `dll_replay_counts` without a bound (abc pdr), and bounded with abc bmc3 `ing_credit` (depth 8), `ing_credit_return` (depth 14, past the first return advertised while the slot is up at step 13, one start a beat), `dll_replay` (depth 21, with REPLAY_TIMER 1 so that a time-out is reached at step 14), `voq_order` (8 entries, both paths, depth 9; 8 queued entries first at step 11), `ing_track` (depth 8); `ing_banks` undecided by SymbiYosys (a complete search of its reachable states at 8 cells a bank, `dv/formal/bank_reach.c`, run by hand, finds no negative space in 25,420,710 states) | `make formal` |
 | Murphi models | under 5 minutes each, every planted fault caught | Ack/Nak 2,287,528 states in 45 s, commit pipeline 134,319 states in 39 s, 11 of 11 planted faults caught (not run again on this tree) | `make model` |
 | Mutants (deliberate test bugs), 32 rows | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent by eqy (m20, m22, m27, m30), 2 waived (m29, m34), 3 known survivors (m15, m17, m32), none undecided; the whole table in a local CI run of this tree, 2,920 s of processor time with its baselines from that run's test stage | `make mutants` |
 | Line and branch coverage of the RTL, test stage's Verilator rows | 90% of lines and of branches per unit | lines 98.0% (5,255 of 5,364) and branches 96.2% (2,473 of 2,572) over 174 Verilator runs of a local CI run of this tree, no exclusions; every unit at 90% but `hpc` lines 73.6% (its unreached lines are property declarations and assertions), `lib` lines 84.0% (constant functions that run at elaboration) and `route` branches 87.8% (nine untaken branches, listed in `dv/coverage/known_gaps.txt`) | `make coverage` |
 | Cover points of `dv/tb/kus_tb_cov.svh` | every bin | 318 of 326 bins (97.5%); missed: IDO and RO passes of a posted write, the DLCMSM leaving DL_Feature or DL_Init2 for DL_Inactive, the switch's non-posted data credits exhausted and refilled, a reset of stack 2 under traffic and an upstream hot reset when idle | `make coverage` |
-| CI time on 8 cores | about half an hour | 5,541 s for a local `.ci/run` of this tree before the two coverage gaps were listed (which failed its coverage step on them), 37,047 s of processor time, while a layout ran beside it: 504 passed and the listed failures; missed | `.ci/run` |
+| CI time | about half an hour | 4,552 s for the CI run of this tree: missed | `.ci/run` |
 
 ## Limits
 
@@ -419,10 +419,7 @@ Verification
   eight cover bins are missed, each listed with its reason and lines in
   `dv/coverage/known_gaps.txt`. Toggle coverage is not collected, and the
   summary skips Verilator's cover property points.
-- CI misses its half-hour aim: 6,667 s in a local run of this tree, against
-  2,172 s for the tree before on the machine of that day (lint alone took
-  198 s here against 102 s there). The test stage is most of it, the 37
-  data link rows added with the receive-beat mend and the replay corners take
-  17% of its summed run time, and the coverage build of the top-level
-  Verilator model is its longest single step. A run on a machine this slow
-  comes within ten minutes of the 120-minute CI limit.
+- CI misses its half-hour aim (see Measured results). The test stage is most
+  of it, the 37 data link rows added with the receive-beat mend and the replay
+  corners take 17% of its summed run time, and the coverage build of the
+  top-level Verilator model is its longest single step.
