@@ -424,10 +424,9 @@ crossbar, and M-1 from the protocol models.
        segments of a TLP that ends in retry or drop are refunded to its
        ingress port, an owner up to its quantum and any other port up to a
        deficit of zero.
-     - ``a_deficit_lower_bound`` of ``kus_drr_arb`` (deficit above -17
-       segments) runs in ``xbar_unit`` and in every top-level row, and
-       ``lib_drr_arb`` checks the arbiter against its model without
-       refunds. No test measures the share that a refund restores.
+     - ``a_deficit_lower_bound`` of ``kus_xbar_drr`` (deficit above -17
+       segments) runs in ``xbar_unit`` and in every top-level row. No test
+       measures the share that a refund restores.
    * - R5-1
      - A read admitted toward a port in the cycle before the port state
        register shows it down opens its transfer before the flush. Its frame

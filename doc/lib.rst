@@ -229,12 +229,14 @@ Port           Direction Width           Meaning
 i_clk          input     1               Core clock
 i_rst_n        input     1               Reset
 i_req          input     N               Requester has a transfer to offer
-i_weight       input     N × QUANTUM_W   Quantum of each requester, read when it is picked
+i_weight       input     N × QUANTUM_W   Quantum of each requester, read when it is picked and
+                                         when it gets a refund as the owner
 i_cost         input     NUM_CLASSES ×   Segments of the transfer that the owner offers now in
                          QUANTUM_W       each class
 i_accept       input     NUM_CLASSES     One-hot: the owner's transfer of that class is taken,
                                          charge its ``i_cost``
 i_burst_end    input     1               End the owner's burst after this cycle
+i_refund       input     N × QUANTUM_W   Segments given back to each requester, 0 for none
 o_grant_valid  output    1               A requester owns the grant, registered
 o_grant_idx    output    clog2(N)        Owner, registered
 ============== ========= =============== =======================================================
@@ -247,15 +249,17 @@ prepared from the costs, so that a late ``i_accept`` only selects one of them, a
 bit of ``i_accept`` is high. Below, ``i_cost`` stands for the cost of that class. In every cycle the arbiter does the
 following, in this order.
 
-1. If there is an owner and ``i_accept`` is high, ``i_cost`` is subtracted from the owner's
+1. Each ``i_refund[i]`` is added to deficit i. The sum of the owner is limited to its weight
+   (``i_weight`` of this cycle), and the sum of every other requester to 0.
+2. If there is an owner and ``i_accept`` is high, ``i_cost`` is subtracted from the owner's
    deficit.
-2. The burst ends if there is an owner and ``i_burst_end`` is high, or ``i_req[K]`` is low, or
-   ``i_accept`` is high with ``i_cost`` at least the owner's deficit before step 1. In the first
+3. The burst ends if there is an owner and ``i_burst_end`` is high, or ``i_req[K]`` is low, or
+   ``i_accept`` is high with ``i_cost`` at least the owner's deficit after step 1. In the first
    two cases the owner is released.
-3. A released owner whose deficit is still positive has it set to 0. A negative deficit is kept.
-4. If there is no owner or the burst has ended, a requester is picked. The candidates are the set
+4. A released owner whose deficit is still positive has it set to 0. A negative deficit is kept.
+5. If there is no owner or the burst has ended, a requester is picked. The candidates are the set
    bits of ``i_req``, less a released owner. The first candidate from P upward, wrapping from N-1
-   to 0, is picked. P becomes the index after it. Its weight is added to its deficit, after step 1
+   to 0, is picked. P becomes the index after it. Its weight is added to its deficit, after step 2
    if it is the owner. It becomes the owner, and it is granted from the next cycle if its deficit
    is now above 0. Otherwise the next cycle has no owner, and the search goes on from P. With no
    candidate, the next cycle has no owner.
@@ -267,7 +271,9 @@ proportion to its weight. The deficit stays between 2 - 2^QUANTUM_W and 2^QUANTU
 weight to at least the largest cost, so that a refill always leaves a positive deficit. A smaller
 weight is allowed, but each round in which the refill leaves the deficit at 0 or below costs a
 cycle with no grant. A requester with weight 0 is never granted. Every requester that is not the
-owner has a deficit of 0 or below, and the owner's is positive. Assertions check both.
+owner has a deficit of 0 or below, and the owner's is positive. Assertions check both. A refund
+to the owner in a cycle in which its weight is 0 would leave it with a deficit of 0, which
+``a_owner_in_credit`` reports, so you must not refund a requester whose weight is 0.
 
 The refills of all requesters are added in parallel, ahead of the pick. The longest paths are
 therefore the priority pick from ``i_req`` and the compare of ``i_cost`` with the owner's deficit,
@@ -297,9 +303,11 @@ lib_skid       Order, no loss or duplication, held output, registered ready, one
 lib_rr_arb     Arbiters of 1, 3, 4 and 10 requesters against a software arbiter, and
                that no holding requester waits N grants
 lib_drr_arb    Arbiters of 1, 3 and 4 requesters against a model of the steps above,
-               picks in debt, and service per weight within 5% over 8,000 saturated
-               cycles, and one of 4 requesters with three cost classes, in which the
-               costs of the classes not accepted differ from the charged one
+               grants and every deficit in every cycle, picks in debt, refunds to the
+               owner and to other requesters with and without their limit, service
+               per weight within 5% over 8,000 saturated cycles without refunds, and
+               one of 4 requesters with three cost classes, in which the costs of the
+               classes not accepted differ from the charged one
 ============== ========================================================================
 
 The macro models are tested only through the wrappers, against the behaviour that the wrappers

@@ -14,40 +14,47 @@ module tb_kus_drr_arb_bench #(
     output int   o_errors,
     output int   o_accepts,
     output int   o_debt_picks,
-    output int   o_fair_checks
+    output int   o_fair_checks,
+    output int   o_owner_refunds,
+    output int   o_owner_limited,
+    output int   o_other_refunds,
+    output int   o_other_limited
 );
 
   localparam int IDX_W = (N > 1) ? $clog2(N) : 1;
   localparam int QUEUE_DEPTH = 8;
 
-  logic   [        N-1:0]                req;
-  logic   [        N-1:0][QUANTUM_W-1:0] weight;
-  logic   [QUANTUM_W-1:0]                cost;
-  logic                                  accept;
+  logic   [          N-1:0]                req;
+  logic   [          N-1:0][QUANTUM_W-1:0] weight;
+  logic   [          N-1:0][QUANTUM_W-1:0] weight_next;
+  logic   [  QUANTUM_W-1:0]                cost;
+  logic                                    accept;
   logic   [NUM_CLASSES-1:0][QUANTUM_W-1:0] class_cost;
-  logic   [NUM_CLASSES-1:0]              class_accept;
-  logic                                  burst_end;
-  logic                                  grant_valid;
-  logic   [    IDX_W-1:0]                grant_idx;
+  logic   [NUM_CLASSES-1:0]                class_accept;
+  logic                                    burst_end;
+  logic   [          N-1:0][QUANTUM_W-1:0] refund;
+  logic                                    grant_valid;
+  logic   [      IDX_W-1:0]                grant_idx;
 
   // Model state
-  int                                    deficit     [N];
-  bit                                    owner_valid;
-  int                                    owner;
-  int                                    start;
-  bit                                    model_valid;
-  bit                                    after_reset;
+  int                                      deficit      [N];
+  bit                                      owner_valid;
+  int                                      owner;
+  int                                      start;
+  bit                                      model_valid;
+  bit                                      after_reset;
 
   // Stimulus state
-  int                                    queue       [N] [$];
-  bit                                    blocked     [N];
-  int                                    seed;
-  int                                    accept_pct;
-  int                                    block_pct;
-  int                                    end_pct;
-  int                                    phase_left;
-  bit                                    saturated;
-  longint                                served      [N];
+  int                                      queue        [N] [$];
+  bit                                      blocked      [N];
+  int                                      seed;
+  int                                      accept_pct;
+  int                                      block_pct;
+  int                                      end_pct;
+  int                                      refund_pct;
+  int                                      phase_left;
+  bit                                      saturated;
+  longint                                  served       [N];
 
   kus_drr_arb #(
       .N          (N),
@@ -62,7 +69,7 @@ module tb_kus_drr_arb_bench #(
       .i_cost       (class_cost),
       .i_accept     (class_accept),
       .i_burst_end  (burst_end),
-      .i_refund     ('0),
+      .i_refund     (refund),
       .o_spending   (),
       .o_next_valid (),
       .o_next_idx   (),
@@ -83,6 +90,22 @@ module tb_kus_drr_arb_bench #(
     bit finished = 1'b0;
     bit found = 1'b0;
     int pick = 0;
+
+    // Add the refunds, the owner's up to its weight and every other one up to 0
+    for (int i = 0; i < N; i++) begin
+      int sum = deficit[i] + int'(refund[i]);
+      if (refund[i] == '0) continue;
+      if (owner_valid && (owner == i)) begin
+        o_owner_refunds++;
+        if (sum > int'(weight[i])) o_owner_limited++;
+        deficit[i] = (sum > int'(weight[i])) ? int'(weight[i]) : sum;
+      end else begin
+        o_other_refunds++;
+        if (sum > 0) o_other_limited++;
+        deficit[i] = (sum > 0) ? 0 : sum;
+      end
+    end
+
     if (owner_valid) begin
       int held = deficit[owner];
       if (accept) deficit[owner] -= int'(cost);
@@ -129,24 +152,30 @@ module tb_kus_drr_arb_bench #(
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed * 7919 + SALT);
-    o_errors      = 0;
-    o_accepts     = 0;
-    o_debt_picks  = 0;
-    o_fair_checks = 0;
-    model_valid   = 1'b0;
-    after_reset   = 1'b0;
-    owner_valid   = 1'b0;
-    owner         = 0;
-    start         = 0;
-    phase_left    = 0;
-    saturated     = 1'b0;
-    req           = '0;
-    weight        = '0;
-    cost          = '0;
-    accept        = 1'b0;
-    class_cost    = '0;
-    class_accept  = '0;
-    burst_end     = 1'b0;
+    o_errors        = 0;
+    o_accepts       = 0;
+    o_debt_picks    = 0;
+    o_fair_checks   = 0;
+    o_owner_refunds = 0;
+    o_owner_limited = 0;
+    o_other_refunds = 0;
+    o_other_limited = 0;
+    model_valid     = 1'b0;
+    after_reset     = 1'b0;
+    owner_valid     = 1'b0;
+    owner           = 0;
+    start           = 0;
+    phase_left      = 0;
+    saturated       = 1'b0;
+    req             = '0;
+    weight          = '0;
+    weight_next     = '0;
+    cost            = '0;
+    accept          = 1'b0;
+    class_cost      = '0;
+    class_accept    = '0;
+    burst_end       = 1'b0;
+    refund          = '0;
     for (int i = 0; i < N; i++) begin
       deficit[i] = 0;
       blocked[i] = 1'b0;
@@ -161,6 +190,12 @@ module tb_kus_drr_arb_bench #(
           fail($sformatf("grant valid %0b, expected %0b", grant_valid, owner_valid));
         end else if (owner_valid && (grant_idx !== IDX_W'(owner))) begin
           fail($sformatf("grant to %0d, expected %0d", grant_idx, owner));
+        end
+        for (int i = 0; i < N; i++) begin
+          if (int'(u_dut.deficit_r[i]) != deficit[i]) begin
+            fail($sformatf(
+                 "deficit %0d is %0d, expected %0d", i, int'(u_dut.deficit_r[i]), deficit[i]));
+          end
         end
       end
 
@@ -186,7 +221,7 @@ module tb_kus_drr_arb_bench #(
       if (i_saturate && !saturated) begin
         for (int i = 0; i < N; i++) begin
           served[i] = 0;
-          weight[i] <= QUANTUM_W'($urandom_range((1 << QUANTUM_W) - 1, MAX_COST));
+          weight_next[i] = QUANTUM_W'($urandom_range((1 << QUANTUM_W) - 1, MAX_COST));
         end
       end
       if (!i_saturate && saturated) begin
@@ -201,10 +236,11 @@ module tb_kus_drr_arb_bench #(
           accept_pct = $urandom_range(1, 4) * 25;
           block_pct  = $urandom_range(3) * 10;
           end_pct    = $urandom_range(2) * 5;
+          refund_pct = $urandom_range(2) * 15;
           phase_left = $urandom_range(300, 30);
           if (!saturated && ($urandom_range(3) == 0)) begin
             for (int i = 0; i < N; i++) begin
-              weight[i] <= QUANTUM_W'($urandom_range((1 << QUANTUM_W) - 1));
+              weight_next[i] = QUANTUM_W'($urandom_range((1 << QUANTUM_W) - 1));
             end
           end
         end
@@ -215,6 +251,17 @@ module tb_kus_drr_arb_bench #(
           next_req[i] = !blocked[i];
         end
         req <= next_req;
+
+        // Give segments back at random outside the saturated window, which measures shares. A
+        // requester whose weight is 0 gets no refund, because the refund would leave it, as the
+        // owner, without credit.
+        for (int i = 0; i < N; i++) begin
+          if (!saturated && (weight_next[i] != '0) && ($urandom_range(99) < refund_pct)) begin
+            refund[i] <= QUANTUM_W'($urandom_range(MAX_COST, 1));
+          end else begin
+            refund[i] <= '0;
+          end
+        end
 
         // The grant that the model holds now is the one the arbiter shows next cycle. The head's
         // cost is offered in one class and the others carry unrelated costs, so that only the
@@ -242,6 +289,7 @@ module tb_kus_drr_arb_bench #(
           burst_end    <= !saturated && ($urandom_range(99) < end_pct);
         end
       end
+      weight <= weight_next;
     end
   end
 
@@ -262,6 +310,10 @@ module tb_kus_drr_arb;
   int   accepts      [BENCHES];
   int   debt_picks   [BENCHES];
   int   fair_checks  [BENCHES];
+  int   owner_refunds[BENCHES];
+  int   owner_limited[BENCHES];
+  int   other_refunds[BENCHES];
+  int   other_limited[BENCHES];
   int   total_errors;
 
   tb_kus_drr_arb_bench #(
@@ -271,13 +323,17 @@ module tb_kus_drr_arb;
       .DEFICIT_W(6),
       .MAX_COST (20)
   ) u_four (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_saturate   (saturate),
-      .o_errors     (errors[0]),
-      .o_accepts    (accepts[0]),
-      .o_debt_picks (debt_picks[0]),
-      .o_fair_checks(fair_checks[0])
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_saturate     (saturate),
+      .o_errors       (errors[0]),
+      .o_accepts      (accepts[0]),
+      .o_debt_picks   (debt_picks[0]),
+      .o_fair_checks  (fair_checks[0]),
+      .o_owner_refunds(owner_refunds[0]),
+      .o_owner_limited(owner_limited[0]),
+      .o_other_refunds(other_refunds[0]),
+      .o_other_limited(other_limited[0])
   );
 
   tb_kus_drr_arb_bench #(
@@ -287,13 +343,17 @@ module tb_kus_drr_arb;
       .DEFICIT_W(9),
       .MAX_COST (40)
   ) u_three (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_saturate   (saturate),
-      .o_errors     (errors[1]),
-      .o_accepts    (accepts[1]),
-      .o_debt_picks (debt_picks[1]),
-      .o_fair_checks(fair_checks[1])
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_saturate     (saturate),
+      .o_errors       (errors[1]),
+      .o_accepts      (accepts[1]),
+      .o_debt_picks   (debt_picks[1]),
+      .o_fair_checks  (fair_checks[1]),
+      .o_owner_refunds(owner_refunds[1]),
+      .o_owner_limited(owner_limited[1]),
+      .o_other_refunds(other_refunds[1]),
+      .o_other_limited(other_limited[1])
   );
 
   tb_kus_drr_arb_bench #(
@@ -303,13 +363,17 @@ module tb_kus_drr_arb;
       .DEFICIT_W(5),
       .MAX_COST (12)
   ) u_one (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_saturate   (saturate),
-      .o_errors     (errors[2]),
-      .o_accepts    (accepts[2]),
-      .o_debt_picks (debt_picks[2]),
-      .o_fair_checks(fair_checks[2])
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_saturate     (saturate),
+      .o_errors       (errors[2]),
+      .o_accepts      (accepts[2]),
+      .o_debt_picks   (debt_picks[2]),
+      .o_fair_checks  (fair_checks[2]),
+      .o_owner_refunds(owner_refunds[2]),
+      .o_owner_limited(owner_limited[2]),
+      .o_other_refunds(other_refunds[2]),
+      .o_other_limited(other_limited[2])
   );
 
   // Three classes of cost, as the crossbar charges posted, non-posted and completion TLPs
@@ -321,13 +385,17 @@ module tb_kus_drr_arb;
       .DEFICIT_W  (7),
       .MAX_COST   (40)
   ) u_classes (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_saturate   (saturate),
-      .o_errors     (errors[3]),
-      .o_accepts    (accepts[3]),
-      .o_debt_picks (debt_picks[3]),
-      .o_fair_checks(fair_checks[3])
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_saturate     (saturate),
+      .o_errors       (errors[3]),
+      .o_accepts      (accepts[3]),
+      .o_debt_picks   (debt_picks[3]),
+      .o_fair_checks  (fair_checks[3]),
+      .o_owner_refunds(owner_refunds[3]),
+      .o_owner_limited(owner_limited[3]),
+      .o_other_refunds(other_refunds[3]),
+      .o_other_limited(other_limited[3])
   );
 
   always #5 clk = !clk;
@@ -364,6 +432,17 @@ module tb_kus_drr_arb;
     for (int i = 0; i < BENCHES; i++) begin
       if ((accepts[i] < 5000) || (fair_checks[i] != 1)) begin
         $error("bench %0d: %0d accepts, %0d share checks", i, accepts[i], fair_checks[i]);
+        total_errors++;
+      end
+    end
+    // Require refunds of every kind in every bench, limited and not
+    for (int i = 0; i < BENCHES; i++) begin
+      $display(
+          "tb_kus_drr_arb: bench %0d, owner refunds %0d (%0d limited), others %0d (%0d limited)",
+          i, owner_refunds[i], owner_limited[i], other_refunds[i], other_limited[i]);
+      if ((owner_limited[i] < 20) || (owner_refunds[i] - owner_limited[i] < 20) ||
+          (other_limited[i] < 20) || (other_refunds[i] - other_limited[i] < 20)) begin
+        $error("bench %0d: too few refunds of some kind", i);
         total_errors++;
       end
     end
