@@ -1,10 +1,10 @@
 Common library
 ==============
 
-The library holds the RAM wrappers, FIFOs, pipeline registers and arbiters that the units are
-built from. Every block runs on the core clock ``i_clk`` and has a synchronous, active-low reset
-``i_rst_n``. Its concurrent assertions sit at the end of its module and are disabled while
-``i_rst_n`` is low. The file list is ``rtl/lib.f``.
+The library holds the RAM wrappers, FIFOs, pipeline registers, arbiters and the synchronizer that
+the units are built from. Every block runs on the core clock ``i_clk`` and has a synchronous,
+active-low reset ``i_rst_n``. Its concurrent assertions sit at the end of its module and are
+disabled while ``i_rst_n`` is low. The file list is ``rtl/lib.f``.
 
 In the tables, ``clog2(x)`` is the base-2 logarithm of ``x`` rounded up. An address or index that
 has only one possible value is still one bit wide. A cycle is named by the clock edge that ends it,
@@ -280,6 +280,35 @@ therefore the priority pick from ``i_req`` and the compare of ``i_cost`` with th
 which both end in the registers of the owner and the deficits. An owner that is picked again in
 the cycle its quantum runs out gets a three-input sum (deficit, less cost, plus weight).
 
+kus_sync
+--------
+
+``kus_sync`` brings a signal from a pin or another clock domain onto ``i_clk`` through two
+registers per bit.
+
+============ ============== ====================================================
+Parameter    Default        Meaning
+============ ============== ====================================================
+WIDTH        1              Bits synchronized
+RESET_VALUE  0              Value of both stages in reset
+============ ============== ====================================================
+
+========== ========= ======= ==================================================
+Port       Direction Width   Meaning
+========== ========= ======= ==================================================
+i_clk      input     1       Core clock
+i_rst_n    input     1       Reset
+i_async    input     WIDTH   Signal to synchronize
+o_sync     output    WIDTH   Synchronized signal, registered
+========== ========= ======= ==================================================
+
+The value of ``i_async`` in cycle *n* is on ``o_sync`` in cycle *n+2*. Every reset cycle loads
+both stages with RESET_VALUE, so ``o_sync`` shows RESET_VALUE in the two cycles after reset and
+then the values of ``i_async`` from the first cycle after reset on. With ``i_rst_n`` tied high the
+stages follow ``i_async`` through a reset of the rest of the design, as the hot-plug controller
+uses them. Each bit is synchronized on its own, so a value that changes in more than one bit at
+once can be seen mixed for a cycle.
+
 Tests
 -----
 
@@ -308,6 +337,9 @@ lib_drr_arb    Arbiters of 1, 3 and 4 requesters against a model of the steps ab
                per weight within 5% over 8,000 saturated cycles without refunds, and
                one of 4 requesters with three cost classes, in which the costs of the
                classes not accepted differ from the charged one
+lib_sync       Synchronizers of 1 and 5 bits with a reset value and of 3 bits with the
+               reset tied high, against two model stages, with the reset value in the
+               two cycles after every reset
 ============== ========================================================================
 
 The macro models are tested only through the wrappers, against the behaviour that the wrappers

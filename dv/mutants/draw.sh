@@ -27,6 +27,7 @@ catching_test() {
     rtl/lib/kus_skid.sv) echo "lib_skid	1" ;;
     rtl/lib/kus_rr_arb.sv) echo "lib_rr_arb	1" ;;
     rtl/lib/kus_drr_arb.sv) echo "lib_drr_arb	1" ;;
+    rtl/lib/kus_sync.sv) echo "lib_sync	1" ;;
     rtl/csr/*) echo "top_reset_apb	1" ;;
     rtl/cfg/*) echo "top_enum	1" ;;
     rtl/hpc/*) echo "top_link_errors	1" ;;
