@@ -283,7 +283,10 @@ module tb_kus_xbar;
     td = (source != 3) && (range(0, 3) == 0);
     t0 = 1'b0;
     if (source == 3) begin
-      pay = range(0, 1);
+      // The local source carries at most one payload DW
+      if (force_pay_zero) pay = 0;
+      else if (force_pay > 0) pay = 1;
+      else pay = range(0, 1);
     end else if (force_pay_zero) begin
       pay = 0;
     end else if (force_pay > 0) begin
@@ -1221,6 +1224,109 @@ module tb_kus_xbar;
     end
   endtask
 
+  // Sustained admission of short TLPs. One source keeps one queue deep with header-only TLPs, or
+  // with TLPs of 1 to 4 DW of payload, toward a sink that takes every beat on unlimited credits.
+  // A source admits one TLP a cycle, and a beat carries at most one frame start, so frames of up
+  // to four segments are bound to one TLP a cycle by the sink. The starts of the source and the
+  // frames at the sink must both reach that rate over the window.
+  localparam int SHORT_DEPTH = 128;
+  localparam int SHORT_WARMUP = 100;
+  localparam int SHORT_WINDOW = 600;
+  localparam real SHORT_BOUND = 1.0;
+
+  function automatic void short_top_up(int source, int sink, cls_e cls, bit with_payload);
+    while (queue[source][0][sink][cls].size() < SHORT_DEPTH) begin
+      if (with_payload) force_pay = range(1, 4);
+      else force_pay_zero = 1'b1;
+      void'(make_tlp(source, 0, sink, cls, 1'b0, 1'b0));
+      force_pay = 0;
+      force_pay_zero = 1'b0;
+    end
+  endfunction
+
+  task automatic short_rate(int source, bit with_payload);
+    int    sink;
+    cls_e  cls;
+    string phase;
+    int    wait_cycles;
+    int    starts;
+    int    frames_base;
+    int    frames;
+    int    gap;
+    int    gap_max;
+    int    idle_full;
+    int    open_peak;
+    real   start_rate;
+    real   sink_rate;
+    sink = (source == 0) ? 9 : 0;
+    cls = (with_payload || (source == 3)) ? CLS_CPL : CLS_NP;
+    phase = $sformatf("short rate, source %0d, %s", source,
+                      with_payload ? "1 to 4 DW of payload" : "header only");
+    $display("[%0d] %s, toward port %0d, weight %0d", cycle, phase, sink,
+             weight[port_number(source, 0)]);
+    inf_port[sink] = 1'b1;
+    no_stall = 1'b1;
+    clear_port_counts();
+
+    // Fill the queue and wait for its first start
+    short_top_up(source, sink, cls, with_payload);
+    wait_cycles = 0;
+    while (!xfer_start[source] && (wait_cycles < 200)) begin
+      run(1);
+      short_top_up(source, sink, cls, with_payload);
+      wait_cycles++;
+    end
+    if (!xfer_start[source]) fail($sformatf("%s: no start within 200 cycles", phase));
+
+    // Warm up with the queue kept deep
+    for (int i = 0; i < SHORT_WARMUP; i++) begin
+      run(1);
+      short_top_up(source, sink, cls, with_payload);
+    end
+
+    // Count the starts and the frames at the sink over the window
+    starts = 0;
+    gap = 0;
+    gap_max = 0;
+    idle_full = 0;
+    open_peak = 0;
+    frames_base = port_frames[sink];
+    for (int i = 0; i < SHORT_WINDOW; i++) begin
+      run(1);
+      if (xfer_start[source]) begin
+        starts++;
+        gap = 0;
+      end else begin
+        gap++;
+        if (gap > gap_max) gap_max = gap;
+        if (open_list[source].size() >= XFER_OPEN_MAX - 1) idle_full++;
+      end
+      if (open_list[source].size() > open_peak) open_peak = open_list[source].size();
+      short_top_up(source, sink, cls, with_payload);
+    end
+    frames = port_frames[sink] - frames_base;
+    start_rate = real'(starts) / real'(SHORT_WINDOW);
+    sink_rate = real'(frames) / real'(SHORT_WINDOW);
+    $display(
+        "[%0d] %s: %0d starts and %0d frames at port %0d in %0d cycles, %0.3f starts and %0.3f TLPs per cycle against %0.2f",
+        cycle, phase, starts, frames, sink, SHORT_WINDOW, start_rate, sink_rate, SHORT_BOUND);
+    $display(
+        "[%0d] %s: longest gap %0d cycles, %0d cycles without a start with %0d or more transfers open, at most %0d open",
+        cycle, phase, gap_max, idle_full, XFER_OPEN_MAX - 1, open_peak);
+    if (start_rate < SHORT_BOUND) begin
+      fail($sformatf("%s: %0.3f starts per cycle, under %0.2f", phase, start_rate, SHORT_BOUND));
+    end
+    if (sink_rate < SHORT_BOUND) begin
+      fail($sformatf("%s: %0.3f TLPs per cycle at port %0d, under %0.2f", phase, sink_rate, sink,
+                     SHORT_BOUND));
+    end
+
+    // Drain the queue
+    wait_idle(phase);
+    inf_port[sink] = 1'b0;
+    no_stall = 1'b0;
+  endtask
+
   // Check the counts at idle and end the test
   task automatic finish_test();
     // Credits and FIFO space return to their initial values when idle
@@ -1376,6 +1482,14 @@ module tb_kus_xbar;
     // The R5-2 row runs its sweep alone
     if ($test$plusargs("r5_2")) begin
       retry_with_commits();
+      finish_test();
+    end
+
+    // The short-rate row measures each source in turn, header-only TLPs first
+    if ($test$plusargs("short_rate")) begin
+      for (int with_payload = 0; with_payload < 2; with_payload++) begin
+        for (int source = 0; source < 4; source++) short_rate(source, with_payload == 1);
+      end
       finish_test();
     end
 
