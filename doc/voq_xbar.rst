@@ -1138,6 +1138,19 @@ and run by ``dv/run_tests.sh``.
        local FIFO holds them, with a head of another queue of the source.
        Nothing may start in the cycle of a retry or be delivered twice, and
        at least one retry must meet a commit waiting in the end queue.
+   * - ``xbar_short_rate``
+     - ``kus_xbar`` from reset with ``+short_rate``: each source in turn,
+       the local source included, keeps one queue 128 entries deep, first
+       with header-only TLPs and then with TLPs of 1 to 4 DW of payload (one
+       DW from the local source). The sink is port 0, or the local sink for
+       source 0, and it takes every beat on unlimited credits while every
+       other source is idle. After a warm-up of 100 cycles the starts of the
+       source and the frames at the sink are counted over 600 cycles, and
+       each count must reach one per cycle. That bound follows from the
+       admission of one TLP per cycle and from the beat, which carries at
+       most one frame start and four segments, so a sink takes one frame of
+       up to four segments per cycle. Every phase ends with its queue drained
+       and its frames checked as in ``xbar_unit``.
    * - ``xbar_unit_stale``
      - ``xbar_unit`` with ``+stale_show``: a slot that goes idle at the end of
        a TLP keeps showing that TLP's header entry number with the cells of
@@ -1158,7 +1171,14 @@ equal weights of 16 segments, whose quanta are 32 at the x16 port. With quanta
 equal to the weights it took 3.20, one admission cycle being lost at each
 change of source. 33 one-segment reads of one queue start in 33 consecutive
 cycles in ``xbar_unit``, and eight pops of one queue take eight consecutive
-cycles in ``voq_unit``. ``top_utilization`` (writes of 4 to 512 bytes, all
+cycles in ``voq_unit``. ``xbar_short_rate`` measured 1.000 starts and 1.000
+frames per cycle from every source with header-only TLPs and with TLPs of 1
+to 4 DW of payload (seeds 1 to 3, both simulators). With payload, up to seven
+transfers of a stack source were open at the queues after the ends and starts
+of a cycle, so the scheduler counted ``XFER_OPEN_MAX`` open in the cycles in
+which one of them ended. The source kept its rate only because such an end
+lets the admission through, and one more cycle from admission to end would
+cost throughput. ``top_utilization`` (writes of 4 to 512 bytes, all
 stacks x16) gave 90.0% egress utilization on the worst port (91.7%, 90.0%,
 90.4%) with the x16 egress FIFO at 120 segments, on the branch that deepened
 it, and 88.5% once the other crossbar and receive changes were merged with it.

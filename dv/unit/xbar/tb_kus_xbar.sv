@@ -1260,8 +1260,9 @@ module tb_kus_xbar;
     real   sink_rate;
     sink = (source == 0) ? 9 : 0;
     cls = (with_payload || (source == 3)) ? CLS_CPL : CLS_NP;
-    phase = $sformatf("short rate, source %0d, %s", source,
-                      with_payload ? "1 to 4 DW of payload" : "header only");
+    phase = $sformatf("short rate, source %0d, ", source);
+    if (with_payload) phase = {phase, "1 to 4 DW of payload"};
+    else phase = {phase, "header only"};
     $display("[%0d] %s, toward port %0d, weight %0d", cycle, phase, sink,
              weight[port_number(source, 0)]);
     inf_port[sink] = 1'b1;
