@@ -760,6 +760,40 @@ Tests
        tag of 256 or more or sent no split completion. The mix is fixed here
        and is not changed on results.
      - Utilization target
+   * - ``utilization_mix_floor``
+     - The stimulus and checks of ``utilization_mix``, with the worst port
+       held to the figure that ``+util_floor=PERCENT`` gives instead of every
+       port to 90%. Row ``top_utilization_mix_floor`` gives 77.3%, the worst
+       port that ``top_utilization_mix`` measured on an earlier tree (seed 1,
+       simulator), so the row guards against a further loss and does not
+       stand for the requirement's target. The figure is compared at its
+       printed precision of 0.1%, and the test fails when the plusarg is
+       missing. It prints ``UTILIZATION_MIX egress = N% (floor F%, measured
+       on an earlier tree)``.
+     - Utilization, non-regression
+   * - ``utilization_rw``
+     - Memory reads and writes between the host, port 1 and port 5 in the
+       default build, both stacks at Gen5 x16. Each source keeps its
+       partner's queue full, so it sends as fast as the switch's credits
+       allow, to one of the other two ports. A request is a read with
+       probability 1/4 and a write otherwise, 1 to 128 DW drawn uniformly
+       inside a 512-byte block, in bursts of 1 to 8 as in
+       ``utilization_mix``, and half the bursts to an endpoint use its
+       prefetchable window. Requesters use 10-bit tags with up to 1,024 reads
+       open. Every partner advertises 250 posted headers (248 at the scale
+       factor of 4), 4,000 posted data credits, 120 non-posted headers and
+       data credits and infinite completion credits. It releases a TLP's
+       credits so that their UpdateFC leaves 30 cycles after it took the
+       TLP, sends an Ack 20 cycles after a TLP, and answers each read at once
+       with completions split at its 64-byte Read Completion Boundary. After
+       1,500 cycles of warm-up the test counts segments as ``utilization``
+       does for 20,000 cycles, reports every 5,000 cycles, and prints each
+       port and ``UTILIZATION_RW egress = N% (target 90%)``. It fails below
+       90% at the worst of ports 0, 1 and 5, when a requester waited for an
+       open read, when a partner's offer differs from the one set, on data
+       errors, missing or unexpected TLPs, and when credits are not back at
+       idle. Row ``top_utilization_rw`` has seeds 1 to 4.
+     - Utilization target
    * - ``l1``
      - Enables ASPM L1 in bridge 5, lets the card on port 5 request it until
        the switch answers PM_Request_Ack and takes the link to L1, then sends

@@ -732,7 +732,8 @@ package kus_dl_ref_pkg;
     int acknak_limit;
     int fc_init_period;
     int fc_update_period;
-    int release_delay_max;  // cycles before a received TLP's credits are released
+    int release_delay_max;  // most cycles before a received TLP's credits are released
+    int release_delay_min;  // fewest, with the delay drawn evenly between the two
     bit hold_release[NUM_CLS];  // keep the credits of a class until cleared
     int keepalive_cycles;  // longest gap between UpdateFCs of a type, 0 for 16 update periods
     int init_fc_delay;  // cycles in FC_INIT1 before the first InitFC1 set, which then goes out before FC_INIT2
@@ -879,6 +880,7 @@ package kus_dl_ref_pkg;
       fc_init_period = 1200;
       fc_update_period = 60;
       release_delay_max = 40;
+      release_delay_min = 0;
       hold_release = '{0, 0, 0};
       corrupt_lcrc_pct = 0;
       drop_tlp_pct = 0;
@@ -1691,7 +1693,11 @@ package kus_dl_ref_pkg;
           error($sformatf("receiver overflow: %0d data credits of class %s over %0d advertised",
                           received[c].data, c.name(), advertised[c].data));
         end
-        release_when.push_back($urandom_range(release_delay_max));
+        if (release_delay_min > 0) begin
+          release_when.push_back($urandom_range(release_delay_max, release_delay_min));
+        end else begin
+          release_when.push_back($urandom_range(release_delay_max));
+        end
         release_cls.push_back(c);
         release_data.push_back(data_credits(payload_dw_of(body)));
       end else if (distance >= 1 && distance <= 2048) begin

@@ -309,6 +309,28 @@ class kus_tb_scn_tray extends kus_tb_scenario;
   endfunction
 endclass
 
+// Mix of the utilization_rw test: as the tray mix, with half the bursts to an endpoint in its
+// prefetchable window and every 10-bit tag open, so that open reads never hold a requester back
+class kus_tb_scn_rw extends kus_tb_scenario;
+  constraint c_load {
+    issue_pct == 100;
+    read_pct == 25;
+    max_dw == 128;
+    max_reads == 1024;
+    max_burst == 8;
+    td_pct == 0;
+    ep_pct == 0;
+    ro_pct == 0;
+    ido_pct == 0;
+    pref_pct == 50;
+  }
+
+  function new(string name = "rw");
+    super.new(name);
+    split_blocks = 1;
+  endfunction
+endclass
+
 // Link faults of the link_errors test, drawn around its fixed rates. Each rate is drawn evenly
 // from its range by inside, the same draw as a dist of one range. A dist would fail in Verilator,
 // which emits an overriding constraint twice and draws the two copies of a dist apart.

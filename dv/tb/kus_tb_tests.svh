@@ -42,6 +42,8 @@ task automatic run_test(string name);
     "latency": test_latency();
     "utilization": test_utilization();
     "utilization_mix": test_utilization_mix();
+    "utilization_mix_floor": test_utilization_mix(1);
+    "utilization_rw": test_utilization_rw();
     "random_mix": test_random_mix();
     "reset_stack_mid": test_reset_stack_mid();
     "hotplug_msi": test_hotplug_msi();
@@ -570,13 +572,57 @@ task automatic test_utilization();
   check_credits_idle();
 endtask
 
+// Egress figure of one port at the end of a measured window of a mix, printed with the
+// segments it lost and what its partner did as a source and a requester
+function real mix_port_figure(string label, int port, int window);
+  kus_tb_phy ph = phy[port];
+  real slots;
+  real used;
+  real tlp;
+  ph.measure = 0;
+  slots = (ph.seg_slots == 0) ? 1.0 : real'(ph.seg_slots);
+  used = 100.0 * ph.segs_used / slots;
+  tlp = 100.0 * ph.segs_tlp / slots;
+  $display("%s port %0d = %0.1f%% (TLP-only %0.1f%%, ready in %0d of %0d cycles)", label, port,
+           used, tlp, ph.ready_cycles, window);
+  $display("%s", $sformatf({"%s port %0d lost: DLLP segments %0.1f%%, idle ",
+                            "segments of partly used beats %0.1f%%, empty ready beats %0.1f%% ",
+                            "(%0.1f%% with a class of the partner's credits under one maximum ",
+                            "TLP)"}, label, port, used - tlp, 100.0 * ph.segs_idle_partial / slots,
+                           100.0 * ph.segs_idle_empty / slots,
+                           100.0 * ph.segs_idle_credits / slots));
+  kus_tb_log::info($sformatf({"port %0d ingress: %0.1f%% of its line rate sent to the switch, ",
+                              "new TLPs held for switch credits in %0d cycles, none queued in %0d, ",
+                              "%0d requests from %0d bursts"},
+                             port, 100.0 * 1000.0 * ph.rx_bytes / (ph.rate_milli() * real'(window)),
+                             agent[port].credit_blocked, agent[port].source_empty,
+                             node[port].gen_count, node[port].bursts_drawn));
+  kus_tb_log::info($sformatf({"port %0d requester: %0d reads open, waited for one of its %0d ",
+                              "open reads in %0d cycles, mean read round trip %0d cycles, %0d ",
+                              "reads with tags of 256 or more completed, %0d reads answered in ",
+                              "split completions"},
+                             port, node[port].outstanding.size(), node[port].scenario.max_reads,
+                             node[port].stall_reads,
+                             (node[port].reads_done == 0) ? 0 :
+                             node[port].read_cycles / node[port].reads_done,
+                             node[port].tags_high_done, node[port].cpl_split));
+  return used;
+endfunction
+
 // Egress segment utilization under the tray mix of reads, writes and completions. Every requester
 // keeps up to 512 reads open with 10-bit tags, the host answers reads with completions split at
 // its 64-byte Read Completion Boundary and the endpoints at 128 bytes, and the endpoints advertise
-// infinite completion credits, as endpoints must.
-task automatic test_utilization_mix();
+// infinite completion credits, as endpoints must. With against_floor the worst port is held to
+// +util_floor=PERCENT, a figure that an earlier tree measured, instead of every port to the 90%
+// target.
+task automatic test_utilization_mix(bit against_floor = 0);
   int ports[$];
   real worst = 100.0;
+  real floor_pct = 0.0;
+  if (against_floor && !$value$plusargs("util_floor=%f", floor_pct)) begin
+    kus_tb_log::error("no +util_floor=PERCENT given, so there is no floor to hold the mix to");
+    return;
+  end
   for (int p = 1; p < NUM_PORTS; p++) begin
     agent[p].dl.adv_hdr[CLS_CPL] = 0;
     agent[p].dl.adv_data[CLS_CPL] = 0;
@@ -604,44 +650,25 @@ task automatic test_utilization_mix();
   end
   wait_cycles(20000);
   foreach (ports[i]) begin
-    real used;
-    real tlp;
-    kus_tb_phy ph = phy[ports[i]];
-    real slots;
-    ph.measure = 0;
-    slots = (ph.seg_slots == 0) ? 1.0 : real'(ph.seg_slots);
-    used = 100.0 * ph.segs_used / slots;
-    tlp = 100.0 * ph.segs_tlp / slots;
-    $display("UTILIZATION_MIX port %0d = %0.1f%% (TLP-only %0.1f%%, ready in %0d of 20000 cycles)",
-             ports[i], used, tlp, ph.ready_cycles);
-    $display("%s", $sformatf({"UTILIZATION_MIX port %0d lost: DLLP segments %0.1f%%, idle ",
-                              "segments of partly used beats %0.1f%%, empty ready beats %0.1f%% ",
-                              "(%0.1f%% with a class of the partner's credits under one maximum ",
-                              "TLP)"}, ports[i], used - tlp, 100.0 * ph.segs_idle_partial / slots,
-                             100.0 * ph.segs_idle_empty / slots,
-                             100.0 * ph.segs_idle_credits / slots));
-    kus_tb_log::info($sformatf({"port %0d ingress: %0.1f%% of its line rate sent to the switch, ",
-                                "new TLPs held for switch credits in %0d cycles, none queued in %0d, ",
-                                "%0d requests from %0d bursts"},
-                               ports[i], 100.0 * 1000.0 * ph.rx_bytes / (ph.rate_milli() * 20000.0),
-                               agent[ports[i]].credit_blocked, agent[ports[i]].source_empty,
-                               node[ports[i]].gen_count, node[ports[i]].bursts_drawn));
-    kus_tb_log::info($sformatf({"port %0d requester: %0d reads open, waited for one of its 512 ",
-                                "open reads in %0d cycles, mean read round trip %0d cycles, %0d ",
-                                "reads with tags of 256 or more completed, %0d reads answered in ",
-                                "split completions"},
-                               ports[i], node[ports[i]].outstanding.size(),
-                               node[ports[i]].stall_reads,
-                               (node[ports[i]].reads_done == 0) ? 0 :
-                               node[ports[i]].read_cycles / node[ports[i]].reads_done,
-                               node[ports[i]].tags_high_done, node[ports[i]].cpl_split));
+    real used = mix_port_figure("UTILIZATION_MIX", ports[i], 20000);
     if (used < worst) worst = used;
-    if (used < 90.0) begin
+    if (!against_floor && used < 90.0) begin
       kus_tb_log::error($sformatf("tray mix port %0d egress %0.1f%% under the 90%% target",
                                   ports[i], used));
     end
   end
-  $display("UTILIZATION_MIX egress = %0.1f%% (target 90%%)", worst);
+  if (against_floor) begin
+    $display("UTILIZATION_MIX egress = %0.1f%% (floor %0.1f%%, measured on an earlier tree)",
+             worst, floor_pct);
+
+    // Compare at the printed precision, so that a tree that measures the floor itself passes
+    if ($rtoi(10.0 * worst + 0.5) < $rtoi(10.0 * floor_pct + 0.5)) begin
+      kus_tb_log::error($sformatf({"tray mix worst port egress %0.1f%% under the %0.1f%% ",
+                                   "that an earlier tree measured"}, worst, floor_pct));
+    end
+  end else begin
+    $display("UTILIZATION_MIX egress = %0.1f%% (target 90%%)", worst);
+  end
   stop_traffic();
   wait_idle(80000);
   foreach (ports[i]) begin
@@ -649,6 +676,124 @@ task automatic test_utilization_mix();
       kus_tb_log::error($sformatf("port %0d: no read with a 10-bit tag of 256 or more completed",
                                   ports[i]));
     end
+    if (node[ports[i]].cpl_split == 0) begin
+      kus_tb_log::error($sformatf("port %0d answered no read with split completions", ports[i]));
+    end
+  end
+  check_credits_idle();
+endtask
+
+// Egress segment utilization of ports 0, 1 and 5 under memory reads and writes, both stacks at
+// x16. Every partner offers 250 posted headers, 4,000 posted data credits, 120 non-posted headers
+// and data credits and infinite completion credits, returns credits 30 cycles after it takes a
+// TLP, acknowledges 20 cycles after a TLP, and answers each read at once with completions split
+// at its 64-byte Read Completion Boundary.
+task automatic test_utilization_rw();
+  localparam int WARM_CYCLES = 1500;
+  localparam int WINDOW_CYCLES = 20000;
+  localparam int STEP_CYCLES = 5000;
+  int ports[$] = '{0, 1, 5};
+  real worst = 100.0;
+
+  // Set the partners before their links come up
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    kus_dl_ref dl = agent[p].dl;
+    dl.adv_hdr[CLS_P] = 250;
+    dl.adv_data[CLS_P] = 4000;
+    dl.adv_hdr[CLS_NP] = 120;
+    dl.adv_data[CLS_NP] = 120;
+    dl.adv_hdr[CLS_CPL] = 0;
+    dl.adv_data[CLS_CPL] = 0;
+    dl.acknak_limit = 20;
+
+    // A release delay of 29 puts the UpdateFC on the link 30 cycles after the partner took the
+    // TLP, because the count starts at the next tick. An update period of 1 sends it at the
+    // release, and the keepalive stays at the usual 16 periods of 60 cycles.
+    dl.release_delay_min = 29;
+    dl.release_delay_max = 29;
+    dl.fc_update_period = 1;
+    dl.keepalive_cycles = 960;
+  end
+  bring_up();
+
+  // Check the links and the credits that each partner offers, within its scale factor
+  foreach (ports[i]) begin
+    int p = ports[i];
+    kus_dl_ref dl = agent[p].dl;
+    if ((p != 0 && !port_present(p)) || port_mode(p) != 0 || phy[p].lanes != 16 ||
+        phy[p].speed != 5) begin
+      kus_tb_log::error($sformatf("port %0d is not up at Gen5 x16 (%0d lanes, speed %0d)", p,
+                                  phy[p].lanes, phy[p].speed));
+      return;
+    end
+    kus_tb_log::info($sformatf("port %0d: partner offers P %0d/%0d NP %0d/%0d Cpl infinite", p,
+                               partner_init[p][CLS_P][0], partner_init[p][CLS_P][1],
+                               partner_init[p][CLS_NP][0], partner_init[p][CLS_NP][1]));
+    for (int c = CLS_P; c <= CLS_NP; c++) begin
+      longint hdr_slack = (longint'(1) << scale_shift(dl.own_hdr_scale[c])) - 1;
+      longint data_slack = (longint'(1) << scale_shift(dl.own_data_scale[c])) - 1;
+      if (partner_init[p][c][0] > dl.adv_hdr[c] ||
+          partner_init[p][c][0] < dl.adv_hdr[c] - hdr_slack ||
+          partner_init[p][c][1] > dl.adv_data[c] ||
+          partner_init[p][c][1] < dl.adv_data[c] - data_slack) begin
+        kus_tb_log::error($sformatf("port %0d class %0d: partner offers %0d/%0d, set to %0d/%0d",
+                                    p, c, partner_init[p][c][0], partner_init[p][c][1],
+                                    dl.adv_hdr[c], dl.adv_data[c]));
+      end
+    end
+  end
+
+  // Start every source
+  foreach (ports[i]) begin
+    node[ports[i]].tag_bits = 10;
+    node[ports[i]].cpl_chunk = 64;
+  end
+  foreach (ports[i]) begin
+    int targets[$];
+    kus_tb_scn_rw mix = new();
+    foreach (ports[j]) if (j != i) targets.push_back(ports[j]);
+    start_scenario(ports[i], targets, mix, 0);
+  end
+  kus_tb_log::info($sformatf("sources started, %0d cycles of warm-up", WARM_CYCLES));
+  wait_cycles(WARM_CYCLES);
+
+  // Measure the window, reporting each step
+  foreach (ports[i]) begin
+    phy[ports[i]].clear_measure();
+    phy[ports[i]].measure = 1;
+    agent[ports[i]].credit_blocked = 0;
+    agent[ports[i]].source_empty = 0;
+    node[ports[i]].stall_reads = 0;
+  end
+  for (int done = STEP_CYCLES; done <= WINDOW_CYCLES; done += STEP_CYCLES) begin
+    string line = "";
+    wait_cycles(STEP_CYCLES);
+    foreach (ports[i]) begin
+      kus_tb_phy ph = phy[ports[i]];
+      line = {line, $sformatf(" port %0d %0.1f%%", ports[i],
+                              (ph.seg_slots == 0) ? 0.0 : 100.0 * ph.segs_used / ph.seg_slots)};
+    end
+    kus_tb_log::info($sformatf("%0d of %0d cycles measured:%s", done, WINDOW_CYCLES, line));
+  end
+  foreach (ports[i]) begin
+    real used = mix_port_figure("UTILIZATION_RW", ports[i], WINDOW_CYCLES);
+    if (used < worst) worst = used;
+    if (node[ports[i]].stall_reads > 0) begin
+      kus_tb_log::error($sformatf("port %0d: requester waited for an open read in %0d cycles",
+                                  ports[i], node[ports[i]].stall_reads));
+    end
+  end
+  $display("UTILIZATION_RW egress = %0.1f%% (target 90%%)", worst);
+  if (worst < 90.0) begin
+    kus_tb_log::error($sformatf("read and write mix egress %0.1f%% under the 90%% target",
+                                worst));
+  end
+
+  // Drain and check the credits
+  stop_traffic();
+  kus_tb_log::info("sources stopped, draining");
+  wait_idle(80000);
+  foreach (ports[i]) begin
     if (node[ports[i]].cpl_split == 0) begin
       kus_tb_log::error($sformatf("port %0d answered no read with split completions", ports[i]));
     end
