@@ -769,7 +769,9 @@ Tests
        stand for the requirement's target. The figure is compared at its
        printed precision of 0.1%, and the test fails when the plusarg is
        missing. It prints ``UTILIZATION_MIX egress = N% (floor F%, measured
-       on an earlier tree)``.
+       on an earlier tree)``. The row runs in the simulator alone, because
+       the floor is a simulator figure and Verilator draws a different
+       stimulus from the same seed.
      - Utilization, non-regression
    * - ``utilization_rw``
      - Memory reads and writes between the host, port 1 and port 5 in the
