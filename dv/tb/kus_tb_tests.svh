@@ -19,6 +19,7 @@
 `include "kus_tb_tests_cov_route.svh"
 `include "kus_tb_tests_cov_traffic.svh"
 `include "kus_tb_tests_cov_hp.svh"
+`include "kus_tb_tests_cov_cfg.svh"
 `include "kus_tb_tests_adm.svh"
 `include "kus_tb_tests_race.svh"
 `include "kus_tb_tests_accept.svh"
@@ -96,6 +97,7 @@ task automatic run_test(string name);
     "acs_untranslated": test_acs_untranslated();
     "cfg1_link_down": test_cfg1_link_down();
     "cov_regs", "cov_route", "cov_hp", "cov_traffic": run_test_cov(name);
+    "cov_cfg": test_cov_cfg();
     "race_rebif", "perf_x4_acks", "perf_reads": run_test_race(name);
     "conform_devcap2", "conform_cfg_reset", "conform_dlf_scaled", "conform_ur_enables",
         "conform_ack_purge", "conform_system_error":
