@@ -515,7 +515,8 @@ rows ``formal_sim_replay`` (the proof's sizes) and ``formal_sim_replay_full``
 The harness ``fv_voq_order`` drives ``kus_voq`` built with one slot and 8
 header entries (``HDR_ENTRIES``), every port up. It takes the crossbar's
 place: it starts only a head that is presented while fewer than
-``XFER_OPEN_MAX`` transfers are open and that was already shown in the cycle
+``XFER_OPEN_MAX`` transfers are open, or exactly ``XFER_OPEN_MAX`` with a
+commit or drop in the same cycle, and that was already shown in the cycle
 before without a start of its queue then, as the crossbar's start register
 presents it, and it ends the oldest open transfer with commit, drop or
 retry, never starting in the cycle of a retry. It drives

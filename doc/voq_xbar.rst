@@ -91,8 +91,9 @@ decision. Every instance reads the port state from ``port_state_r`` of
        crossbar admitted it in the cycle before, from the head valid then
        or, when the start register then held a start of the same queue, from
        the next entry valid then. Fewer than ``XFER_OPEN_MAX`` transfers are
-       open. The start is given even if the head is not valid in its own
-       cycle, and the instance opens it.
+       open, or exactly ``XFER_OPEN_MAX`` when an end in commit or drop falls
+       in the same cycle. The start is given even if the head is not valid in
+       its own cycle, and the instance opens it.
    * - ``i_xfer_end``, ``i_xfer_result``
      - kus_xbar
      - Ends the oldest open transfer with ``XFER_COMMIT``, ``XFER_DROP`` or
@@ -606,14 +607,16 @@ goes toward the same egress port and ingress slot.
   and the start register again holds at most the pop of *t* + 1, so the
   next entry is used once more. A queue is admitted in every cycle with a
   view two entries deep, and never a third.
-* *Open transfers.* The source counts an admission once the push register
-  reaches it, a cycle after the decision, so its room (``o_room``) can miss
-  the admission in the push register. The scheduler therefore counts the
-  transfers open toward the queues of each source itself, from the
-  admission to the end report, and admits while fewer than
-  ``XFER_OPEN_MAX`` are open or an end report leaves in the cycle, because
-  that end reaches the queues before the admission's start. A retry end or a
-  source in reset clears the count.
+* *Open transfers.* The scheduler counts the transfers open in the queues of
+  each source as ``kus_voq_open`` does, from the start that leaves the start
+  register to the end report that releases it (``open_r``). An admission in
+  cycle *t* starts in *t* + 1, so it is made while the count, with the start
+  register's start added and the commit or drop ends of *t* and *t* + 1
+  taken off, is below ``XFER_OPEN_MAX``. The source tells the scheduler from
+  its end queue whether an end of that kind leaves in *t* + 1
+  (``o_end_next``). A retry end or a source in reset clears the count. The
+  source's own room (``o_room``) covers only its table of open TLPs and
+  markers, so a marker never waits for the queues' limit.
 * *Retry.* A source that decides a retry in cycle *y* holds its admissions
   from *y* + 1. An admission made in *y* reaches the source in *y* + 1,
   which takes it as cancelled because it holds, and its start is dropped
@@ -1068,7 +1071,11 @@ and run by ``dv/run_tests.sh``.
        writes pass it and then passing four writes queued after it (a wrap of
        the posted numbers), the staged admission cases below, then random
        decisions with port flaps, stalls, bad reports and retries with up to
-       eight open transfers. The testbench admits like the crossbar: from the
+       eight open transfers, every other block of 1,000 cycles holding its
+       transfers longer so that all eight are open at times. A start finds
+       eight transfers open only when the oldest ends in commit or drop in
+       the same cycle, and the test fails if no start does. The testbench
+       admits like the crossbar: from the
        head shown in one cycle, or from the next entry while its start
        register holds a start of the same queue, and it starts the admitted
        entry in the next cycle. Every start is checked against the entry

@@ -252,7 +252,8 @@ module fv_voq_order
   m_start_presented :
   assume property (@(posedge i_clk) !i_start || (rst_n_r && i_start_cls != cls_e'(2'd3)
                                                  && start_ok[0][start_port][i_start_cls]
-                                                 && open_count_r < OPEN_W'(XFER_OPEN_MAX)
+                                                 && (open_count_r < OPEN_W'(XFER_OPEN_MAX)
+                                                     || finish)
                                                  && !retry));
 
   m_end_open :

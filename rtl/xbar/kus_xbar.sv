@@ -92,6 +92,7 @@ module kus_xbar
   hid_t    [NUM_SOURCES-1:0]                   src_retry_hid;
   logic    [NUM_SOURCES-1:0]                   end_valid;
   xb_end_t [NUM_SOURCES-1:0]                   end_rec;
+  logic    [NUM_SOURCES-1:0]                   end_next;
   logic    [NUM_SOURCES-1:0]                   beat_valid;
   logic    [NUM_SOURCES-1:0][        1:0]      beat_sink;
   slot_t   [NUM_SOURCES-1:0]                   beat_slot;
@@ -165,6 +166,7 @@ module kus_xbar
       .o_push_adm      (push_adm),
       .i_end_valid     (end_valid),
       .i_end           (end_rec),
+      .i_end_next      (end_next),
       .o_xfer_start    (o_xfer_start),
       .o_xfer_slot     (o_xfer_slot),
       .o_xfer_dest     (o_xfer_dest),
@@ -224,6 +226,7 @@ module kus_xbar
           .o_turn_pop    (src_turn_pop[s]),
           .o_end_valid   (end_valid[s]),
           .o_end         (end_rec[s]),
+          .o_end_next    (end_next[s]),
           .o_beat_valid  (beat_valid[s]),
           .o_beat_sink   (beat_sink[s]),
           .o_beat_slot   (beat_slot[s]),
@@ -264,6 +267,7 @@ module kus_xbar
           .o_turn_pop    (src_turn_pop[s]),
           .o_end_valid   (end_valid[s]),
           .o_end         (end_rec[s]),
+          .o_end_next    (end_next[s]),
           .o_beat_valid  (beat_valid[s]),
           .o_beat_sink   (beat_sink[s]),
           .o_beat_slot   (beat_slot[s]),

@@ -36,6 +36,7 @@ module kus_xbar_out
     // ends toward the queues and the credit counters, in order
     output logic                              o_end_valid,
     output xb_end_t                           o_end,
+    output logic                              o_end_next,
     output logic     [EQ_W-1:0]               o_end_count,
     output logic     [     1:0]               o_end_pending,
     output logic                              o_idle,
@@ -184,6 +185,25 @@ module kus_xbar_out
 
   assign o_end_valid   = (eq_cnt_r != '0);
   assign o_end         = eq_r[0];
+
+  // Tell whether the end shown in the next cycle releases an open transfer of the queues
+  always_comb begin
+    logic      next_report;
+    xfer_end_e next_result;
+    if (eq_cnt_r >= EQ_W'(2)) begin
+      next_report = eq_r[1].report;
+      next_result = eq_r[1].result;
+    end else if (e_push_r[0]) begin
+      next_report = e_rec_r[0].report;
+      next_result = e_rec_r[0].result;
+    end else begin
+      next_report = e_rec_r[1].report;
+      next_result = e_rec_r[1].result;
+    end
+    o_end_next = ((eq_cnt_r >= EQ_W'(2)) || (e_push_r != '0)) && next_report &&
+        (next_result != XFER_RETRY);
+  end
+
   assign o_end_count   = eq_cnt_r;
   assign o_end_pending = 2'(e_push_r[0]) + 2'(e_push_r[1]);
   assign o_idle        = !pk_valid_r && !o_beat_valid;
@@ -192,6 +212,10 @@ module kus_xbar_out
   a_end_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (eq_cnt_r + EQ_W'(e_push_r[0]) + EQ_W'(e_push_r[1])) <= EQ_W'(EQ));
+
+  a_end_next_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_end_valid && o_end.report && (o_end.result != XFER_RETRY)) == $past(o_end_next));
 
   a_beat_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -46,6 +46,7 @@ module kus_xbar_sched
     output xb_adm_t         [NUM_SOURCES-1:0]                   o_push_adm,
     input  logic            [NUM_SOURCES-1:0]                   i_end_valid,
     input  xb_end_t         [NUM_SOURCES-1:0]                   i_end,
+    input  logic            [NUM_SOURCES-1:0]                   i_end_next,
     // queue starts
     output logic            [NUM_SOURCES-1:0]                   o_xfer_start,
     output slot_t           [NUM_SOURCES-1:0]                   o_xfer_slot,
@@ -72,7 +73,7 @@ module kus_xbar_sched
   // Quanta are twice the weights at an x16 port, so they need one bit more
   localparam int QUANTUM_W = 9;
   localparam int SPENT_W = QUANTUM_W + 1;
-  localparam int OPEN_W = $clog2(XFER_OPEN_MAX + 1);
+  localparam int OPEN_W = $clog2(XFER_OPEN_MAX + 2);
 
   typedef logic [IN_W-1:0] in_idx_t;
   typedef logic [QUANTUM_W-1:0] quantum_t;
@@ -172,6 +173,8 @@ module kus_xbar_sched
   logic            [NUM_SOURCES-1:0]                               other_work_r;
   logic            [NUM_SOURCES-1:0]                               ahead_ok;
   logic            [NUM_SOURCES-1:0][     OPEN_W-1:0]              open_r;
+  logic            [NUM_SOURCES-1:0][     OPEN_W-1:0]              open_sum;
+  logic            [NUM_SOURCES-1:0]                               end_free;
   logic            [NUM_SOURCES-1:0]                               open_ok;
 
   // Admission
@@ -553,8 +556,13 @@ module kus_xbar_sched
       spent[s] = (spent_sum[s] >= SPENT_W'(quantum_r[p][i])) && other_work_r[s];
       ahead_ok[s] = (o_turn_valid[bsink_r[s]] && (o_turn_src[bsink_r[s]] == 2'(s))) ||
           (ahead_sum[s] < 6'(AHEAD_SEGS));
-      // An end in this cycle reaches the queues before the start of this admission
-      open_ok[s] = (open_r[s] < OPEN_W'(XFER_OPEN_MAX)) || (i_end_valid[s] && i_end[s].report);
+      // Admit while the queues have room for the start in the next cycle: the count with the
+      // start register's start, less the commits and drops of this cycle and the next
+      open_sum[s] = open_r[s] + OPEN_W'(start_r[s]);
+      end_free[s] = i_end_valid[s] && i_end[s].report && (i_end[s].result != XFER_RETRY);
+      open_ok[s] = (open_sum[s] < OPEN_W'(XFER_OPEN_MAX)) ||
+          ((open_sum[s] == OPEN_W'(XFER_OPEN_MAX)) && (end_free[s] || i_end_next[s])) ||
+          ((open_sum[s] == OPEN_W'(XFER_OPEN_MAX + 1)) && end_free[s] && i_end_next[s]);
       admit_go[s] = bound_r[s] && owner_now[s] && i_src_up[s] && i_src_room[s] &&
           !i_src_hold[s] && open_ok[s] && ahead_ok[s] && !spent[s];
       found = 1'b0;
@@ -721,11 +729,8 @@ module kus_xbar_sched
 
   assign o_push = push_r;
 
-  // Count the transfers open toward the queues of each source, from the admission on, because
-  // the source counts a TLP only once the push register reaches it. A retry ends every open
-  // transfer, and a source in reset has none. An admission that its source's retry cancels is
-  // counted as well, which only holds admissions back until the retry's end clears the count,
-  // and keeps the late retry out of the count.
+  // Count the transfers open in the queues of each source as the queues do, from the start that
+  // reaches them to its end. A retry ends every open transfer, and a source in reset has none.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r <= '0;
@@ -733,7 +738,7 @@ module kus_xbar_sched
       for (int s = 0; s < NUM_SOURCES; s++) begin
         logic opened;
         logic closed;
-        opened = admit[s];
+        opened = start_r[s];
         closed = i_end_valid[s] && i_end[s].report;
         if (!i_src_up[s] || (closed && (i_end[s].result == XFER_RETRY))) begin
           open_r[s] <= '0;
@@ -851,7 +856,7 @@ module kus_xbar_sched
           ahead_r[s] <= ahead_r[s] + 6'(take_segs[s]);
         end
         // Count the cycles in which a bound burst could admit nothing
-        if (!bound_r[s] || admit[s] || !i_src_room[s] || !ahead_ok[s]) begin
+        if (!bound_r[s] || admit[s] || !i_src_room[s] || !open_ok[s] || !ahead_ok[s]) begin
           wait_r[s] <= '0;
         end else if (wait_r[s] != WAIT_MAX) begin
           wait_r[s] <= wait_r[s] + 1'b1;

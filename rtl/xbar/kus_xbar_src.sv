@@ -32,6 +32,7 @@ module kus_xbar_src
     // ends, in order, toward the queues and the credit counters
     output logic                                          o_end_valid,
     output xb_end_t                                       o_end,
+    output logic                                          o_end_next,
     // beats toward the sinks
     output logic                                          o_beat_valid,
     output logic       [          1:0]                    o_beat_sink,
@@ -445,6 +446,7 @@ module kus_xbar_src
       .i_end        (e_rec),
       .o_end_valid  (o_end_valid),
       .o_end        (o_end),
+      .o_end_next   (o_end_next),
       .o_end_count  (eq_cnt_r),
       .o_end_pending(e_pend),
       .o_idle       (out_idle),
@@ -657,9 +659,9 @@ module kus_xbar_src
     if (merge_marker) o_turn_pop[d_adm[yi].sink] = 1'b1;
   end
 
-  // Admit while the open TLPs are within the queues' limit
-  assign o_room       = ((cnt_r + (DW + 1)'(eq_cnt_r) + (DW + 1)'(e_pend)) <=
-                         (DW + 1)'(XFER_OPEN_MAX - 1)) && (cnt_r <= (DW + 1)'(D - 3)) && !hold_r;
+  // Take admissions while the table has room. The scheduler keeps the open TLPs within the
+  // queues' limit.
+  assign o_room       = (cnt_r <= (DW + 1)'(D - 3)) && !hold_r;
   assign o_hold = hold_r;
   assign o_retry_now = any_retry;
   assign o_empty = (cnt_r == '0) && (eq_cnt_r == '0) && (e_pend == '0) && out_idle;
@@ -703,9 +705,36 @@ module kus_xbar_src
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_beat |-> (i_turn_valid[b_sink] && (i_turn_src[b_sink] == 2'(SOURCE))));
 
+  // Count the TLPs that hold an open transfer of the queues: started, not cancelled, in the
+  // table or with a report still to leave
+  localparam int OPEN_W = $clog2(D + EQ + 3);
+
+  logic [OPEN_W-1:0] report_cnt_r;
+  logic [OPEN_W-1:0] open_tlps;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_cnt_r <= '0;
+    end else begin
+      report_cnt_r <= report_cnt_r + OPEN_W'(e_push[0] && e_rec[0].report) +
+          OPEN_W'(e_push[1] && e_rec[1].report) - OPEN_W'(o_end_valid && o_end.report);
+    end
+  end
+
+  always_comb begin
+    dix_t offset;
+    open_tlps = report_cnt_r;
+    for (int e = 0; e < D; e++) begin
+      offset = dix_t'(e) - bp_r;
+      if (((DW + 1)'(offset) < cnt_r) && !d_adm[e].marker && !d_nore[e] && !d_cancel[e]) begin
+        open_tlps = open_tlps + 1'b1;
+      end
+    end
+  end
+
   a_open_within_queue_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cnt_r + (DW + 1)'(eq_cnt_r) + (DW + 1)'(e_pend)) <= (DW + 1)'(XFER_OPEN_MAX + 2));
+      open_tlps <= OPEN_W'(XFER_OPEN_MAX));
 
   if (LOCAL_SRC) begin : g_local_checks
     a_local_reads_no_cells :

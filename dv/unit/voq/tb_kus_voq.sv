@@ -615,6 +615,9 @@ module tb_kus_voq #(
   int     adm_hid_r;
   longint adm_cycle_r;
   int     adm_next_count;
+  // An admission that fills the open transfers relies on a commit or drop in its start's cycle
+  bit     end_promised;
+  int     adm_full_count;
   int     start_hid;
   longint start_adm_cycle;
 
@@ -643,6 +646,9 @@ module tb_kus_voq #(
     int count;
     int pick;
     bit retried;
+    bit full;
+    int open_after;
+    int oldest_left;
     start           = adm_valid_r;
     start_hid       = adm_hid_r;
     start_adm_cycle = adm_cycle_r;
@@ -655,10 +661,13 @@ module tb_kus_voq #(
     for (int i = 0; i < model.open_left.size(); i++) begin
       if (model.open_left[i] > 0) model.open_left[i]--;
     end
-    if ((model.open.size() != 0) && (model.open_left[0] == 0) && !end_hold) begin
+    if ((model.open.size() != 0) && (model.open_left[0] == 0) && (!end_hold || end_promised)) begin
       ended = 1'b1;
       if (model.bad.exists(model.open[0].hid) && model.bad[model.open[0].hid]) begin
         result = XFER_DROP;
+      end else if (end_promised) begin
+        pick   = rng.range(0, 99);
+        result = (pick < 88) ? XFER_COMMIT : XFER_DROP;
       end else if (force_retry) begin
         result = XFER_RETRY;
         force_retry = 1'b0;
@@ -673,10 +682,20 @@ module tb_kus_voq #(
     // A retry cancels the admission in the start register, which the queues never see
     if (retried) start = 1'b0;
     adm_valid_r = 1'b0;
+    end_promised = 1'b0;
     if (retried || !start_enable || !rng.chance(start_percent)) return;
-    if ((model.open.size() - int'(ended) + int'(start) + 1) > XFER_OPEN_MAX) return;
+    // Admit into a full set of open transfers, as the crossbar does, only when the oldest that
+    // stays open now ends in the start's cycle
+    open_after = model.open.size() - int'(ended) + int'(start);
+    full = (open_after + 1) > XFER_OPEN_MAX;
+    oldest_left = 2;
+    if (!ended && (model.open.size() > 0)) oldest_left = model.open_left[0];
+    if (ended && (model.open.size() > 1)) oldest_left = model.open_left[1];
+    if (full && !((open_after == XFER_OPEN_MAX) && (oldest_left <= 1) && !end_hold)) return;
     if (shown_now(last_s, last_d, last_c, start) && rng.chance(burst_percent)) begin
       admit(last_s, last_d, last_c, start);
+      end_promised = full;
+      if (full) adm_full_count++;
       return;
     end
     count = 0;
@@ -695,6 +714,8 @@ module tb_kus_voq #(
           if (shown_now(s, d, c, start)) begin
             if (pick == 0) begin
               admit(s, d, c, start);
+              end_promised = full;
+              if (full) adm_full_count++;
               last_s = s;
               last_d = d;
               last_c = c;
@@ -1048,6 +1069,8 @@ module tb_kus_voq #(
     adm_hid_r       = -1;
     adm_cycle_r     = 0;
     adm_next_count  = 0;
+    adm_full_count  = 0;
+    end_promised    = 1'b0;
     start_hid       = -1;
     start_adm_cycle = 0;
     for (int d = 0; d < NUM_DESTS; d++) begin
@@ -1365,6 +1388,8 @@ module tb_kus_voq #(
     start_enable = 1'b1;
     bad_enable   = 1'b1;
     for (int n = 0; n < cycles_random; n += 1000) begin
+      // Hold every other block's transfers longer, so that all eight are open at times
+      xfer_hold_min = ((n / 1000) % 2 == 1) ? 8 : 0;
       run(1000);
       $display("[%0d] %0d starts, %0d frees, %0d queued, %0d errors", cycle, model.starts,
                model.frees, model_queued(), model.errors);
@@ -1372,7 +1397,9 @@ module tb_kus_voq #(
     drain("random");
     $display("[%0d] longest flush %0d cycles (bound %0d)", cycle, max_flush, FLUSH_BOUND);
     $display("[%0d] %0d admissions from a next entry", cycle, adm_next_count);
+    $display("[%0d] %0d admissions into a full set of open transfers", cycle, adm_full_count);
     if (adm_next_count == 0) model.fail("no entry was admitted from a next register");
+    if (adm_full_count == 0) model.fail("no entry was admitted into a full set of open transfers");
 
     if (model.errors == 0) begin
       $display("TEST PASSED %s", test_name);
