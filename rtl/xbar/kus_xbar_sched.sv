@@ -102,6 +102,7 @@ module kus_xbar_sched
 
   // Reservation stage: the admission of the cycle before, applied to the counts and the deficit
   logic            [NUM_SOURCES-1:0]                               take_r;
+  logic            [NUM_SOURCES-1:0][  NUM_DESTS-1:0]              take_dest_r;
   logic            [NUM_SOURCES-1:0][            7:0]              take_cr;
   segs_t           [NUM_SOURCES-1:0]                               take_segs;
   logic            [  NUM_DESTS-1:0]                               drr_spending;
@@ -612,7 +613,7 @@ module kus_xbar_sched
     drr_cost    = '0;
     for (int p = 0; p < NUM_DESTS; p++) begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        if (take_r[s] && (start_dest_r[s] == port_t'(p))) begin
+        if (take_r[s] && take_dest_r[s][p]) begin
           drr_accept[p] = 1'b1;
           drr_cost[p]   = drr_cost[p] | quantum_t'(take_segs[s]);
           for (int c = 0; c < NUM_CLS; c++) begin
@@ -761,9 +762,14 @@ module kus_xbar_sched
       start_dest_r <= '0;
       start_cls_r  <= '{default: CLS_P};
       take_r       <= '0;
+      take_dest_r  <= '0;
     end else begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         start_r[s]      <= admit[s] && !i_src_retry_now[s];
+        // Decode the reservation's port into its register, off the path of the charge
+        for (int p = 0; p < NUM_DESTS; p++) begin
+          take_dest_r[s][p] <= (bport_r[s] == port_t'(p));
+        end
         start_slot_r[s] <= bslot_r[s];
         start_dest_r[s] <= bport_r[s];
         start_cls_r[s]  <= admit_cls[s];
@@ -914,6 +920,10 @@ module kus_xbar_sched
 
     a_open_within_queue_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r[s] <= OPEN_W'(XFER_OPEN_MAX));
+
+    a_take_port_decoded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        take_r[s] |-> (take_dest_r[s] == (NUM_DESTS'(1) << start_dest_r[s])));
 
     // A burst is bound on its port's next owner, so its first admission finds its turn
     a_bind_on_next_owner :
