@@ -46,6 +46,7 @@ module kus_xbar_sched
     output xb_adm_t         [NUM_SOURCES-1:0]                   o_push_adm,
     input  logic            [NUM_SOURCES-1:0]                   i_end_valid,
     input  xb_end_t         [NUM_SOURCES-1:0]                   i_end,
+    input  logic            [NUM_SOURCES-1:0]                   i_end_next,
     // queue starts
     output logic            [NUM_SOURCES-1:0]                   o_xfer_start,
     output slot_t           [NUM_SOURCES-1:0]                   o_xfer_slot,
@@ -72,7 +73,7 @@ module kus_xbar_sched
   // Quanta are twice the weights at an x16 port, so they need one bit more
   localparam int QUANTUM_W = 9;
   localparam int SPENT_W = QUANTUM_W + 1;
-  localparam int OPEN_W = $clog2(XFER_OPEN_MAX + 1);
+  localparam int OPEN_W = $clog2(XFER_OPEN_MAX + 2);
 
   typedef logic [IN_W-1:0] in_idx_t;
   typedef logic [QUANTUM_W-1:0] quantum_t;
@@ -101,6 +102,7 @@ module kus_xbar_sched
 
   // Reservation stage: the admission of the cycle before, applied to the counts and the deficit
   logic            [NUM_SOURCES-1:0]                               take_r;
+  logic            [NUM_SOURCES-1:0][  NUM_DESTS-1:0]              take_dest_r;
   logic            [NUM_SOURCES-1:0][            7:0]              take_cr;
   segs_t           [NUM_SOURCES-1:0]                               take_segs;
   logic            [  NUM_DESTS-1:0]                               drr_spending;
@@ -172,6 +174,8 @@ module kus_xbar_sched
   logic            [NUM_SOURCES-1:0]                               other_work_r;
   logic            [NUM_SOURCES-1:0]                               ahead_ok;
   logic            [NUM_SOURCES-1:0][     OPEN_W-1:0]              open_r;
+  logic            [NUM_SOURCES-1:0][     OPEN_W-1:0]              open_sum;
+  logic            [NUM_SOURCES-1:0]                               end_free;
   logic            [NUM_SOURCES-1:0]                               open_ok;
 
   // Admission
@@ -553,8 +557,13 @@ module kus_xbar_sched
       spent[s] = (spent_sum[s] >= SPENT_W'(quantum_r[p][i])) && other_work_r[s];
       ahead_ok[s] = (o_turn_valid[bsink_r[s]] && (o_turn_src[bsink_r[s]] == 2'(s))) ||
           (ahead_sum[s] < 6'(AHEAD_SEGS));
-      // An end in this cycle reaches the queues before the start of this admission
-      open_ok[s] = (open_r[s] < OPEN_W'(XFER_OPEN_MAX)) || (i_end_valid[s] && i_end[s].report);
+      // Admit while the queues have room for the start in the next cycle: the count with the
+      // start register's start, less the commits and drops of this cycle and the next
+      open_sum[s] = open_r[s] + OPEN_W'(start_r[s]);
+      end_free[s] = i_end_valid[s] && i_end[s].report && (i_end[s].result != XFER_RETRY);
+      open_ok[s] = (open_sum[s] < OPEN_W'(XFER_OPEN_MAX)) ||
+          ((open_sum[s] == OPEN_W'(XFER_OPEN_MAX)) && (end_free[s] || i_end_next[s])) ||
+          ((open_sum[s] == OPEN_W'(XFER_OPEN_MAX + 1)) && end_free[s] && i_end_next[s]);
       admit_go[s] = bound_r[s] && owner_now[s] && i_src_up[s] && i_src_room[s] &&
           !i_src_hold[s] && open_ok[s] && ahead_ok[s] && !spent[s];
       found = 1'b0;
@@ -604,7 +613,7 @@ module kus_xbar_sched
     drr_cost    = '0;
     for (int p = 0; p < NUM_DESTS; p++) begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        if (take_r[s] && (start_dest_r[s] == port_t'(p))) begin
+        if (take_r[s] && take_dest_r[s][p]) begin
           drr_accept[p] = 1'b1;
           drr_cost[p]   = drr_cost[p] | quantum_t'(take_segs[s]);
           for (int c = 0; c < NUM_CLS; c++) begin
@@ -721,11 +730,8 @@ module kus_xbar_sched
 
   assign o_push = push_r;
 
-  // Count the transfers open toward the queues of each source, from the admission on, because
-  // the source counts a TLP only once the push register reaches it. A retry ends every open
-  // transfer, and a source in reset has none. An admission that its source's retry cancels is
-  // counted as well, which only holds admissions back until the retry's end clears the count,
-  // and keeps the late retry out of the count.
+  // Count the transfers open in the queues of each source as the queues do, from the start that
+  // reaches them to its end. A retry ends every open transfer, and a source in reset has none.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r <= '0;
@@ -733,7 +739,7 @@ module kus_xbar_sched
       for (int s = 0; s < NUM_SOURCES; s++) begin
         logic opened;
         logic closed;
-        opened = admit[s];
+        opened = start_r[s];
         closed = i_end_valid[s] && i_end[s].report;
         if (!i_src_up[s] || (closed && (i_end[s].result == XFER_RETRY))) begin
           open_r[s] <= '0;
@@ -756,9 +762,14 @@ module kus_xbar_sched
       start_dest_r <= '0;
       start_cls_r  <= '{default: CLS_P};
       take_r       <= '0;
+      take_dest_r  <= '0;
     end else begin
       for (int s = 0; s < NUM_SOURCES; s++) begin
         start_r[s]      <= admit[s] && !i_src_retry_now[s];
+        // Decode the reservation's port into its register, off the path of the charge
+        for (int p = 0; p < NUM_DESTS; p++) begin
+          take_dest_r[s][p] <= (bport_r[s] == port_t'(p));
+        end
         start_slot_r[s] <= bslot_r[s];
         start_dest_r[s] <= bport_r[s];
         start_cls_r[s]  <= admit_cls[s];
@@ -851,7 +862,7 @@ module kus_xbar_sched
           ahead_r[s] <= ahead_r[s] + 6'(take_segs[s]);
         end
         // Count the cycles in which a bound burst could admit nothing
-        if (!bound_r[s] || admit[s] || !i_src_room[s] || !ahead_ok[s]) begin
+        if (!bound_r[s] || admit[s] || !i_src_room[s] || !open_ok[s] || !ahead_ok[s]) begin
           wait_r[s] <= '0;
         end else if (wait_r[s] != WAIT_MAX) begin
           wait_r[s] <= wait_r[s] + 1'b1;
@@ -909,6 +920,10 @@ module kus_xbar_sched
 
     a_open_within_queue_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r[s] <= OPEN_W'(XFER_OPEN_MAX));
+
+    a_take_port_decoded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        take_r[s] |-> (take_dest_r[s] == (NUM_DESTS'(1) << start_dest_r[s])));
 
     // A burst is bound on its port's next owner, so its first admission finds its turn
     a_bind_on_next_owner :
