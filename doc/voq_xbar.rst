@@ -776,8 +776,9 @@ pipeline for the handover, so that it does not hold the sink's FIFO space
 the earlier burst needs. A port whose arbiter owner's source is bound to
 another burst passes its turn on (the arbiter ends that owner's turn) when
 another ingress port requests the port, so a free sink is offered to that
-port instead of waiting. A source
-admits while fewer than ``XFER_OPEN_MAX`` TLPs are open toward its queues.
+port instead of waiting. A source admits as long as its queues have room for
+the start, counted as the queues count it (see Two admissions of one source),
+and its markers never wait for that limit.
 When a port's arbiter moves on from a bound burst, the next burst of the
 sink binds in the cycle the previous one pushes its marker, so a sink loses
 one admission cycle at each change of source. The grant looks ahead for the
