@@ -847,7 +847,7 @@ PHY model's Recovery takes 48 cycles.
      - Covers
    * - ``surprise_down``
      - Host reads and writes go to ports 1 and 5 while port 5 writes and
-       reads host memory, and port 1's transmit ready is held at 30% so that
+       reads host memory, and port 1's transmit ready is held at 15% so that
        its queues and egress FIFO fill. The card on port 1 is pulled
        (presence falls and the link drops). The testbench probes the egress
        FIFO of port 1 and records every request that ``kus_dll_tx`` takes

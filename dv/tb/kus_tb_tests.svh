@@ -1417,7 +1417,7 @@ task automatic test_surprise_down();
 
   // Host reads and writes to port 1 and port 5, port 1 slow so that its queues fill
   node[1].log_order = 1;
-  phy[1].ready_pct = 30;
+  phy[1].ready_pct = 15;
   start_traffic(0, '{1, 5}, 50, 32, 0, 100);
   start_traffic(5, '{0}, 30, 32, 0, 60);
   wait_cycles(2000);
