@@ -140,27 +140,28 @@ tree, with the global reset timed as a data input.
 | Figure | Target | Measured | Make target or test |
 |---|---|---|---|
 | Unloaded 64-byte read, ingress to egress PHY interface | at most 48 cycles | 48 cycles in the default and the minimum build: met | `top_latency`, `top_min_latency` |
-| Egress beat utilization, memory writes with lengths drawn uniformly from 1 to 128 DW, all stacks x16, 20,000 cycles, worst port | at least 90% | 93.9% in the simulator (ports 0, 1 and 5: 94.7%, 94.4%, 93.9%) and 92.9% in Verilator (94.4%, 92.9%, 94.8%): met | `top_utilization` |
-| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes, 10-bit tags with up to 512 reads open, completions split at the Read Completion Boundary), worst port | at least 90% | 75.2% (ports 0, 1 and 5: 81.8%, 76.8%, 75.2%; 77.3% on the tree before the crossbar and queue timing changes): missed, asserted and listed | `top_utilization_mix` |
-| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% at every port | 97.5% in the simulator and 93.4% in Verilator: met | `top_perf_p2p_x4` |
+| Egress beat utilization, memory writes with lengths drawn uniformly from 1 to 128 DW, all stacks x16, 20,000 cycles, worst port | at least 90% | 93.1% in the simulator (ports 0, 1 and 5: 95.1%, 93.1%, 94.7%; 93.9% before the change to the count of open transfers) and 93.9% in Verilator (94.6%, 93.9%, 94.5%; 92.9% before): met | `top_utilization` |
+| Egress beat utilization, tray mix (reads a quarter, 4 to 512 bytes, 10-bit tags with up to 512 reads open, completions split at the Read Completion Boundary), worst port | at least 90% | 77.7% (ports 0, 1 and 5: 85.8%, 80.3%, 77.7%): missed, asserted and listed. `top_utilization_mix_floor` holds the worst port to the 77.3% of the tree before the crossbar and queue timing changes, and passes (75.2% before the change to the count of open transfers) | `top_utilization_mix`, `top_utilization_mix_floor` |
+| Egress beat utilization, reads a quarter and writes, 4 to 512 bytes, partners with 250 posted and 120 non-posted headers, credits back 30 cycles and Acks 20 cycles after a TLP, completions split at 64 bytes, worst of ports 0, 1 and 5 | at least 90% | 75.1%, 72.5%, 74.3% and 74.5% at seeds 1 to 4 in the simulator (73.8%, 68.7%, 70.8% and 71.1% before the change to the count of open transfers) and 77.6% at seed 1 in Verilator: missed, asserted and listed | `top_utilization_rw` |
+| Egress beats, 4x4 to 4x4 peer-to-peer, 512-byte writes at line rate, worst port | at least 90% at every port | 93.7% in Verilator (93.4% before the change to the count of open transfers) and 97.5% in the simulator on the tree before it: met | `top_perf_p2p_x4` |
 | Egress beats in 2x8, prompt and 500 ns Acks (DR-4) | at least 90% at both ports | port 1 99.8% and 95.5%, port 3 99.8% and 95.7%: met | `top_perf_x8_acks` |
 | Egress beats in 4x4, 500 ns Acks (DR-4) | at least 90% at every port | 88.5%, 89.2%, 88.9%, 89.2% in Verilator (prompt Acks 100.0% at each port): missed and listed | `top_perf_x4_acks` |
 | TLPs per cycle on x16 by size (DR-11) | 1.00 up to the line bound | writes of 0 to 64 bytes 1.00; reads 0.57 to 0.59 against a partner with 64 non-posted headers, and 1.00, 0.95, 1.00, 1.00 for reads of 0, 4, 32 and 64 bytes with 256 (0.83 for 128 bytes, the bound of their completions); writes of 128 to 512 bytes at the line bound (`top_perf_reads` measured on the previous tree) | `top_perf_size`, `top_perf_reads` |
 | TLPs sent beyond the partner's credits, one maximum TLP of credit, two sources | none | none | `top_perf_one_credit`, `top_model_r3_2` |
-| UR for queued non-posted requests after a card is pulled or contained | within 4,096 cycles of DL_Down | 46 to 180 cycles for the last UR, 94 cycles after an out-of-range Ack triggered containment (on the tree before the crossbar and queue timing changes; on this tree `top_surprise_down` gives 76 and `top_contain` 80 to 87) | `top_surprise_*`, `top_contain` |
+| UR for queued non-posted requests after a card is pulled or contained | within 4,096 cycles of DL_Down | 46 to 180 cycles for the last UR, 94 cycles after an out-of-range Ack triggered containment (on the tree before the crossbar and queue timing changes; on this tree `top_surprise_down` and `top_surprise_down_contain` give 74 to 113 at seeds 1 and 2 with port 1 ready in 15% of cycles, and `top_contain` 80 to 87 on the tree before the change to the count of open transfers) | `top_surprise_*`, `top_contain` |
 | Throughput kept by the other paths during retrain, link drop, card pull, containment and re-bifurcation | at least 90% | every `top_disturb_*` row passes its check; retrain with host traffic 100.7% and 99.3%, card pull with host traffic 193.6% and 157.1%, card pull 100.1% and 156.5% (on the tree before the crossbar and queue timing changes; on this tree the retrain gives 100.0% and 100.7%) | `top_disturb_*` |
 | Re-bifurcation while completions and writes toward the stack are in the crossbar, swept over the cycle of the stack reset | no cell freed twice, credits back at idle | 24 trials at seeds 1 and 2 pass | `top_race_rebif` |
 | Receive storms, 20 to 52-byte TLPs against a stalled egress, FIFO peak at x16/x8/x4 | no loss, within the bounds of `doc/dll.rst` (8,098/4,049/2,025 bytes) | no loss; 36-byte peaks 3,816/2,016/1,144 bytes | `top_rx_storm_x16`, `_x8`, `_x4` |
 | Receive FIFO peak with credits returned while it holds data, then a phase of 104-byte frames, x16/x8/x4 | one beat plus 11.32 bytes per posted header credit plus the PHY model's 256 banked bytes | 3,816/2,016/1,224 bytes in the simulator (1,240 at x4 on the tree before); x4 misses its 1,194 and is listed; 4,320/3,276/1,692 with the guard tied low on a copy | `top_rx_release_guard_x16`, `_x8`, `_x4` |
 | Routing open for a downstream port after DL_Up | within 36 cycles | 36 cycles from the data link layer's DL_Up | `top_linkup_first_tlps` |
 | Rules of stack resets, containment, the configuration space and the data link layer | as `doc/interface.rst`, `doc/registers.rst` and `doc/config_space.rst` state them | 95 rows pass in the simulator at seed 1; each row written for a mend failed on the tree before it, and the replay and DL_Feature edge rows (`top_dll_replay_*`, `top_dll_edge_feature*`, `top_dll_edge_init1*`) passed there too | `top_resets_*`, `top_conform_*`, `top_dll_*` |
-| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit, global reset timed | at least 0 ps | met: `kus_route` +16.0, `kus_csr` +101.0, `kus_hpc` +163.6, `kus_cfg` +21.9, `kus_stack` +703.5, `kus_stack_bif` +160.5, `kus_stack_slot` +693.0, `kus_stack_ur` +82.6, `kus_stack_rxmap` +185.0, `kus_stack_rb` +415.3, `kus_dll_rx_dllp` +85.3, `kus_dll_rx_filter` +32.5, `kus_dlcm` +25.9, `kus_dll_tx` +53.2, `kus_stack_egress` +70.7, `kus_top` +687.5, `kus_xbar` +492.9 (its own wiring and beat multiplexers); missed: `kus_xbar_stage` -641.6, `kus_xbar_src` -435.8 (-464.0 by the layout estimate), `kus_xbar_credit` -226.2, `kus_ing` -185.1, `kus_dll_rx_fifo` -149.6, `kus_dll_rx` -93.0, `kus_xbar_sched` -83.7, `kus_voq` -18.2; every path from the reset meets. The crossbar is synthesized as five units, each timed at its pins with the port budgets (the whole crossbar missed by 1,195.2 ps on the tree before, and `kus_voq` by 339.2 ps) | `make synth` |
+| Worst setup slack at 600 MHz, ASAP7 slow corner, per unit, global reset timed | at least 0 ps | met: `kus_route` +16.0, `kus_csr` +101.0, `kus_hpc` +163.6, `kus_cfg` +21.9, `kus_stack` +703.5, `kus_stack_bif` +160.5, `kus_stack_slot` +693.0, `kus_stack_ur` +82.6, `kus_stack_rxmap` +185.0, `kus_stack_rb` +415.3, `kus_dll_rx_dllp` +85.3, `kus_dll_rx_filter` +32.5, `kus_dlcm` +25.9, `kus_dll_tx` +53.2, `kus_stack_egress` +70.7, `kus_top` +687.5, `kus_xbar` +492.9 (its own wiring and beat multiplexers); missed: `kus_xbar_stage` -641.6, `kus_xbar_src` -397.2, `kus_xbar_credit` -226.2, `kus_ing` -185.1, `kus_dll_rx_fifo` -149.6, `kus_dll_rx` -93.0, `kus_xbar_sched` -52.4, `kus_voq` -18.2; every path from the reset meets. `kus_xbar_src`, `kus_xbar_sched`, `kus_xbar_stage` and `kus_voq` were synthesized again at full size after the change to the count of open transfers, by `make pnr-synth` with those four names alone as `PNR_UNITS`; the other figures are from `make synth` of the tree before that change, which left their RTL as it was. The crossbar is synthesized as five units, each timed at its pins with the port budgets (the whole crossbar missed by 1,195.2 ps on the tree before, and `kus_voq` by 339.2 ps) | `make synth` |
 | Worst setup slack of the whole default build in one flat run | at least 0 ps | -1,111.0 ps (-967.0 by the layout estimate), over 20,000 failing endpoints, 3.99 M cells and 1,046 RAM macros, 2,149 s on two threads; the worst paths are the crossbar's, from an arbiter's owner register into the burst slot registers in 62 logic levels (-715.9 ps on the previous tree, whose worst path was the egress buffer's read address) | `make synth-top` |
-| Layout of every unit of the reduced build through detailed route, slow (WC) and fast (BC) corners on the extracted wires, global reset timed | every net routed, no rule violation, no negative setup or hold slack at either corner, each routed netlist proved equal to its RTL | 18 of 26 units pass with no unrouted net, open, rule violation or unconstrained endpoint, among them `kus_dll_rx` (WC setup +11.27 ps), `kus_route` (+16.04), `kus_dlcm` (+25.67), `kus_xbar_credit` (+2.03), `kus_cfg_exec` (+62.64) and `kus_cfg` (WC setup +37.54, hold +67.75; BC setup +183.21, hold +7.41); fail: `kus_stack_rxmap` WC setup -96.87, `kus_xbar` -349.17 (BC -65.41), `kus_xbar_src` -234.85, `kus_xbar_stage` -366.31 (BC -66.48), `kus_stack` -471.46 setup and -326.05 hold at WC (a run of that unit alone; its run in this build had not ended when these figures were taken), and `kus_ing`, `kus_voq` and `kus_xbar_sched` over 40,000 cells without a layout. The equivalence check of the routed netlists, run on the tree before the crossbar and queue changes, proved 13 units and failed `kus_dll_tx` (no answer in 877 s) and the three cut parents `kus_stack`, `kus_stack_slot` and `kus_top` (their wrappers could not be flattened): missed | `make pnr` |
+| Layout of every unit of the reduced build through detailed route, slow (WC) and fast (BC) corners on the extracted wires, global reset timed | every net routed, no rule violation, no negative setup or hold slack at either corner, each routed netlist proved equal to its RTL | 18 of 26 units pass with no unrouted net, open, rule violation or unconstrained endpoint, among them `kus_dll_rx` (WC setup +11.27 ps), `kus_route` (+16.04), `kus_dlcm` (+25.67), `kus_xbar_credit` (+2.03), `kus_cfg_exec` (+62.64) and `kus_cfg` (WC setup +37.54, hold +67.75; BC setup +183.21, hold +7.41); fail: `kus_stack_rxmap` WC setup -96.87, `kus_xbar` -475.85 (BC -99.76), `kus_xbar_src` -282.81, `kus_xbar_stage` -366.31 (BC -66.48), `kus_stack` -471.46 setup and -326.05 hold at WC (a run of that unit alone; its run in this build had not ended when these figures were taken), and `kus_ing`, `kus_voq` and `kus_xbar_sched` over 40,000 cells without a layout. `kus_xbar`, `kus_xbar_src`, `kus_xbar_credit`, `kus_xbar_sched` and `kus_cfg` were laid out again on this tree (`PNR_LAYOUT_UNITS`), and the other figures are of the tree before the change to the count of open transfers, which left their RTL as it was. On this tree the equivalence check proved `kus_xbar_credit` and `kus_cfg`, could not flatten the wrapper of `kus_xbar` and found no answer for `kus_xbar_src` in 2,807 s. Run on the tree before the crossbar and queue changes, it proved 13 units and failed `kus_dll_tx` (no answer in 877 s) and the three cut parents `kus_stack`, `kus_stack_slot` and `kus_top` (their wrappers could not be flattened): missed | `make pnr` |
 | Proofs | decided | 7 of 8 pass: `ing_place` by induction, `dll_replay_counts` without a bound (abc pdr), and bounded with abc bmc3 `ing_credit` (depth 8), `ing_credit_return` (depth 14, past the first return advertised while the slot is up at step 13, one start a beat), `dll_replay` (depth 21, with REPLAY_TIMER 1 so that a time-out is reached at step 14), `voq_order` (8 entries, both paths, depth 9; 8 queued entries first at step 11), `ing_track` (depth 8); `ing_banks` undecided by SymbiYosys (a complete search of its reachable states at 8 cells a bank, `dv/formal/bank_reach.c`, run by hand, finds no negative space in 25,420,710 states) | `make formal` |
 | Murphi models | under 5 minutes each, every planted fault caught | Ack/Nak 2,287,528 states in 45 s, commit pipeline 134,319 states in 39 s, 11 of 11 planted faults caught (not run again on this tree) | `make model` |
 | Mutants (deliberate test bugs), 32 rows | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent by eqy (m20, m22, m27, m30), 2 waived (m29, m34), 3 known survivors (m15, m17, m32), none undecided; the whole table in a local CI run of this tree, 2,920 s of processor time with its baselines from that run's test stage | `make mutants` |
-| Line and branch coverage of the RTL, test stage's Verilator rows | 90% of lines and of branches per unit | lines 98.0% (5,255 of 5,364) and branches 96.2% (2,473 of 2,572) over 174 Verilator runs of a local CI run of this tree, no exclusions; every unit at 90% but `hpc` lines 73.6% (its unreached lines are property declarations and assertions), `lib` lines 84.0% (constant functions that run at elaboration) and `route` branches 87.8% (nine untaken branches, listed in `dv/coverage/known_gaps.txt`) | `make coverage` |
+| Line and branch coverage of the RTL, test stage's Verilator rows | 90% of lines and of branches per unit | lines 98.2% (5,677 of 5,783) and branches 96.9% (2,660 of 2,746) over 178 Verilator runs of a local CI run of this tree, no exclusions; `cfg` branches 95.9% (188 of 196) and `lib` branches 96.2% (102 of 106); every unit at 90% but `hpc` lines 73.6% (its unreached lines are property declarations and assertions), `lib` lines 84.0% (constant functions that run at elaboration) and `route` branches 88.9% (eight untaken branches, listed in `dv/coverage/known_gaps.txt`) | `make coverage` |
 | Cover points of `dv/tb/kus_tb_cov.svh` | every bin | 318 of 326 bins (97.5%); missed: IDO and RO passes of a posted write, the DLCMSM leaving DL_Feature or DL_Init2 for DL_Inactive, the switch's non-posted data credits exhausted and refilled, a reset of stack 2 under traffic and an upstream hot reset when idle | `make coverage` |
 | CI time | about half an hour | 4,552 s for the CI run of this tree: missed | `.ci/run` |
 
@@ -184,13 +185,15 @@ Timing (600 MHz, slow corner, `make synth`, global reset timed as a data input)
   packing window and of the oldest unread cells into the slot states `st_r`,
   26 logic levels. The boundary between the staging buffer and its source is
   not registered.
-- `kus_xbar_src` -435.8 ps: from the open-TLP table `d_arr` through the
-  packing decision and its 16:1 table pointer into the cell generator's entry
-  pointers, 39 logic levels.
+- `kus_xbar_src` -397.2 ps: from the open-TLP table's cell counts `d_ncell`
+  through the packing decision into the cell generator's entry pointers, 38
+  logic levels.
 - `kus_xbar_credit` -226.2 ps: from the release input `i_rel` into the data
   credit counts `data_avail_r`, 28 logic levels.
-- `kus_xbar_sched` -83.7 ps: from `i_src_room` into the burst slot register
-  `bslot_r`, 22 logic levels. The sources decide the turn pop and the retry
+- `kus_xbar_sched` -52.4 ps: from an arbiter's owner register into the burst
+  slot register `bslot_r`. The figure moves by tens of picoseconds with
+  unrelated edits (-151.7 ps before the reservation's port got its own
+  decoded register). The sources decide the turn pop and the retry
   that the scheduler reads in the same cycle, so that boundary cannot be
   registered without a cycle at every hand-over of a sink.
 - `kus_voq` -18.2 ps: from `i_xfer_slot` into the read address of a node RAM,
@@ -231,9 +234,20 @@ full after the last change)
   96.87 ps from `owner` to `o_phy_tx_beat`, on a die sized for its 16,500
   port bits. Tree settings and a repair after detailed route did not close
   either. The constraints were not changed.
-- The crossbar is laid out as five units. `kus_xbar` (-349.17 ps on a die of
-  1,007 um for its 38,337 port bits), `kus_xbar_src` (-234.85 ps) and
-  `kus_xbar_stage` (-366.31 ps) miss, and `kus_xbar_sched` has 99,457 cells.
+- The crossbar is laid out as five units. `kus_xbar` (-475.85 ps WC and
+  -99.76 ps BC),
+  `kus_xbar_src` (-282.81 ps) and `kus_xbar_stage` (-366.31 ps) miss, and
+  `kus_xbar_sched` has 99,359 cells. The change to the count of open
+  transfers made two of these worse, and no repair has been tried yet. On the
+  tree before it the same flow gives `kus_xbar` -349.17 ps (BC -65.41) and
+  `kus_xbar_src` -234.85 ps. The worst path of `kus_xbar` runs from a source's
+  `o_beat_valid` at the cut to `o_eg_beat`, through the beat multiplexer
+  alone, whose logic the change left as it was, on a die of the same size.
+  The eight new pins of the open-count look-ahead moved the placement of the
+  pins, which is the likely cause; this was not confirmed. That of
+  `kus_xbar_src` runs from the table's base pointer `bp_r` through the packing
+  decision to `o_retry_now`, 29 logic levels, where synthesis of the reduced
+  unit went from -202.5 ps to -286.8 ps although that logic is unchanged.
 - `kus_ing` (225,616 cells) and `kus_voq` (249,698 cells) are not yet split
   into units under 40,000 cells, so they have no layout. A split of the
   ingress buffer into five units and a rework of its failing paths were begun
@@ -247,15 +261,23 @@ full after the last change)
   was built beside this tree and is not part of it.
 
 Throughput
-- Tray mix (`top_utilization_mix`, listed): 75.2% on the worst port (77.3%
-  before the crossbar and queue timing changes, whose causes were not traced). On
-  the tree before, the host's partner waited for the switch's credits in 4,999 of 20,000 cycles,
-  4,388 of them for completion headers, and a probe in a scratch copy of the
-  testbench found the upstream ingress holding 201 to 254 of its 320
-  completion headers in buffered TLPs, with 2 to 5 waiting for the credit
-  guard. The 64-byte completions wait for the crossbar, whose rate for short
-  TLPs (one admission a cycle per source, one TLP start a beat per sink) is
-  the suspected limit; this was not confirmed.
+- Tray mix (`top_utilization_mix`, listed): 77.7% on the worst port. The
+  scheduler counts a source's transfers open in the queues as `kus_voq` does,
+  from the start to the end, and credits a commit or drop that leaves in the
+  next cycle, so short TLPs no longer wait for their count. On an earlier
+  tree the host's partner waited for the switch's credits in 4,999 of 20,000
+  cycles, 4,388 of them for completion headers, and a probe in a scratch copy
+  of the testbench found the upstream ingress holding 201 to 254 of its 320
+  completion headers in buffered TLPs. The 64-byte completions wait for the
+  crossbar, whose rate for short TLPs (one admission a cycle per source, one
+  TLP start a beat per sink) is the suspected limit; this was not confirmed.
+- Read and write mix with the partners' credits and Ack and credit delays of
+  `top_utilization_rw` (listed): 72.5% to 75.1% on the worst port at seeds 1
+  to 4, with the partners held for the switch's credits in 15% to 21% of the
+  cycles at seed 2. The limit has not been traced.
+- `top_utilization` fell from 93.9% to 93.1% in the simulator with the change
+  to the count of open transfers (and rose from 92.9% to 93.9% in Verilator);
+  it still meets its 90% target.
 - 4x4 with 500 ns Acks (`top_perf_x4_acks`, listed): each partner holds 15
   frames unacknowledged, the 8 KB replay bank of a x4 port (32 KB per x16, as
   required). A 532-byte frame takes 17 segments. The switch's own share of the
@@ -410,6 +432,13 @@ Verification
   `top_conform.tsv` and `top_dll.tsv` run in the simulator only; two top-level rows run `kus_top` in four states from X
   (`top_cov_x_x16_basic`, `top_cov_x_rx_min_phase`), every other one in two
   states from random values.
+- `kus_drr_arb` is kept in the library and tested by its unit bench
+  (`lib_drr_arb` rows), but no unit of the design instantiates it since the
+  crossbar got its own arbiter. The crossbar's unit row `xbar_short_rate`
+  asserts one admission a cycle toward a port; toward the local sink, whose
+  FIFO holds 32 segments, three- and four-segment TLPs were seen at 0.81 a
+  cycle in a scratch run, which is not asserted because no rate is specified
+  for that sink.
 - Mutants m15, m17 and m32 survive and are listed in
   `dv/mutants/known_survivors.txt` with their reasons; m29 and m34 are the two
   waivers. The table keeps each row's line number at its draw and finds rows
