@@ -913,15 +913,15 @@ its partner sent to the switch during the undisturbed window.
      - Row
    * - Other paths during surprise down, containment on
      - 90%
-     - 201.7%
+     - 161.4%
      - ``top_surprise_down_contain``
    * - Other paths during surprise down, containment off
      - 90%
-     - 172.0%
-     - ``top_surprise_down`` (fails, see below)
+     - 174.0%
+     - ``top_surprise_down``
    * - UR after DL_Down, last of the queued requests
      - 4,096 cycles
-     - 177 (3 requests), 314 (10 requests)
+     - 89 (13 requests), 93 (13 requests)
      - ``top_surprise_down_contain``, ``top_surprise_down``
    * - Port 0 to port 1 during the change to 4x4 (11,046 cycles, host offering
        18.3% of its link)
@@ -949,15 +949,8 @@ host's traffic to the removed card stops competing for its link. The offered
 loads are low because the sources wait for switch credits, as in the
 utilization test.
 
-``top_surprise_down`` and ``top_surprise_down_contain`` fail with some seeds
-and are listed in ``dv/known_failures.txt``. After the pull, the new card's
-link starts at a sequence number such as 576 instead of 0 and receives
-replays of frames from the old link, so the data link state of the port was
-not purged at DL_Down and the new card's traffic never completes. In the
-simulator this happens without containment with seeds 1, 2 and 3 (seed 4
-passes) and with containment with seed 2 (seeds 1, 3 and 4 pass). Both rows
-run seeds 1 and 2. The UR bound, the later UR and the measured throughput
-pass in every run.
+The surprise down figures are of the tree with port 1's transmit ready held
+at 15%. The other rows were not run again since their figures were taken.
 
 Three points are left open by the specification. A single write of
 ``BIF_MODE`` and ``APPLY`` to ``STACKn_CTRL`` applies the mode held before
