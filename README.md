@@ -163,7 +163,7 @@ tree, with the global reset timed as a data input.
 | Mutants (deliberate test bugs), 32 rows | every row killed or proved equivalent, at most two waived | 23 killed, 4 proved equivalent by eqy (m20, m22, m27, m30), 2 waived (m29, m34), 3 known survivors (m15, m17, m32), none undecided; the whole table in a local CI run of this tree, 2,920 s of processor time with its baselines from that run's test stage | `make mutants` |
 | Line and branch coverage of the RTL, test stage's Verilator rows | 90% of lines and of branches per unit | lines 98.2% (5,677 of 5,783) and branches 96.9% (2,660 of 2,746) over 178 Verilator runs of a local CI run of this tree, no exclusions; `cfg` branches 95.9% (188 of 196) and `lib` branches 96.2% (102 of 106); every unit at 90% but `hpc` lines 73.6% (its unreached lines are property declarations and assertions), `lib` lines 84.0% (constant functions that run at elaboration) and `route` branches 88.9% (eight untaken branches, listed in `dv/coverage/known_gaps.txt`) | `make coverage` |
 | Cover points of `dv/tb/kus_tb_cov.svh` | every bin | 318 of 326 bins (97.5%); missed: IDO and RO passes of a posted write, the DLCMSM leaving DL_Feature or DL_Init2 for DL_Inactive, the switch's non-posted data credits exhausted and refilled, a reset of stack 2 under traffic and an upstream hot reset when idle | `make coverage` |
-| CI time | about half an hour | 4,552 s for the CI run of this tree: missed | `.ci/run` |
+| CI time | about half an hour | 4,325 s for a local `.ci/run` of this tree, 32,798 s of processor time on 8 cores, 511 passed and the listed failures: missed | `.ci/run` |
 
 ## Limits
 
